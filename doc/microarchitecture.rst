@@ -1,0 +1,180 @@
+Microarchitecture
+=================
+
+Rotuma-OFA runs a job as a list of passes. In each pass the sequencer programs
+the DMA channels, broadcasts the pass configuration to the datapath and waits
+until every write response of the pass has returned. Units stream pixels in
+raster order, and every stream carries end-of-row and end-of-frame flags.
+
+Streams
+-------
+
+Every stream between units uses the same handshake. The producer drives
+``valid``, ``data``, ``eol`` and ``eof``, and a transfer happens on a clock edge
+where ``valid`` and ``ready`` are both high. Once ``valid`` is asserted, it and
+the other producer signals stay stable until the transfer. ``eol`` marks the
+last item of a row and ``eof`` the last item of the frame (``eof`` implies
+``eol``). A beat stream carries 256-bit words, packed from the lowest lane
+upwards, and a row always starts on a new beat. The last beat of a row has its
+unused lanes zero.
+
+Pass configuration
+------------------
+
+``pcfg`` (layout in ``rtm_defs.vh``) is driven by ``rtm_seq`` and is stable from
+the ``pass_start`` pulse until the next one. Units latch what they need at
+``pass_start`` and count rows and columns against ``width`` and ``height``.
+``clear`` returns every unit to idle and empties its FIFOs. It is pulsed after
+an abort or an error once the DMA has drained, and at the start of every job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - kind
+     - pass kind (``RTM_PASS_*``)
+   * - level
+     - level of the pass, 0 for PYR
+   * - width, height
+     - size of that level (level 0 in PYR)
+   * - nlevels
+     - levels of the job (PYR builds levels 1 to nlevels)
+   * - tri
+     - three-frame mode
+   * - coarsest
+     - the level is the coarsest of the job, so U is zero and RD3 is idle
+   * - output
+     - the level is level 1, so the pass writes the output planes
+   * - du_zero
+     - the solver starts from du = 0 without reading RD4
+   * - g_read
+     - RD5 supplies G in a PROP pass (level 1 only), otherwise G is zero
+   * - k0, k1, k2, p0, p1, d1, alpha2, gain
+     - job coefficients
+   * - striped, sx0, sw, core_lo, core_hi
+     - column stripe window (reserved, zero in unstriped builds)
+
+Routing by pass
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Reads
+     - Units
+     - Writes
+   * - PYR
+     - RD0 level 0 of the new frame
+     - pyr, post forwards levels
+     - WR0 to WR3: levels 1 to nlevels of the new pyramid
+   * - SOLVE0
+     - RD0 unwarped frame, RD1 warped frame, RD2 second warped frame (tri),
+       RD3 F(l+1) (unless coarsest)
+     - warp (upsampler and sampler), grad, iter (du_zero), prop passes du
+     - WR0 G(l), WR1 du(l)
+   * - SOLVE
+     - RD4 du(l), RD5 G(l)
+     - iter, prop passes du
+     - WR1 du(l)
+   * - FINAL
+     - RD4 du(l), RD5 G(l), RD3 F(l+1) (unless coarsest)
+     - iter, warp upsampler, prop adds, post
+     - level > 1: WR1 F(l) over du(l). Level 1: WR2 output flow, WR3
+       confidence (post option)
+   * - PROP
+     - RD4 du(l), RD5 G(1) at level 1 only, RD3 F(l+1) (unless coarsest)
+     - iter bypass, warp upsampler, prop adds, post
+     - as FINAL
+   * - ZERO
+     - RD3 F(l+1) (unless coarsest)
+     - warp upsampler, prop with du = 0, post
+     - as FINAL, confidence 0
+
+In two-frame mode RD0 reads the previous pyramid and RD1 the new one. In
+three-frame mode RD0 reads the middle frame (previous pyramid), RD1 the new
+frame (warped at x + U) and RD2 the frame before the middle one (second
+previous pyramid, warped at x - U).
+
+``route_rd0_pyr`` steers RD0 to the pyramid in PYR and to the warp otherwise.
+``route_g_mem`` selects G from RD5 instead of grad in every pass but SOLVE0.
+
+Unit behaviour by pass kind
+---------------------------
+
+rtm_pyr
+  Active in PYR only. Four level-0 pixels a clock in, levels 1 to nlevels out
+  as beat streams, level l on ``m_lvl[l-1]``.
+
+rtm_warp
+  SOLVE0: consumes RD0 (16 pixels a beat), RD1, RD2 (tri) and RD3 (unless
+  coarsest), emits one luma tuple a clock on ``m_luma``. FINAL, PROP, ZERO:
+  consumes RD3 (unless coarsest) and emits U a clock on ``m_up``. Other kinds:
+  idle. ``clamped`` counts the clamped samples of the current pass.
+
+rtm_grad
+  SOLVE0 only: one gradient record a clock from the luma tuples.
+
+rtm_iter
+  SOLVE0: du from zero, G from ``s_grad``, iterate. SOLVE and FINAL: du from
+  ``s_du``, G from ``s_grad``, iterate. PROP: bypass, du from ``s_du``, G from
+  ``s_grad`` when g_read, otherwise G is zero. Output ``m_rec`` carries du and
+  G. ``acc_sum`` holds the change sum of the last iterating pass and
+  ``acc_valid`` is high once it is final. ZERO and PYR: idle.
+
+rtm_prop
+  SOLVE0, SOLVE: forwards du and G, F = du. FINAL, PROP: F = sat(U + rnd(du,
+  5)) with U from ``s_up``. ZERO: consumes ``s_up`` alone, F = U, du = 0, G = 0.
+
+rtm_post
+  PYR: forwards ``s_lvl`` to the write channels. SOLVE0: WR0 gets G, WR1 gets
+  du. SOLVE: WR1 gets du. FINAL, PROP, ZERO: level > 1, WR1 gets F. Level 1, WR2
+  gets the median of F (F itself without the post option) and WR3 the
+  confidence (zero in ZERO, not written without the post option).
+
+DMA programming
+---------------
+
+The sequencer writes one channel command a clock on the ``ch_cmd`` port. A
+command to an idle channel starts it at once. A read channel reads ``rows``
+rows of ``row_bytes`` bytes at ``base + y * stride`` and delivers
+``ceil(row_bytes / 32)`` beats a row, with ``eol`` on the last beat of each row
+and ``eof`` on the last beat. A write channel takes the same number of beats
+and writes ``row_bytes`` bytes a row, with WSTRB clear above the row's end.
+``ch_busy[c]`` is high from the command until the channel has delivered its
+last beat (read) or received its last write response (write). A pass is done
+when no channel is busy.
+
+``abort`` stops every channel from issuing. Outstanding reads and writes
+complete as the interface specification describes, and ``drained`` rises when
+nothing is outstanding. ``clear`` then returns every channel to idle.
+``count_clear`` zeroes ``rd_bytes`` and ``wr_bytes``.
+
+Memory layout
+-------------
+
+Level sizes follow the datapath chapter. Strides are rounded up to 32 bytes.
+
+.. code-block:: text
+
+   luma_stride(w) = roundup(2 * w, 32)
+   flow_stride(w) = roundup(4 * w, 32)
+   grad_stride(w) = roundup(8 * w, 32)
+
+   pyramid, levels 1 to n, back to back:
+     pyramid_level_offset(1) = 0
+     pyramid_level_offset(l + 1) = pyramid_level_offset(l) + luma_stride(W(l)) * H(l)
+     pyramid_bytes(n) = pyramid_level_offset(n + 1)
+
+   work buffer, levels 1 to n, each as G plane, du plane, second du plane:
+     block(l) = H(l) * (grad_stride(W(l)) + 2 * flow_stride(W(l)))
+     work_grad_offset(l) = sum of block(j) for j < l
+     work_du_offset(l)   = work_grad_offset(l) + H(l) * grad_stride(W(l))
+     work_du2_offset(l)  = work_du_offset(l) + H(l) * flow_stride(W(l))
+     work_bytes(n) = sum of block(j) for j <= n
+
+Output planes: the flow plane has W(1) x H(1) words at FLOW_BASE with
+FLOW_STRIDE, the confidence plane W(1) x H(1) bytes at CONF_BASE with
+CONF_STRIDE. In builds with the scratchpad, G and du of levels 3 and 4 live in
+the scratchpad and the work buffer space for them is left unused.

@@ -1,0 +1,168 @@
+// Rotuma-OFA fixed-point reference model
+#ifndef RTM_MODEL_H
+#define RTM_MODEL_H
+
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+namespace rtm {
+
+// Build parameters of the design under test
+struct Build {
+  int stages = 32;
+  int line_w = 960;
+  int chain_w = 960;
+  bool spad_en = true;
+  bool post_en = true;
+  bool tri_en = true;
+};
+
+// One descriptor queue entry: descriptor registers and job configuration
+struct JobCfg {
+  uint32_t tag = 0;
+  uint32_t flags = 0;
+  uint32_t in_base = 0, in_stride = 0;
+  uint32_t pyr_base = 0, prev_base = 0, prev2_base = 0;
+  uint32_t work_base = 0;
+  uint32_t flow_base = 0, flow_stride = 0;
+  uint32_t conf_base = 0, conf_stride = 0;
+  int width = 1920, height = 1080;
+  int levels = 4;
+  bool tri = false;
+  int caps[4] = {4, 8, 16, 16};  // passes, level 1 first
+  uint32_t thresh = 0;
+  uint32_t budget = 0;
+  uint32_t alpha2 = 1600;
+  int k0 = 102, k1 = 63, k2 = 14;
+  int p0 = 9014, p1 = 3685, d1 = 7395;
+  uint32_t gain = 2048;
+  uint32_t attr = 0x0303;
+};
+
+// Unpack a descriptor queue entry laid out as in rtm_defs.vh (583 bits,
+// little-endian 32-bit words)
+JobCfg unpack_desc(const uint32_t* words);
+
+// Completion record fields
+struct Completion {
+  uint32_t tag = 0;
+  int outcome = 0;  // 0 done, 1 error, 2 aborted
+  bool seq_start = false;
+  bool no_flow = false;
+  bool deadline = false;
+  int dl_level = 0;  // level of the pass that was refused
+  int dl_pass = 0;   // passes already run at that level
+  int early_mask = 0;  // bit l-1 set when level l stopped early
+  int err_code = 0;
+  int passes[4] = {0, 0, 0, 0};
+  uint32_t cycles = 0;
+  uint32_t rd_bytes = 0;
+  uint32_t wr_bytes = 0;
+  uint32_t clamped = 0;
+};
+Completion unpack_cmpl(const uint32_t* words);  // 224 bits
+
+// A plane image written by one pass: rows of row_bytes at base + y * stride
+struct PlaneWrite {
+  bool spad = false;  // scratchpad address space instead of AXI
+  uint32_t base = 0;
+  uint32_t stride = 0;
+  uint32_t row_bytes = 0;
+  uint32_t rows = 0;
+  std::vector<uint8_t> data;  // rows * row_bytes
+};
+
+struct PassResult {
+  int kind = 0;   // RTM_PASS_* encoding of rtm_defs.vh
+  int level = 0;  // 0 for PYR
+  std::vector<PlaneWrite> writes;
+  uint64_t change_sum = 0;  // accumulator after an iterating pass
+  uint32_t clamped = 0;
+  uint32_t rd_bytes = 0;
+  uint32_t wr_bytes = 0;
+};
+
+struct JobResult {
+  std::vector<PassResult> passes;  // in execution order
+  Completion expect;               // every field but cycles
+};
+
+// Reads size bytes of AXI memory at addr
+using MemRead = std::function<void(uint32_t addr, uint32_t size, uint8_t* out)>;
+
+// Where a deadline cut the job, taken from the completion record
+struct StopPoint {
+  bool hit = false;
+  int level = 0;
+  int pass = 0;
+};
+
+// Engine state across jobs: the previous-pyramid record of the sequencer
+class Engine {
+ public:
+  explicit Engine(const Build& build);
+  void reset();  // reset, abort or error: clears the record
+  JobResult run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint& stop);
+  const Build& build() const { return build_; }
+
+ private:
+  Build build_;
+  struct Record {
+    bool valid = false;
+    uint32_t base = 0;
+    int width = 0, height = 0, levels = 0;
+  };
+  Record last_[2];  // most recent first
+};
+
+// Memory layout helpers, as the specification defines them
+int level_width(int width0, int level);
+int level_height(int height0, int level);
+uint32_t luma_stride(int width);   // bytes, 32-byte multiple
+uint32_t flow_stride(int width);
+uint32_t grad_stride(int width);
+uint32_t pyramid_level_offset(int width0, int height0, int level);
+uint32_t pyramid_bytes(int width0, int height0, int levels);
+uint32_t work_grad_offset(int width0, int height0, int level);
+uint32_t work_du_offset(int width0, int height0, int level);
+uint32_t work_du2_offset(int width0, int height0, int level);
+uint32_t work_bytes(int width0, int height0, int levels);
+
+// Datapath functions, one per unit, on whole planes in raster order
+using Plane16 = std::vector<uint16_t>;
+using Plane32 = std::vector<uint32_t>;
+using Plane64 = std::vector<uint64_t>;
+
+Plane16 pyr_level(const Plane16& src, int w, int h, int k0, int k1, int k2, bool from_level0);
+Plane32 upsample(const Plane32& coarse, int wc, int hc, int w, int h);
+Plane16 warp(const Plane16& frame, const Plane32& up, int w, int h, bool negate, uint32_t* clamped);
+uint16_t recip(uint32_t alpha2, int ix, int iy);
+uint16_t recip_of_x(uint32_t x);  // the mantissa step alone, for exhaustive checks
+Plane64 grad(const Plane16& i0, const Plane16& ip, const Plane16* im, int w, int h, const JobCfg& cfg);
+uint32_t jacobi_pixel(const Plane32& du, uint64_t g, int x, int y, int w, int h);
+Plane32 jacobi(const Plane32& du, const Plane64& g, int w, int h, int iterations, uint64_t* change_sum);
+uint32_t prop_pixel(uint32_t up, uint32_t du);
+Plane32 median(const Plane32& flow, int w, int h);
+uint8_t confidence(uint32_t du, uint64_t g, uint32_t gain);
+
+}  // namespace rtm
+
+// DPI-C entry points for the testbench. Packed vectors arrive as svBitVecVal
+// arrays (32-bit words, least significant first).
+extern "C" {
+void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int post_en, int tri_en);
+void rtm_dpi_engine_reset();
+void rtm_dpi_mem_clear();
+void rtm_dpi_mem_read_beat(unsigned int addr, unsigned int* data);
+void rtm_dpi_mem_write_beat(unsigned int addr, const unsigned int* data, unsigned int strb);
+int rtm_dpi_mem_load_file(const char* path, unsigned int base);
+int rtm_dpi_case_frame(const char* path, unsigned int base, unsigned int stride, int width,
+                       int height);
+int rtm_dpi_case_pyramid(unsigned int level0_base, unsigned int level0_stride, int width,
+                         int height, int levels, unsigned int pyr_base);
+int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int verbose);
+}
+
+#endif

@@ -10,13 +10,14 @@ import numpy as np
 MAX_LUMA = 1023
 
 
-def texture(seed, waves=48):
+def texture(seed, waves=64):
     """Return a band-limited texture function f(x, y) built from plane waves."""
     rng = np.random.default_rng(seed)
-    freq = rng.uniform(0.02, 0.35, waves)
+    # Log-uniform wave numbers with amplitude falling as 1/f, as in natural scenes
+    freq = np.exp(rng.uniform(np.log(0.004), np.log(0.6), waves))
     angle = rng.uniform(0.0, np.pi, waves)
     phase = rng.uniform(0.0, 2.0 * np.pi, waves)
-    amp = rng.uniform(0.3, 1.0, waves) / np.sqrt(waves)
+    amp = rng.uniform(0.5, 1.0, waves) * np.sqrt(0.02 / freq) / np.sqrt(waves)
     kx = freq * np.cos(angle)
     ky = freq * np.sin(angle)
 
@@ -58,9 +59,10 @@ def motion_field(kind, width, height, params):
     return src_x, src_y, flow_u, flow_v
 
 
-def render(f, x, y, noise, rng, scale):
+def render(f, x, y, noise, rng, norm):
     """Sample the texture, add noise and quantise to 10 bits."""
-    img = 512.0 + scale * f(x, y)
+    mean, scale = norm
+    img = 512.0 + scale * (f(x, y) - mean)
     if noise > 0:
         img = img + rng.normal(0.0, noise, img.shape)
     return np.clip(np.rint(img), 0, MAX_LUMA).astype(np.uint16)
@@ -72,8 +74,11 @@ def make_case(out_dir, name, kind, params, width, height, noise, seed):
     rng = np.random.default_rng(seed + 1)
     y, x = np.mgrid[0:height, 0:width].astype(np.float64)
     src_x, src_y, flow_u, flow_v = motion_field(kind, width, height, params)
-    frame0 = render(f, x, y, noise, rng, 300.0)
-    frame1 = render(f, src_x, src_y, noise, rng, 300.0)
+    # Scale both frames alike to a standard deviation of 120 levels
+    raw = f(x, y)
+    norm = (float(raw.mean()), 120.0 / float(raw.std()))
+    frame0 = render(f, x, y, noise, rng, norm)
+    frame1 = render(f, src_x, src_y, noise, rng, norm)
     case = pathlib.Path(out_dir) / name
     case.mkdir(parents=True, exist_ok=True)
     frame0.astype("<u2").tofile(case / "frame0.raw")

@@ -28,7 +28,7 @@ localparam integer RTM_ROWB_W = 16;
 // Flow F and upsampled flow U: signed Q9.6 per component.
 // Residual du: signed Q4.11 per component.
 // Gradients Ix, Iy, It: signed Q10.5.
-// Reciprocal R: mantissa M in 11:0 with the leading one implied at bit 11,
+// Reciprocal R: mantissa m in 10:0 with the leading one implied at bit 11,
 //   exponent E in 15:11, value (2048 + m) * 2^-(E + 11).
 localparam integer RTM_L0_BITS = 10;
 localparam integer RTM_LUMA_W = 16;

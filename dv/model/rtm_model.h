@@ -105,6 +105,10 @@ class Engine {
   explicit Engine(const Build& build);
   void reset();  // reset, abort or error: clears the record
   JobResult run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint& stop);
+  // A striped level offers two launches with no pass counted (GRAD and the
+  // first SOLVE), so a stop point there is ambiguous. occurrence 2 refuses
+  // the second of them.
+  JobResult run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint& stop, int occurrence);
   const Build& build() const { return build_; }
 
  private:
@@ -130,6 +134,18 @@ uint32_t work_du_offset(int width0, int height0, int level);
 uint32_t work_du2_offset(int width0, int height0, int level);
 uint32_t work_bytes(int width0, int height0, int levels);
 
+// Scratchpad planes of levels 3 and 4: G(4), du(4), G(3), du(3) from offset 0
+uint32_t spad_grad_offset(int width0, int height0, int level);
+uint32_t spad_du_offset(int width0, int height0, int level);
+constexpr uint32_t kSpadBytes = 524288;
+bool spad_fits(int width0, int height0);  // else levels 3 and 4 stay in the work buffer
+
+// Descriptor check in the specified order, RTM_ERR_* code or 0
+int validate_job(const Build& build, const JobCfg& cfg);
+
+// Pack a completion record into 7 words, the inverse of unpack_cmpl
+void pack_cmpl(const Completion& cmpl, uint32_t* words);
+
 // Datapath functions, one per unit, on whole planes in raster order
 using Plane16 = std::vector<uint16_t>;
 using Plane32 = std::vector<uint32_t>;
@@ -137,11 +153,13 @@ using Plane64 = std::vector<uint64_t>;
 
 Plane16 pyr_level(const Plane16& src, int w, int h, int k0, int k1, int k2, bool from_level0);
 Plane32 upsample(const Plane32& coarse, int wc, int hc, int w, int h);
+// warp sets *clamped to the count of this call alone
 Plane16 warp(const Plane16& frame, const Plane32& up, int w, int h, bool negate, uint32_t* clamped);
 uint16_t recip(uint32_t alpha2, int ix, int iy);
 uint16_t recip_of_x(uint32_t x);  // the mantissa step alone, for exhaustive checks
 Plane64 grad(const Plane16& i0, const Plane16& ip, const Plane16* im, int w, int h, const JobCfg& cfg);
 uint32_t jacobi_pixel(const Plane32& du, uint64_t g, int x, int y, int w, int h);
+// jacobi sets *change_sum to the sum of the last iteration (0 for none)
 Plane32 jacobi(const Plane32& du, const Plane64& g, int w, int h, int iterations, uint64_t* change_sum);
 uint32_t prop_pixel(uint32_t up, uint32_t du);
 Plane32 median(const Plane32& flow, int w, int h);
@@ -151,6 +169,9 @@ uint8_t confidence(uint32_t du, uint64_t g, uint32_t gain);
 
 // DPI-C entry points for the testbench. Packed vectors arrive as svBitVecVal
 // arrays (32-bit words, least significant first).
+// The loaders return 0, or -1 when a file is missing or short. The job check
+// returns its mismatch count. An engine reset also drops the write log, and it
+// must follow every block reset and every abort while idle.
 extern "C" {
 void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int post_en, int tri_en);
 void rtm_dpi_engine_reset();

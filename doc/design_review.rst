@@ -1,0 +1,174 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan, recomputed its
+budgets and reported only faults they could demonstrate. Cases R1 to R11 come
+from the review of the plan, and R12 to R15 from a second review of the fixed
+plan. The plan was fixed after each review.
+
+The budgets held on recomputation: about 4.8 M cycles for the default job
+against 6.0 M, 57.0 MB of AXI traffic (58.4 MB in three-frame mode) against
+60 MB, at most 0.41 beats a clock against 0.7 available under 30% stalls,
+about 6 read bursts in flight against 16, and 486,720 of 524,288 scratchpad
+bytes.
+
+The test or run column names the make target that runs the covering test. A
+status of planned means that the test is not yet in the repository or has not
+yet passed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 17 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+     - Status
+   * - R1
+     - Settings were copied when a job started, not when it was pushed. With
+       a 960 x 540 job queued, software programs 1920 x 1080 for the next job
+       and pushes it. The queued job then runs at the new size and writes past
+       its buffers.
+     - High
+     - A push captures every descriptor and job configuration register into
+       the queue entry.
+     - ``test-csr`` (push capture), ``test-top`` (settings rewritten between
+       pushes while a job runs, every write checked against its own job's
+       buffers)
+     - planned
+   * - R2
+     - Early stop summed the data-term correction, which stays near 0.04
+       pixel per pixel on a noisy 120 x 68 level even after 1,024 iterations.
+       No threshold separates converged from unconverged levels.
+     - High
+     - The sum is the change of du and dv since the previous iteration at the
+       same pixel, taken at the last stage.
+     - ``test-seq``, ``test-top`` (a level stops when the change falls below
+       the threshold, also on the first pass)
+     - planned
+   * - R3
+     - With a budget of 100,000 cycles the plan skipped PYR and ran four ZERO
+       passes, 688,560 cycles against the 649,664 allowed.
+     - High
+     - PYR always runs. Before any flow exists the write-out is empty and the
+       record says so. The "one pass" of the bound is the longest level-1
+       pass.
+     - ``bound`` (budgets of 1, below PYR, between passes, mid-level, just
+       before a fused FINAL, at level 1, checking job cycles and the written
+       flow)
+     - planned
+   * - R4
+     - A PYR pass that was skipped or cut short left the next queued job
+       reading a pyramid that was never built, with no flag.
+     - High
+     - The engine records the last completed pyramids, reset, abort and
+       errors clear the record, and a job that does not match runs as a
+       flagged sequence start. ``DESC_FLAGS.PREV_VALID`` overrides the record.
+     - ``test-seq``, ``test-top`` (first job after reset, abort during PYR,
+       AXI error during PYR, mismatched base, three-frame mode, preloaded
+       pyramids with the flag)
+     - planned
+   * - R5
+     - At a striped level SOLVE0 iterated nothing but counted as a pass. Its
+       zero change triggered early stop, and a cap of P gave P - 1 passes.
+     - High
+     - A striped level writes G in a GRAD pass that is not counted and runs P
+       SOLVE passes, the first from du = 0. Early stop is tested only after a
+       pass that iterated.
+     - ``test-top`` (striped build against the unstriped result, bit for bit,
+       with caps and early stop)
+     - planned
+   * - R6
+     - After a reset of the block alone with reads in flight, late R beats
+       and B responses arrived, underflowed counters or entered FIFOs as data.
+     - Medium
+     - The interconnect must be reset with the block, or software aborts and
+       waits for ``STATUS.DRAINED`` first. The DMA discards responses for IDs
+       with nothing outstanding and sets ``STICKY.STRAY``.
+     - ``test-dma`` (injected stray responses, reset in mid-traffic),
+       ``test-top`` (reset mid-pass with the memory model reset too, then an
+       access in the first cycle after reset, and abort, drain, lone reset and
+       a new job)
+     - planned
+   * - R7
+     - ``make pnr`` and ``make synth`` could not run. Only the chain shrank in
+       the pnr build, which left about 7 Mbit of arrays as cells, and no macro
+       mapping was chosen.
+     - High
+     - The pnr build uses 240-pixel lines in every unit and a scaled
+       scratchpad. Every array over 4,096 bits goes through the RAM wrappers
+       to ASAP7 macros listed in the flow configuration.
+     - ``synth`` at full size and ``pnr``, with cell and macro counts
+     - planned
+   * - R8
+     - The full-size target runs, about 17 M simulated cycles, had no time
+       budget against the CI aim.
+     - Medium
+     - Previous pyramids are preloaded, one default job measures latency and
+       traffic, the model runs in C++ through DPI-C, and the bound is swept at
+       a small size with one full-size point.
+     - ``targets`` (wall time reported), simulation speed measured with the
+       first ``test-top`` run
+     - planned
+   * - R9
+     - Without the scratchpad a job moves about 67.6 MB, over the 60 MB
+       target.
+     - Low
+     - The traffic target applies to builds with the scratchpad. The figure
+       without it is reported.
+     - ``targets`` (traffic counters in the default and no-scratchpad builds)
+     - planned
+   * - R10
+     - The gradient delay buffer was listed at 973 words while the stage lag
+       at a pipeline depth of 16 is 977, so every stage would read another
+       pixel's gradients.
+     - Low
+     - The depth is derived from the chain line length plus 1 plus the stage
+       pipeline depth.
+     - ``test-iter`` (full line length and small widths, stage k against k
+       iterations)
+     - planned
+   * - R11
+     - With memory slower than nominal, passes launched on their nominal
+       lengths overran the budget by more than one pass.
+     - Medium
+     - N(P) is the larger of the nominal length and the last measured length
+       of the same kind at the same level, and the interface states the
+       memory rate the bound assumes.
+     - ``bound`` (required memory model), plus one run with slower memory
+       reported as characterization
+     - planned
+   * - R12
+     - The previous-pyramid record held only a base. A job at the same base
+       with more levels or another size used levels that were never built.
+     - High
+     - Each record entry holds the base, W0, H0 and the levels built, and a
+       match needs the same size and at least the job's levels.
+     - ``test-seq``, ``test-top`` (same base with more levels, same base with
+       another size)
+     - planned
+   * - R13
+     - A pass length measured in an earlier job, for example under a memory
+       stall, stayed in N(P) and could refuse level 1 in every later job.
+     - High
+     - Measurements are cleared at job start.
+     - ``test-seq``, ``bound`` (a slow job followed by a normal one)
+     - planned
+   * - R14
+     - A 66-row warp line cache had no free row to load the next row without
+       overwriting a row still inside the window of plus or minus 32 rows.
+     - High
+     - The cache has 68 rows and loads only rows outside the current window.
+     - ``test-warp`` (vertical flow beyond 32 rows while the next row loads)
+     - planned
+   * - R15
+     - Striping level 3 with a short chain line needs a second du plane,
+       which overflows the scratchpad.
+     - Medium
+     - The second du plane of a striped level always lives in the work buffer
+       in external memory.
+     - ``test-top`` (striped build with the scratchpad)
+     - planned

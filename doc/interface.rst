@@ -1,0 +1,1361 @@
+Interface
+=========
+
+Rotuma-OFA is a memory-to-memory engine. You program a job in its APB
+registers and push it into a queue. The engine reads two or three luma frames
+through its AXI4 manager port, computes dense Horn-Schunck flow on a pyramid of
+up to four levels, writes the flow and a confidence plane back to memory and
+leaves a completion record, which can raise the interrupt. One clock and one
+reset serve the whole block.
+
+This chapter is the reference for everything seen at the ports and in the
+registers. Bit-exact arithmetic is given in the Datapath arithmetic chapter,
+and the internal streams in the Microarchitecture chapter. Where this chapter
+and another one differ on a port- or register-visible rule, this chapter
+decides. Register offsets, field positions, codes and reset values are also
+available to software in ``include/rtm_regs.h``.
+
+Running a job
+-------------
+
+A typical frame is handled in these steps:
+
+1. Write the descriptor registers (buffer addresses, tag and flags) and any job
+   configuration register that changes.
+2. Write ``CMD.PUSH``. The push copies every descriptor and job configuration
+   register into the descriptor queue, so you can rewrite them at once for the
+   next job.
+3. The engine takes the oldest descriptor when it is idle, not halted and the
+   completion queue has room, and runs the job.
+4. At the end the engine appends a completion record to the completion queue
+   and sets ``IRQ_RAW.DONE``, ``ERROR`` or ``ABORTED``.
+5. Read the record from the ``CQ_*`` registers and write ``CMD.POP`` to remove
+   it.
+
+Jobs run one at a time in submission order, so all jobs can share one work
+buffer. The registers keep their values after a push.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``STAGES``
+     - 32
+     - Jacobi stages in the chain, so one solver pass runs ``STAGES``
+       iterations
+   * - ``LINE_W``
+     - 960
+     - level-1 line length of every unit. The input can be at most
+       ``2 * LINE_W`` pixels wide
+   * - ``CHAIN_W``
+     - 960
+     - line length of the chain, at most ``LINE_W``. Wider levels are solved
+       in column stripes
+   * - ``SPAD_EN``
+     - 1
+     - scratchpad for the gradients and flow of levels 3 and 4
+   * - ``POST_EN``
+     - 1
+     - median filter and confidence plane
+   * - ``TRI_EN``
+     - 1
+     - three-frame mode
+
+The build used by ``make pnr`` has 8 stages and 240-pixel lines
+(``CHAIN_W = LINE_W = 240``), so it takes inputs up to 480 x 270. A striped
+build must have ``CHAIN_W`` and ``STAGES`` as multiples of 8 and ``CHAIN_W``
+greater than ``2 * STAGES``. You can read the parameters of a build from the
+BUILD registers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock of the whole block, APB and AXI included
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 completer control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - high in every access phase, low during reset
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - error response
+   * - ``m_axi_aw*``
+     - out/in
+     -
+     - write address channel: ``awid`` 4, ``awaddr`` 32, ``awlen`` 8,
+       ``awsize`` 3, ``awburst`` 2, ``awlock`` 1, ``awcache`` 4, ``awprot``
+       3, ``awqos`` 4, ``awvalid``, ``awready``
+   * - ``m_axi_w*``
+     - out/in
+     -
+     - write data channel: ``wdata`` 256, ``wstrb`` 32, ``wlast``,
+       ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - in/out
+     -
+     - write response channel: ``bid`` 4, ``bresp`` 2, ``bvalid``,
+       ``bready``
+   * - ``m_axi_ar*``
+     - out/in
+     -
+     - read address channel, the same fields as the write address channel
+   * - ``m_axi_r*``
+     - in/out
+     -
+     - read data channel: ``rid`` 4, ``rdata`` 256, ``rresp`` 2, ``rlast``,
+       ``rvalid``, ``rready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled interrupt bit is set
+
+APB port
+--------
+
+The port is an APB4 completer with zero wait states. ``PREADY`` is high in every
+access phase out of reset. Registers are 32 bits wide and decoded on the full
+12-bit address, so an address with ``PADDR[1:0]`` not zero is unmapped.
+
+* An access to an unmapped address returns ``PSLVERR``. A read returns 0 and a
+  write is ignored.
+* A write to a read-only register is ignored without error. A read of ``CMD``
+  returns 0.
+* ``PSTRB`` selects the byte lanes written in RW and W1C registers. ``CMD``
+  acts only when ``PSTRB[0]`` is set.
+* Reserved bits read as 0, and writes to them are ignored.
+* ``PPROT`` is ignored.
+* A push to a full descriptor queue returns ``PSLVERR`` (see Descriptor
+  queue).
+
+AXI manager port
+----------------
+
+Every buffer in memory is reached through the AXI4 manager port. Ten DMA channels
+share it, and each channel uses its channel number as its AXI ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``AxID``
+     - channel number, 0 to 5 for reads and 6 to 9 for writes
+   * - ``AxBURST``
+     - INCR (1)
+   * - ``AxSIZE``
+     - 5 (32 bytes a beat)
+   * - ``AxLEN``
+     - 0 to 15. A burst never crosses a 4 KiB boundary
+   * - ``AxADDR``
+     - 32-byte aligned
+   * - ``AxLOCK``, ``AxQOS``
+     - 0
+   * - ``ARCACHE``, ``ARPROT``, ``AWCACHE``, ``AWPROT``
+     - from ``AXI_ATTR`` of the running job
+   * - ``WSTRB``
+     - all ones, except on the last beat of a row, where only the bytes of
+       the row are set, and on beats owed after an error or abort, where it
+       is zero
+   * - ``WLAST``
+     - on the last beat of every burst
+
+A channel transfers rows of ``row_bytes`` bytes at ``base + y * stride``. Each
+row starts a new burst and is split into bursts of up to 16 beats. Bytes
+between the end of a row and the next stride are never written.
+
+Up to 16 read bursts are outstanding at a time. A read channel issues a burst
+only when it has room for all of its data, so ``RREADY`` is high at all times
+out of reset. R beats of different IDs can interleave in any order. A write
+channel issues AW only when the whole burst is buffered, and the W beats follow
+AW order without gaps caused by missing data. Up to 16 write bursts are
+outstanding at a time, and B responses can return in any order between IDs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel (ID)
+     - PYR
+     - SOLVE0 and GRAD
+     - SOLVE, FINAL, PROP, ZERO
+   * - RD0 (0)
+     - level 0 of the new frame
+     - unwarped frame
+     -
+   * - RD1 (1)
+     -
+     - frame warped at x + U
+     -
+   * - RD2 (2)
+     -
+     - frame warped at x - U (three-frame mode)
+     -
+   * - RD3 (3)
+     -
+     - F(l+1)
+     - F(l+1)
+   * - RD4 (4)
+     -
+     -
+     - du(l)
+   * - RD5 (5)
+     -
+     -
+     - G(l)
+   * - WR0 (6)
+     - level 1
+     - G(l)
+     -
+   * - WR1 (7)
+     - level 2
+     - du(l) (SOLVE0 only)
+     - du(l), or F(l) at levels above 1
+   * - WR2 (8)
+     - level 3
+     -
+     - output flow (level 1)
+   * - WR3 (9)
+     - level 4
+     -
+     - confidence (level 1)
+
+An R or B response of SLVERR (2) or DECERR (3) is an error. OKAY and EXOKAY
+are not.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52544D41
+     - "RTMA"
+   * - 0x004
+     - ``BUILD_STAGES``
+     - RO
+     - 0x03C00020
+     - ``STAGES`` and ``CHAIN_W``
+   * - 0x008
+     - ``BUILD_LINES``
+     - RO
+     - 0x078003C0
+     - ``LINE_W`` and the largest input width
+   * - 0x00C
+     - ``BUILD_OPTIONS``
+     - RO
+     - 0x00000007
+     - build options
+   * - 0x010
+     - ``CMD``
+     - WO
+     - 0
+     - commands
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x00000004
+     - engine and queue state
+   * - 0x018
+     - ``STICKY``
+     - W1C
+     - 0
+     - sticky event bits
+   * - 0x020
+     - ``IRQ_RAW``
+     - W1C
+     - 0
+     - interrupt events
+   * - 0x024
+     - ``IRQ_EN``
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x028
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - ``IRQ_RAW & IRQ_EN``
+   * - 0x030
+     - ``ERR_STATUS``
+     - RO
+     - 0
+     - first error
+   * - 0x034
+     - ``ERR_ADDR``
+     - RO
+     - 0
+     - burst address of the first AXI error
+   * - 0x040
+     - ``DESC_TAG``
+     - RW
+     - 0
+     - tag returned in the completion record
+   * - 0x044
+     - ``DESC_FLAGS``
+     - RW
+     - 0
+     - job flags
+   * - 0x048
+     - ``IN_BASE``
+     - RW
+     - 0
+     - level 0 of the new frame
+   * - 0x04C
+     - ``IN_STRIDE``
+     - RW
+     - 0
+     - row stride of level 0, bytes
+   * - 0x050
+     - ``PYR_BASE``
+     - RW
+     - 0
+     - pyramid of the new frame, written by the job
+   * - 0x054
+     - ``PREV_BASE``
+     - RW
+     - 0
+     - pyramid of the previous frame
+   * - 0x058
+     - ``PREV2_BASE``
+     - RW
+     - 0
+     - pyramid of the frame before it (three-frame mode)
+   * - 0x05C
+     - ``WORK_BASE``
+     - RW
+     - 0
+     - work buffer
+   * - 0x060
+     - ``FLOW_BASE``
+     - RW
+     - 0
+     - output flow plane
+   * - 0x064
+     - ``FLOW_STRIDE``
+     - RW
+     - 0
+     - row stride of the flow plane, bytes
+   * - 0x068
+     - ``CONF_BASE``
+     - RW
+     - 0
+     - output confidence plane
+   * - 0x06C
+     - ``CONF_STRIDE``
+     - RW
+     - 0
+     - row stride of the confidence plane, bytes
+   * - 0x080
+     - ``SIZE``
+     - RW
+     - 0x04380780
+     - level-0 width and height
+   * - 0x084
+     - ``MODE``
+     - RW
+     - 0x00000004
+     - levels and three-frame mode
+   * - 0x088
+     - ``CAPS``
+     - RW
+     - 0x10100804
+     - pass caps per level
+   * - 0x08C
+     - ``THRESH``
+     - RW
+     - 0
+     - early-stop threshold
+   * - 0x090
+     - ``BUDGET``
+     - RW
+     - 0
+     - cycle budget
+   * - 0x094
+     - ``ALPHA2``
+     - RW
+     - 0x00000640
+     - alpha squared
+   * - 0x098
+     - ``PYR_KERNEL``
+     - RW
+     - 0x0E3F0066
+     - pyramid kernel
+   * - 0x09C
+     - ``PREFILTER``
+     - RW
+     - 0x0E652336
+     - prefilter taps
+   * - 0x0A0
+     - ``DERIV``
+     - RW
+     - 0x00001CE3
+     - derivative tap
+   * - 0x0A4
+     - ``CONF_MAP``
+     - RW
+     - 0x00000800
+     - confidence gain
+   * - 0x0A8
+     - ``AXI_ATTR``
+     - RW
+     - 0x00000303
+     - AXI cache and protection attributes
+   * - 0x100
+     - ``CQ_TAG``
+     - RO
+     - 0
+     - head record, tag
+   * - 0x104
+     - ``CQ_STATUS``
+     - RO
+     - 0
+     - head record, outcome and flags
+   * - 0x108
+     - ``CQ_PASSES``
+     - RO
+     - 0
+     - head record, passes per level
+   * - 0x10C
+     - ``CQ_CYCLES``
+     - RO
+     - 0
+     - head record, job cycles
+   * - 0x110
+     - ``CQ_RD_BYTES``
+     - RO
+     - 0
+     - head record, AXI bytes read
+   * - 0x114
+     - ``CQ_WR_BYTES``
+     - RO
+     - 0
+     - head record, AXI bytes written
+   * - 0x118
+     - ``CQ_CLAMPED``
+     - RO
+     - 0
+     - head record, clamped warp samples
+
+Every other address is unmapped. The BUILD reset values are those of the
+default build. Registers from 0x040 to 0x06C are the descriptor registers, and
+registers from 0x080 to 0x0A8 are the job configuration registers.
+
+Control and status fields
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``BUILD_STAGES``
+     - 7:0
+     - ``STAGES``
+     - stages in the chain
+   * -
+     - 31:16
+     - ``CHAIN_W``
+     - line length of the chain, pixels
+   * - ``BUILD_LINES``
+     - 15:0
+     - ``LINE_W``
+     - level-1 line length, pixels
+   * -
+     - 31:16
+     - ``MAX_WIDTH``
+     - largest level-0 width, ``2 * LINE_W``
+   * - ``BUILD_OPTIONS``
+     - 0
+     - ``SPAD``
+     - scratchpad built in
+   * -
+     - 1
+     - ``POST``
+     - median and confidence built in
+   * -
+     - 2
+     - ``TRI``
+     - three-frame mode built in
+   * - ``CMD``
+     - 0
+     - ``PUSH``
+     - append the descriptor and job configuration registers to the
+       descriptor queue
+   * -
+     - 1
+     - ``POP``
+     - remove the head completion record
+   * -
+     - 2
+     - ``ABORT``
+     - abort the running job and empty the descriptor queue
+   * -
+     - 3
+     - ``ERR_CLEAR``
+     - clear the error and leave the halt
+   * - ``STATUS``
+     - 0
+     - ``BUSY``
+     - a job runs, from the cycle its descriptor is taken until its record
+       enters the completion queue
+   * -
+     - 1
+     - ``HALTED``
+     - an error is held, from the failing response or check until
+       ``CMD.ERR_CLEAR``, and the engine takes no descriptor
+   * -
+     - 2
+     - ``DRAINED``
+     - no AXI transaction is outstanding and no W beat is owed
+   * -
+     - 3
+     - ``ABORTING``
+     - an abort or error drain is in progress
+   * -
+     - 7:4
+     - ``DQ_COUNT``
+     - descriptors waiting, 0 to 8 (the running job is not counted)
+   * -
+     - 11:8
+     - ``CQ_COUNT``
+     - completion records waiting, 0 to 8
+   * - ``STICKY``
+     - 0
+     - ``OVERFLOW``
+     - a push was dropped because the descriptor queue was full
+   * -
+     - 1
+     - ``STRAY``
+     - a stray R beat or B response was discarded
+   * - ``IRQ_RAW``, ``IRQ_EN``, ``IRQ_STATUS``
+     - 0
+     - ``DONE``
+     - a record with outcome done entered the completion queue
+   * -
+     - 1
+     - ``ERROR``
+     - a record with outcome error entered the completion queue
+   * -
+     - 2
+     - ``ABORTED``
+     - a record with outcome aborted entered the completion queue
+   * -
+     - 3
+     - ``OVERFLOW``
+     - a push was dropped
+   * -
+     - 4
+     - ``STRAY``
+     - a stray response was discarded
+   * - ``ERR_STATUS``
+     - 7:0
+     - ``CODE``
+     - error code (table below)
+   * -
+     - 11:8
+     - ``CHANNEL``
+     - channel and AXI ID of an AXI error
+   * -
+     - 13:12
+     - ``RESP``
+     - RRESP or BRESP of an AXI error
+   * -
+     - 31
+     - ``VALID``
+     - an error is held
+   * - ``DESC_FLAGS``
+     - 0
+     - ``SEQ_START``
+     - run the job as a sequence start
+   * -
+     - 1
+     - ``PREV_VALID``
+     - the previous pyramids are valid whatever the record says
+
+``IRQ_STATUS`` is ``IRQ_RAW & IRQ_EN``. ``irq`` is driven from a flop and
+follows the OR of ``IRQ_STATUS`` one cycle later. ``ERR_STATUS`` and
+``ERR_ADDR`` hold the first error until ``CMD.ERR_CLEAR``. ``CHANNEL``,
+``RESP`` and ``ERR_ADDR`` are zero for a descriptor error. ``ERR_CLEAR`` clears
+``ERR_STATUS``, ``ERR_ADDR`` and ``HALTED`` together. Write it only once the
+record of the failing job is in the completion queue (``STATUS.BUSY`` clear),
+because an error response still arriving in the drain can be captured again.
+
+Job configuration fields
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``SIZE``
+     - 11:0
+     - ``WIDTH``
+     - level-0 width W0, pixels
+   * -
+     - 27:16
+     - ``HEIGHT``
+     - level-0 height H0, pixels
+   * - ``MODE``
+     - 2:0
+     - ``LEVELS``
+     - flow levels NL, 1 to 4
+   * -
+     - 4
+     - ``TRI``
+     - three-frame mode
+   * - ``CAPS``
+     - 7:0, 15:8, 23:16, 31:24
+     - ``L1`` to ``L4``
+     - pass cap of levels 1 to 4
+   * - ``THRESH``
+     - 15:0
+     - ``VALUE``
+     - early-stop threshold, 2^-16 pixel per pixel
+   * - ``BUDGET``
+     - 31:0
+     - ``CYCLES``
+     - cycle budget of the job, 0 disables the deadline
+   * - ``ALPHA2``
+     - 15:0
+     - ``VALUE``
+     - alpha squared, unsigned, in 10-bit intensity units
+   * - ``PYR_KERNEL``
+     - 8:0
+     - ``K0``
+     - centre tap of the five-tap pyramid kernel
+   * -
+     - 23:16
+     - ``K1``
+     - inner taps
+   * -
+     - 31:24
+     - ``K2``
+     - outer taps
+   * - ``PREFILTER``
+     - 15:0
+     - ``P0``
+     - centre tap of the three-tap prefilter, Q2.14
+   * -
+     - 31:16
+     - ``P1``
+     - outer taps, Q2.14
+   * - ``DERIV``
+     - 15:0
+     - ``D1``
+     - derivative tap, Q2.14
+   * - ``CONF_MAP``
+     - 15:0
+     - ``GAIN``
+     - confidence gain, Q8.8
+   * - ``AXI_ATTR``
+     - 3:0
+     - ``ARCACHE``
+     - ``ARCACHE`` of every read burst
+   * -
+     - 6:4
+     - ``ARPROT``
+     - ``ARPROT`` of every read burst
+   * -
+     - 11:8
+     - ``AWCACHE``
+     - ``AWCACHE`` of every write burst
+   * -
+     - 14:12
+     - ``AWPROT``
+     - ``AWPROT`` of every write burst
+
+A pass is one trip through the chain, so a cap of P passes allows
+``P * STAGES`` iterations. The cap in iterations is at most 512, which gives at
+most ``512 / STAGES`` passes (16 in the default build). A cap of 0 replaces the
+solve at that level by a ZERO pass, which only propagates the coarser flow. The
+reset value of ``CAPS`` gives 128, 256, 512 and 512 iterations from level 1 to
+level 4.
+
+The other reset values are the defaults of the Datapath arithmetic chapter
+(section Formats): alpha squared 1600, kernel 102, 63, 14, prefilter 9014 and
+3685, derivative 7395 and gain 8.0. AXI reads and writes default to
+``AxCACHE = 3`` and ``AxPROT = 0``.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+The descriptor queue holds eight entries. ``CMD.PUSH`` captures all descriptor
+and job configuration registers into the tail entry in one cycle, so a register
+written after the push affects only jobs pushed later. A push to a full queue
+is dropped. The write then returns ``PSLVERR`` and sets ``STICKY.OVERFLOW`` and
+``IRQ_RAW.OVERFLOW``, and the queue is unchanged. Fullness is judged on the
+queue as it was before the push, even if the engine takes an entry in the same
+cycle.
+
+The engine takes the head entry when no job runs, no abort is in progress,
+``STATUS.HALTED`` is clear and the completion queue has room for the record of
+the job. That cycle is the job start.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+The completion queue holds eight records in completion order. The ``CQ_*``
+registers show the head record, or zeros when the queue is empty.
+``CMD.POP`` removes the head, and a pop of an empty queue is ignored. Because
+the engine starts a job only when the queue has room, no record is ever lost.
+If you never pop, the engine stops after eight records, and later pushes fill
+the descriptor queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``CQ_TAG``
+     - 31:0
+     -
+     - ``DESC_TAG`` of the job
+   * - ``CQ_STATUS``
+     - 1:0
+     - ``OUTCOME``
+     - 0 done, 1 error, 2 aborted
+   * -
+     - 2
+     - ``SEQ_START``
+     - the job ran as a sequence start
+   * -
+     - 3
+     - ``NO_FLOW``
+     - no flow plane was written
+   * -
+     - 4
+     - ``DEADLINE``
+     - the budget ended the job early
+   * -
+     - 7:5
+     - ``DL_LEVEL``
+     - level of the pass the deadline refused
+   * -
+     - 11:8
+     - ``EARLY``
+     - bit l-1 set when level l stopped early
+   * -
+     - 23:16
+     - ``DL_PASS``
+     - passes already run at ``DL_LEVEL`` when the deadline hit
+   * -
+     - 31:24
+     - ``ERR_CODE``
+     - error code of an error outcome, 0 otherwise
+   * - ``CQ_PASSES``
+     - 7:0, 15:8, 23:16, 31:24
+     - ``L1`` to ``L4``
+     - passes run at levels 1 to 4
+   * - ``CQ_CYCLES``
+     - 31:0
+     -
+     - cycles from job start to the last write response of the job
+   * - ``CQ_RD_BYTES``
+     - 31:0
+     -
+     - AXI bytes read, 32 for every R beat accepted
+   * - ``CQ_WR_BYTES``
+     - 31:0
+     -
+     - AXI bytes written, counting bytes with ``WSTRB`` set
+   * - ``CQ_CLAMPED``
+     - 31:0
+     -
+     - warp samples clamped into the rows of the line cache
+
+The passes counted per level are SOLVE0, SOLVE and FINAL. PYR, GRAD, PROP and
+ZERO passes are not counted. Bytes read include beats discarded after an error
+or abort and exclude stray beats. Scratchpad traffic is not counted. The
+clamped count covers both warped frames of every pass that warps (SOLVE0 and
+GRAD), as defined in the Datapath arithmetic chapter (section Warp).
+
+Every field of a done record is defined as above. For an error or aborted
+record only ``CQ_TAG``, ``OUTCOME`` and ``ERR_CODE`` are defined. The other
+fields show the work done up to the end of the drain and serve only as
+information.
+
+Memory formats
+--------------
+
+Pixels are stored little-endian, pixel x of row y at
+``base + y * stride + x * bytes_per_pixel``. The arithmetic of each format is
+given in the Datapath arithmetic chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Bytes per pixel
+     - Layout
+   * - Level-0 luma
+     - 2
+     - unsigned 10 bits in bits 9:0, bits 15:10 ignored
+   * - Pyramid luma, levels 1 to 4
+     - 2
+     - unsigned Q10.6
+   * - Flow (output flow, level flow F)
+     - 4
+     - u in bits 15:0, v in bits 31:16, signed Q9.6 pixels of that level
+   * - Residual du
+     - 4
+     - u in bits 15:0, v in bits 31:16, signed Q4.11
+   * - Gradient record G
+     - 8
+     - Ix in 15:0, Iy in 31:16, It in 47:32 (signed Q10.5), R in 63:48 with
+       mantissa m in bits 10:0 and exponent E in bits 15:11 of R
+   * - Confidence
+     - 1
+     - unsigned, 255 for an exact fit of the brightness-constancy equation
+
+In two-frame mode the flow at pixel (x, y) of level 1 points from the previous
+frame (``PREV_BASE``) to the new frame (``IN_BASE``). Level 1 has half the
+input resolution in each direction, so the output of a 1920 x 1080 input is
+960 x 540 vectors in units of level-1 pixels. In three-frame mode the flow
+belongs to the middle frame (``PREV_BASE``) and points towards the new frame.
+
+Memory layout
+-------------
+
+Level sizes are ``W(l) = (W(l-1) + 1) >> 1`` and ``H(l) = (H(l-1) + 1) >> 1``,
+starting from W(0) = W0 and H(0) = H0. Strides are rounded up to 32 bytes.
+
+.. code-block:: text
+
+   luma_stride(w) = roundup(2 * w, 32)
+   flow_stride(w) = roundup(4 * w, 32)
+   grad_stride(w) = roundup(8 * w, 32)
+
+A pyramid holds levels 1 to NL back to back, each with ``luma_stride(W(l))``.
+The work buffer holds, for each level 1 to NL, a G plane, a du plane and a
+second du plane, each with its stride.
+
+.. code-block:: text
+
+   pyramid_level_offset(1) = 0
+   pyramid_level_offset(l + 1) = pyramid_level_offset(l) + luma_stride(W(l)) * H(l)
+   pyramid_bytes(NL) = pyramid_level_offset(NL + 1)
+
+   block(l) = H(l) * (grad_stride(W(l)) + 2 * flow_stride(W(l)))
+   work_grad_offset(l) = block(1) + ... + block(l - 1)
+   work_du_offset(l) = work_grad_offset(l) + H(l) * grad_stride(W(l))
+   work_du2_offset(l) = work_du_offset(l) + H(l) * flow_stride(W(l))
+   work_bytes(NL) = block(1) + ... + block(NL)
+
+The helpers ``rtm_pyramid_bytes`` and ``rtm_work_bytes`` in
+``include/rtm_regs.h`` compute these sizes. Allocate the buffers of a job as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Base
+     - Bytes to allocate
+     - Access
+   * - Level 0 of the new frame
+     - ``IN_BASE``
+     - ``IN_STRIDE * H0``
+     - read
+   * - Pyramid of the new frame
+     - ``PYR_BASE``
+     - ``pyramid_bytes(NL)``
+     - written by PYR
+   * - Previous pyramids
+     - ``PREV_BASE``, ``PREV2_BASE``
+     - ``pyramid_bytes(NL)`` each
+     - read
+   * - Work buffer
+     - ``WORK_BASE``
+     - ``work_bytes(NL)``
+     - read and written
+   * - Output flow
+     - ``FLOW_BASE``
+     - ``FLOW_STRIDE * H(1)``
+     - written, ``4 * W(1)`` bytes a row
+   * - Confidence
+     - ``CONF_BASE``
+     - ``CONF_STRIDE * H(1)``
+     - written with the post option, ``W(1)`` bytes a row
+
+A job writes only inside its pyramid at ``PYR_BASE``, its work buffer and the
+rows of its output planes. The work buffer needs no initial contents, and its
+contents between jobs are undefined. A level's flow F(l) is written over its du
+plane, which is where the next finer level reads it. Keep two pyramid buffers
+(three in three-frame mode) and rotate them, so that the ``PYR_BASE`` of one job
+becomes the ``PREV_BASE`` of the next.
+
+Worked example
+~~~~~~~~~~~~~~
+
+For a 1920 x 1080 input with four levels the buffers are as follows. The
+figures here and in the next section were computed from the formulas above by
+``scripts/check_regs.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Size
+     - Pyramid offset
+     - Work G offset
+     - Work du offset
+     - Work du2 offset
+     - Work block
+   * - 1
+     - 960 x 540
+     - 0
+     - 0
+     - 4,147,200
+     - 6,220,800
+     - 8,294,400
+   * - 2
+     - 480 x 270
+     - 1,036,800
+     - 8,294,400
+     - 9,331,200
+     - 9,849,600
+     - 2,073,600
+   * - 3
+     - 240 x 135
+     - 1,296,000
+     - 10,368,000
+     - 10,627,200
+     - 10,756,800
+     - 518,400
+   * - 4
+     - 120 x 68
+     - 1,360,800
+     - 10,886,400
+     - 10,951,680
+     - 10,984,320
+     - 130,560
+
+The pyramid takes 1,378,208 bytes and the work buffer 11,016,960 bytes. Level 4
+rows of 120 luma pixels are padded from 240 to 256 bytes. The output flow plane
+needs at least 2,073,600 bytes (``FLOW_STRIDE = 3840``) and the confidence
+plane at least 518,400 bytes (``CONF_STRIDE = 960``).
+
+Scratchpad
+~~~~~~~~~~
+
+In builds with the scratchpad, the G and du planes of levels 3 and 4 are placed
+in the 512 KiB scratchpad instead of the work buffer. Level 4 G is at offset
+0, followed by level 4 du, level 3 G and level 3 du, each plane with the same
+stride as in memory. At 1920 x 1080 this takes 486,720 bytes (level 4 G at 0,
+du at 65,280, level 3 G at 97,920, du at 357,120). The work buffer regions of
+those planes are then left untouched, but you must still allocate the full
+work buffer. The second du plane of a striped level 3 or 4 always stays in the
+work buffer at ``work_du2_offset``, and never in the scratchpad. If the four
+planes of a taller input do not fit in the scratchpad, levels 3 and 4 stay in
+the work buffer. This only changes the AXI traffic of the job.
+
+Job behaviour
+-------------
+
+Passes
+~~~~~~
+
+A job is a list of passes that never overlap. A pass streams one level once,
+and the next pass starts only after every write response of the previous pass
+has returned. Every job starts with a PYR pass that builds levels 1 to NL of
+the new frame. Flow is then solved from the coarsest level NL down to level 1.
+Reads and writes of each pass are listed below. F(l+1) is read from the du
+plane of level l+1. At the coarsest level it is not read, and the propagated
+flow U is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass (code)
+     - Reads
+     - Writes
+   * - PYR (0)
+     - level 0 at ``IN_BASE``
+     - levels 1 to NL at ``PYR_BASE``
+   * - SOLVE0 (1)
+     - level l of ``PREV_BASE`` (unwarped) and ``PYR_BASE`` (warped at
+       x + U), of ``PREV2_BASE`` (warped at x - U) in three-frame mode, and
+       F(l+1)
+     - G(l) and du(l), after ``STAGES`` iterations from du = 0
+   * - SOLVE (2)
+     - du(l), G(l)
+     - du(l) in place, after ``STAGES`` more iterations (the other du plane
+       at a striped level)
+   * - FINAL (3)
+     - du(l), G(l), F(l+1)
+     - at level 1 the output flow and confidence, otherwise F(l) over du(l)
+   * - PROP (4)
+     - du(l), F(l+1), and G(1) at level 1
+     - as FINAL, without iterating
+   * - ZERO (5)
+     - F(l+1)
+     - as FINAL with du = 0 and confidence 0
+   * - GRAD (6)
+     - as SOLVE0
+     - G(l) only (striped levels)
+
+At level 1 the output flow is the 3x3 median of F with the post option and F
+itself without it. Without the post option no confidence plane is written.
+
+With a cap of P passes, an unstriped level runs this list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cap
+     - Passes
+   * - 0
+     - ZERO
+   * - 1
+     - SOLVE0, PROP
+   * - P of 2 or more
+     - SOLVE0, P - 2 SOLVE passes, FINAL
+
+The last pass of a cap is fused into FINAL because it is known to be last in
+advance, so a capped level never pays for an extra pass.
+
+Early stop
+~~~~~~~~~~
+
+After every SOLVE0 and SOLVE pass, the engine tests the change sum of the last
+stage of the chain against the rule of the Datapath arithmetic chapter
+(section Change accumulator), ``sum * 32 < THRESH * W(l) * H(l)``. The test is
+made after the first pass too, because SOLVE0 iterates, and after the last pass
+of a level with a cap of 1 or a striped level, but never after FINAL. When the
+test succeeds, the level's bit in ``CQ_STATUS.EARLY`` is set, no further solve
+pass runs at that level, and a PROP pass writes F(l). A ``THRESH`` of 0 never
+stops.
+
+Sequence start
+~~~~~~~~~~~~~~
+
+The engine keeps a record of the last completed PYR pass, or of the last two
+when the newer one belongs to a three-frame job. Each entry holds the pyramid
+base, W0, H0 and the number of levels built. A PYR that completes in a
+three-frame job moves the recent entry to the older place and records itself
+as the recent one. A PYR that completes in a two-frame job leaves only itself
+in the record. Reset, abort and every error clear both entries.
+
+A job runs as a sequence start when ``DESC_FLAGS.SEQ_START`` is set, or, unless
+``DESC_FLAGS.PREV_VALID`` is set, when its previous pyramids do not match the
+record. ``PREV_BASE``, and in three-frame mode also ``PREV2_BASE``, must
+each match an entry of the record. An entry matches when its base is equal,
+its W0 and H0 equal those of the job, and it has at least as many levels as
+the job. A sequence
+start runs PYR only and completes as done with ``SEQ_START`` and ``NO_FLOW``
+set and no pass counted.
+
+The first job after reset is therefore a sequence start, and so are the first
+two in three-frame mode. Set ``PREV_VALID`` when you know that the previous
+pyramids in memory are valid although the record does not show them, for
+example after a reset of the block alone.
+
+Column stripes
+~~~~~~~~~~~~~~
+
+A level wider than ``CHAIN_W`` is solved in column stripes. With
+``C = CHAIN_W - 2 * STAGES``, stripe s owns the core columns from ``s * C`` to
+``min((s + 1) * C, W) - 1`` and reads the columns from ``max(0, s * C - STAGES)``
+to ``min(W, (s + 1) * C + STAGES) - 1``. Stripes run from left to right over
+all rows, and only core columns are written. The core columns come out
+bit-identical to an unstriped solve.
+
+A striped level with a cap of P runs a GRAD pass, P SOLVE passes and a PROP
+pass. GRAD writes G(l) without iterating and is not counted. The first SOLVE
+pass starts from du = 0 without reading du. Because the halo of a stripe reads
+columns that the stripe to its left has already written in the same pass, the
+SOLVE passes alternate between two du planes. Odd passes write du(l) and even
+passes write the second du plane, each reading the plane the previous pass
+wrote. PROP reads the plane written last and writes F(l) over du(l). A cap of 0
+gives a ZERO pass, as at an unstriped level. The default and ``make pnr``
+builds never stripe.
+
+Deadline
+~~~~~~~~
+
+A cycle counter T runs from job start. A ``BUDGET`` of 0 disables the
+deadline. PYR always runs. Before launching any later pass P, the engine
+checks
+
+.. code-block:: text
+
+   T + N(P) + R(after P) <= BUDGET
+
+N(P) is the larger of the nominal length of P and the measured length of the
+last pass of the same kind at the same level in the current job. Measurements
+are cleared at job start, and a measured length runs from launch to the last
+write response. R(after P) is the nominal length of the write-out from the
+state that P leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Write-out
+   * - du(l) exists but F(l) does not (after SOLVE0 or SOLVE)
+     - PROP at level l, then ZERO at each level from l - 1 to 1
+   * - F(l) exists (after FINAL, PROP or ZERO at level l)
+     - ZERO at each level from l - 1 to 1
+   * - F(l+1) exists and level l has no du (before its first pass, or after
+       GRAD)
+     - ZERO at each level from l to 1
+   * - No level has produced flow
+     - nothing
+
+When the check fails, the engine launches that write-out at once, without
+further checks or early-stop tests. The record then has ``DEADLINE`` set,
+``DL_LEVEL`` is the level of the refused pass, and ``DL_PASS`` is the number of
+passes counted at that level so far. A job cut before any flow existed writes
+no flow plane and sets ``NO_FLOW``. Confidence is 0 in every pixel written by a
+ZERO pass.
+
+The sequencer uses these nominal lengths for a pass at a level of width W and
+height H.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Nominal length, cycles
+   * - SOLVE0, SOLVE, FINAL
+     - ``W * H + STAGES * (W + 17) + 1024``
+   * - SOLVE at a striped level
+     - ``1024`` plus, for each stripe of read width Ws,
+       ``Ws * H + STAGES * (Ws + 17)``
+   * - PROP, ZERO, GRAD
+     - ``W * H + 1024``
+   * - PYR
+     - ``ceil(W0 * H0 / 4) + 1024``, never checked
+
+The general form is ``W * H + H * B + F`` with no per-row overhead (B = 0). The
+fill F of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage,
+with a stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline
+fill. Other passes have a fill of 1,024 cycles.
+
+Every launched pass leaves room for its own write-out, and the only unchecked
+pass, PYR, is shorter than the longest level-1 pass. A job therefore completes
+within ``BUDGET`` plus the longest level-1 pass, which is 550,688 cycles at
+1920 x 1080 in the default build. The bound assumes that memory sustains the
+pass rates, which the required memory model does with 200 cycles of latency
+and 30% random stalls. With slower memory the measured lengths raise N(P), but
+the first pass of each kind at a level can still overrun.
+
+Descriptor validation and errors
+--------------------------------
+
+At job start the engine checks the descriptor in the order of the table and
+stops at the first failure. A failing job runs no pass, writes nothing and
+completes with outcome error and the code in ``CQ_STATUS.ERR_CODE`` and
+``ERR_STATUS``. W(l) and H(l) are the level sizes defined under Memory layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - The job fails when
+   * - 0x01
+     - ``SIZE``
+     - W0 or H0 is 0, W0 is greater than ``2 * LINE_W``, or, when
+       ``LEVELS`` is 1 to 4, W(l) or H(l) is below 4 for any level l from 1 to
+       ``LEVELS``
+   * - 0x02
+     - ``LEVELS``
+     - ``LEVELS`` is 0 or greater than 4
+   * - 0x03
+     - ``ALIGN``
+     - one of ``IN_BASE``, ``PYR_BASE``, ``PREV_BASE``, ``WORK_BASE``,
+       ``FLOW_BASE``, ``PREV2_BASE`` (with ``TRI``) or ``CONF_BASE`` (post
+       option built) is not a multiple of 32, one of ``IN_STRIDE``,
+       ``FLOW_STRIDE`` or ``CONF_STRIDE`` (post option built) is not a
+       multiple of 32, ``IN_STRIDE < 2 * W0``, ``FLOW_STRIDE < 4 * W(1)``, or
+       ``CONF_STRIDE < W(1)`` with the post option built
+   * - 0x04
+     - ``CAP``
+     - any of the four cap fields, including those of unused levels, is
+       greater than ``512 / STAGES``
+   * - 0x05
+     - ``MODE``
+     - ``TRI`` is set in a build without three-frame mode
+   * - 0x06
+     - ``KERNEL``
+     - ``K0 + 2 * K1 + 2 * K2`` is not 256, or ``P0 + 2 * P1`` is not 16384
+   * - 0x07
+     - ``ALPHA``
+     - ``ALPHA2`` is 0
+   * - 0x10
+     - ``AXI_READ``
+     - an R beat returned SLVERR or DECERR
+   * - 0x11
+     - ``AXI_WRITE``
+     - a B response returned SLVERR or DECERR
+
+On an AXI error ``ERR_STATUS`` also holds the channel and the response, and
+``ERR_ADDR`` holds the start address of the failing burst. The engine issues
+no further AR or AW, accepts every outstanding R beat and B response, sends the
+W beats of every issued AW (with ``WSTRB`` zero where the data is gone),
+clears the datapath and then pushes the record. Every error, a descriptor
+error included, clears the previous-pyramid record and halts the engine
+(``STATUS.HALTED``) until ``CMD.ERR_CLEAR``. While halted, the engine takes no
+descriptor, but pushes are still accepted.
+
+The engine does not check that buffers lie below 4 GiB or that the buffers of
+a job are disjoint. You must allocate them that way, because the result is
+otherwise undefined.
+
+Abort
+-----
+
+``CMD.ABORT`` stops the running job at once and launches no further pass.
+``STATUS.ABORTING`` is set while the DMA drains as it does after an AXI error.
+The engine then clears the datapath and pushes a record with outcome aborted
+for the running job, if there was one. The abort also empties the descriptor
+queue, and the dropped jobs get no record. It clears the previous-pyramid
+record. Descriptors pushed after the abort write are kept and run once the
+abort is complete. An abort does not clear ``STATUS.HALTED``.
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``, and one cycle low is enough.
+While it is low, ``s_apb_pready``, ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` are low, so no
+port accepts or offers a transfer. Reset returns every register to its reset
+value, empties both queues, clears the error state, the halt, the sticky bits
+and the previous-pyramid record, and stops any job without a completion record.
+The contents of memory buffers are left as they are. You can start an APB
+access in the first cycle after ``rst_n`` rises.
+
+AXI has no way to cancel a transaction. While the engine has transactions
+outstanding, the interconnect and the memory behind it must be reset together
+with the block. To reset the block alone, write ``CMD.ABORT`` first and wait
+until ``STATUS.ABORTING`` is clear and ``STATUS.DRAINED`` is set. As a guard,
+the engine accepts and discards any R beat or B response whose ID has nothing
+outstanding, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY``. A stray response
+never reaches a data buffer or a counter.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - SOLVE and FINAL read du(l) and write du(l) or F(l) at the same
+       addresses in one pass
+     - Every word is read before it is overwritten, because a row leaves the
+       chain only after the rows below it were read, and its write is issued
+       only after that.
+   * - PROP writes F(l) over the du(l) it reads
+     - Safe, because each F word is computed from the du word at the same
+       address, so its write follows the read.
+   * - A pass reads what the previous pass wrote
+     - Ordered, because a pass starts only after every read and every write
+       response of the previous pass has completed.
+   * - Stripes of one pass read halo columns that another stripe writes
+     - The two du planes alternate between passes, so a stripe never reads a
+       column written in the same pass.
+   * - DMA channels meet on one scratchpad bank
+     - Each bank arbitrates round-robin between channels. The order between
+       channels is free, and each channel's accesses stay in order. The
+       planes of one pass never overlap, so the order does not change data.
+   * - R beats and B responses of several IDs
+     - Any interleaving between IDs is accepted. Each ID is in order, as AXI
+       requires.
+   * - APB writes to descriptor or job configuration registers while a job
+       runs
+     - They affect only jobs pushed later.
+   * - A push to a full descriptor queue
+     - Dropped with ``PSLVERR``, ``STICKY.OVERFLOW`` and ``IRQ_RAW.OVERFLOW``.
+       The queue is judged as it was before the push.
+   * - ``CMD.ABORT`` while the running job completes
+     - If the job's record has already entered the completion queue, the
+       abort finds no job. It only empties the descriptor queue and clears
+       the pyramid record, and the job keeps its record. Otherwise the job's
+       record says aborted.
+   * - ``CMD.ABORT`` in the cycle the engine takes a descriptor
+     - The job either leaves the queue with the others and gets no record,
+       or starts and completes as aborted. It never runs to completion.
+   * - An AXI error during an abort drain
+     - The record says aborted. ``ERR_STATUS`` still captures the first
+       error, and the engine halts.
+   * - ``CMD.ABORT`` while idle or halted
+     - The descriptor queue is emptied and the pyramid record cleared. No
+       record is pushed and ``HALTED`` is unchanged.
+   * - A completion while software pops
+     - The pop removes the head that software read. A record arriving in the
+       same cycle is appended behind it and never lost, because the engine
+       reserved room at job start. A pop of an empty queue in that cycle is
+       ignored and the new record stays.
+   * - Push and pop
+     - Two commands never collide, because the APB port carries one access at
+       a time. One ``CMD`` write can carry several bits. ``PUSH`` and ``POP``
+       then act on their own queues. With ``ABORT`` in the same write,
+       ``PUSH`` is ignored without error.
+   * - An event and a write-1-to-clear of the same bit in one cycle
+     - The bit stays set.
+   * - Several errors in one job
+     - Only the first is held in ``ERR_STATUS`` and ``ERR_ADDR``.
+   * - ``CMD.ERR_CLEAR`` while no error is held
+     - No effect.
+   * - ``CMD.ERR_CLEAR`` during the drain that follows an error
+     - Not allowed. The error can be captured again, and the engine may or
+       may not halt after the record.

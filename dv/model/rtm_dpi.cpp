@@ -1,0 +1,478 @@
+// Rotuma-OFA model DPI-C layer
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <unordered_map>
+
+#include "rtm_model.h"
+
+namespace {
+
+const char* const kPassNames[] = {"PYR", "SOLVE0", "SOLVE", "FINAL", "PROP", "ZERO", "GRAD", "?"};
+
+// Byte memory in 64 KiB pages, zero where never written
+class SparseMemory {
+ public:
+  void clear() {
+    pages_.clear();
+    cached_index_ = ~0u;
+    cached_ = nullptr;
+  }
+
+  void read(uint32_t addr, uint32_t size, uint8_t* out) {
+    while (size) {
+      const uint32_t offset = addr & kPageMask;
+      const uint32_t chunk = std::min(size, kPageSize - offset);
+      const uint8_t* page = find(addr >> kPageBits, false);
+      if (page) {
+        std::memcpy(out, page + offset, chunk);
+      } else {
+        std::memset(out, 0, chunk);
+      }
+      addr += chunk;
+      out += chunk;
+      size -= chunk;
+    }
+  }
+
+  void write(uint32_t addr, const uint8_t* data, uint32_t size) {
+    while (size) {
+      const uint32_t offset = addr & kPageMask;
+      const uint32_t chunk = std::min(size, kPageSize - offset);
+      std::memcpy(find(addr >> kPageBits, true) + offset, data, chunk);
+      addr += chunk;
+      data += chunk;
+      size -= chunk;
+    }
+  }
+
+  void write_byte(uint32_t addr, uint8_t value) { find(addr >> kPageBits, true)[addr & kPageMask] = value; }
+
+ private:
+  static constexpr uint32_t kPageBits = 16;
+  static constexpr uint32_t kPageSize = 1u << kPageBits;
+  static constexpr uint32_t kPageMask = kPageSize - 1;
+
+  uint8_t* find(uint32_t index, bool create) {
+    if (index == cached_index_) return cached_;
+    auto it = pages_.find(index);
+    if (it == pages_.end()) {
+      if (!create) return nullptr;
+      std::unique_ptr<uint8_t[]> page(new uint8_t[kPageSize]());
+      it = pages_.emplace(index, std::move(page)).first;
+    }
+    cached_index_ = index;
+    cached_ = it->second.get();
+    return cached_;
+  }
+
+  std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> pages_;
+  uint32_t cached_index_ = ~0u;
+  uint8_t* cached_ = nullptr;
+};
+
+struct LoggedWrite {
+  uint32_t addr;
+  uint32_t strb;
+  uint8_t data[32];
+};
+
+struct DpiState {
+  rtm::Build build;
+  std::unique_ptr<rtm::Engine> engine{new rtm::Engine(rtm::Build())};
+  SparseMemory memory;
+  std::vector<LoggedWrite> log;
+};
+
+DpiState& state() {
+  static DpiState instance;
+  return instance;
+}
+
+rtm::MemRead memory_reader() {
+  return [](uint32_t addr, uint32_t size, uint8_t* out) { state().memory.read(addr, size, out); };
+}
+
+// Row-exact plane for the buffer check
+struct Region {
+  uint32_t base, stride, row_bytes, rows;
+  bool contains(uint32_t addr) const {
+    const uint64_t offset = uint64_t(addr) - base;
+    if (addr < base || offset >= uint64_t(stride) * rows) return false;
+    return offset % stride < row_bytes;
+  }
+};
+
+std::vector<Region> job_regions(const rtm::Build& build, const rtm::JobCfg& cfg) {
+  std::vector<Region> regions;
+  regions.push_back({cfg.pyr_base, 1, 1, rtm::pyramid_bytes(cfg.width, cfg.height, cfg.levels)});
+  regions.push_back({cfg.work_base, 1, 1, rtm::work_bytes(cfg.width, cfg.height, cfg.levels)});
+  const uint32_t w1 = uint32_t(rtm::level_width(cfg.width, 1));
+  const uint32_t h1 = uint32_t(rtm::level_height(cfg.height, 1));
+  regions.push_back({cfg.flow_base, cfg.flow_stride, 4 * w1, h1});
+  if (build.post_en) regions.push_back({cfg.conf_base, cfg.conf_stride, w1, h1});
+  return regions;
+}
+
+// One expected beat: which pass, plane and row it comes from
+struct ExpectedBeat {
+  uint32_t addr;
+  uint32_t order;
+  uint32_t pass;
+  uint32_t plane;
+  uint32_t row;
+  uint32_t column;  // byte offset of the beat in its row
+};
+
+class Checker {
+ public:
+  Checker(const rtm::JobCfg& cfg, const rtm::JobResult* result) : cfg_(cfg), result_(result) {}
+
+  int mismatches() const { return count_; }
+
+  // Keep the first ten messages until the check is chosen
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    count_++;
+    if (count_ > 10) return;
+    char text[256];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    messages_.push_back(text);
+  }
+
+  const std::vector<std::string>& messages() const { return messages_; }
+
+  void print() const {
+    for (const std::string& text : messages_) std::printf("rtm_dpi_job_check: tag %u: %s\n", cfg_.tag, text.c_str());
+  }
+
+  void field(const char* name, long long expect, long long seen) {
+    if (expect != seen) fail("completion %s expected %lld seen %lld", name, expect, seen);
+  }
+
+  // Pixel size of a written plane from the routing of its pass
+  static uint32_t pixel_bytes(const rtm::PassResult& pass, uint32_t plane_index) {
+    if (pass.kind == 0) return 2;
+    if ((pass.kind == 1 || pass.kind == 6) && plane_index == 0) return 8;
+    if (pass.level == 1 && pass.kind >= 3 && pass.kind <= 5 && plane_index == 1) return 1;
+    return 4;
+  }
+
+  void describe(const ExpectedBeat& beat, uint32_t byte, char* text, size_t size) const {
+    const rtm::PassResult& pass = result_->passes[beat.pass];
+    const rtm::PlaneWrite& plane = pass.writes[beat.plane];
+    const uint32_t bpp = pixel_bytes(pass, beat.plane);
+    std::snprintf(text, size, "pass %u (%s level %d) plane %u at 0x%08x pixel (%u, %u)", beat.pass,
+                  kPassNames[std::min(pass.kind, 7)], pass.level, beat.plane, plane.base,
+                  (beat.column + byte) / bpp, beat.row);
+  }
+
+  void compare_writes(const std::vector<LoggedWrite>& log) {
+    // List every expected AXI beat in write order
+    std::vector<ExpectedBeat> expected;
+    uint32_t order = 0;
+    for (uint32_t p = 0; p < result_->passes.size(); p++) {
+      const rtm::PassResult& pass = result_->passes[p];
+      for (uint32_t k = 0; k < pass.writes.size(); k++) {
+        const rtm::PlaneWrite& plane = pass.writes[k];
+        if (plane.spad) continue;
+        for (uint32_t y = 0; y < plane.rows; y++) {
+          for (uint32_t column = 0; column < plane.row_bytes; column += 32) {
+            expected.push_back({plane.base + y * plane.stride + column, order++, p, k, y, column});
+          }
+        }
+      }
+    }
+    std::stable_sort(expected.begin(), expected.end(),
+                     [](const ExpectedBeat& a, const ExpectedBeat& b) { return a.addr < b.addr; });
+
+    // Order the log by beat address, keeping arrival order per address
+    std::vector<uint32_t> seen(log.size());
+    for (uint32_t i = 0; i < seen.size(); i++) seen[i] = i;
+    std::stable_sort(seen.begin(), seen.end(), [&](uint32_t a, uint32_t b) { return log[a].addr < log[b].addr; });
+
+    // Walk both lists one address at a time
+    size_t e = 0, s = 0;
+    while (e < expected.size() || s < seen.size()) {
+      const uint32_t addr_e = e < expected.size() ? expected[e].addr : ~0u;
+      const uint32_t addr_s = s < seen.size() ? log[seen[s]].addr : ~0u;
+      const bool take_e = e < expected.size() && (s >= seen.size() || addr_e <= addr_s);
+      const bool take_s = s < seen.size() && (e >= expected.size() || addr_s <= addr_e);
+      const uint32_t addr = take_e ? addr_e : addr_s;
+      size_t e_end = e, s_end = s;
+      while (take_e && e_end < expected.size() && expected[e_end].addr == addr) e_end++;
+      while (take_s && s_end < seen.size() && log[seen[s_end]].addr == addr) s_end++;
+      for (size_t k = 0; k < std::max(e_end - e, s_end - s); k++) {
+        char where[128];
+        if (e + k >= e_end) {
+          const LoggedWrite& w = log[seen[s + k]];
+          fail("address 0x%08x: unexpected write %zu, strobe 0x%08x", addr, k + 1, w.strb);
+          continue;
+        }
+        const ExpectedBeat& beat = expected[e + k];
+        if (s + k >= s_end) {
+          describe(beat, 0, where, sizeof where);
+          fail("address 0x%08x: %s: write %zu missing", addr, where, k + 1);
+          continue;
+        }
+        compare_beat(beat, log[seen[s + k]]);
+      }
+      e = e_end;
+      s = s_end;
+    }
+  }
+
+  void compare_beat(const ExpectedBeat& beat, const LoggedWrite& w) {
+    const rtm::PassResult& pass = result_->passes[beat.pass];
+    const rtm::PlaneWrite& plane = pass.writes[beat.plane];
+    const uint32_t bytes = std::min(32u, plane.row_bytes - beat.column);
+    const uint32_t strb = bytes == 32 ? 0xFFFFFFFFu : ((1u << bytes) - 1);
+    const uint8_t* data = &plane.data[size_t(beat.row) * plane.row_bytes + beat.column];
+    char where[128];
+    if (w.strb != strb) {
+      describe(beat, 0, where, sizeof where);
+      fail("address 0x%08x: %s: strobe expected 0x%08x seen 0x%08x", beat.addr, where, strb, w.strb);
+      return;
+    }
+    for (uint32_t b = 0; b < bytes; b++) {
+      if (data[b] == w.data[b]) continue;
+      const uint32_t bpp = pixel_bytes(pass, beat.plane);
+      const uint32_t first = b - (beat.column + b) % bpp;
+      uint64_t expect = 0, got = 0;
+      for (uint32_t i = 0; i < bpp && first + i < bytes; i++) {
+        expect |= uint64_t(data[first + i]) << (8 * i);
+        got |= uint64_t(w.data[first + i]) << (8 * i);
+      }
+      describe(beat, b, where, sizeof where);
+      fail("address 0x%08x: %s: expected 0x%0*llx seen 0x%0*llx", beat.addr, where, int(2 * bpp),
+           (unsigned long long)expect, int(2 * bpp), (unsigned long long)got);
+      return;
+    }
+  }
+
+ private:
+  const rtm::JobCfg& cfg_;
+  const rtm::JobResult* result_;
+  int count_ = 0;
+  std::vector<std::string> messages_;
+};
+
+void compare_job(Checker& check, const rtm::JobResult& result, const rtm::Completion& seen,
+                 const std::vector<LoggedWrite>& log) {
+  const rtm::Completion& expect = result.expect;
+  check.field("tag", expect.tag, seen.tag);
+  check.field("outcome", expect.outcome, seen.outcome);
+  check.field("err_code", expect.err_code, seen.err_code);
+  check.field("seq_start", expect.seq_start, seen.seq_start);
+  check.field("no_flow", expect.no_flow, seen.no_flow);
+  check.field("deadline", expect.deadline, seen.deadline);
+  check.field("dl_level", expect.dl_level, seen.dl_level);
+  check.field("dl_pass", expect.dl_pass, seen.dl_pass);
+  check.field("early_mask", expect.early_mask, seen.early_mask);
+  const char* names[4] = {"passes level 1", "passes level 2", "passes level 3", "passes level 4"};
+  for (int l = 0; l < 4; l++) check.field(names[l], expect.passes[l], seen.passes[l]);
+  check.field("rd_bytes", expect.rd_bytes, seen.rd_bytes);
+  check.field("wr_bytes", expect.wr_bytes, seen.wr_bytes);
+  check.field("clamped", expect.clamped, seen.clamped);
+  check.compare_writes(log);
+}
+
+}  // namespace
+
+extern "C" {
+
+void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int post_en, int tri_en) {
+  rtm::Build build;
+  build.stages = stages;
+  build.line_w = line_w;
+  build.chain_w = chain_w;
+  build.spad_en = spad_en != 0;
+  build.post_en = post_en != 0;
+  build.tri_en = tri_en != 0;
+  state().build = build;
+  state().engine.reset(new rtm::Engine(build));
+}
+
+void rtm_dpi_engine_reset() {
+  state().engine->reset();
+  state().log.clear();
+}
+
+void rtm_dpi_mem_clear() {
+  state().memory.clear();
+  state().log.clear();
+}
+
+void rtm_dpi_mem_read_beat(unsigned int addr, unsigned int* data) {
+  uint8_t bytes[32];
+  state().memory.read(addr & ~31u, 32, bytes);
+  for (int i = 0; i < 8; i++) {
+    data[i] = uint32_t(bytes[4 * i]) | (uint32_t(bytes[4 * i + 1]) << 8) | (uint32_t(bytes[4 * i + 2]) << 16) |
+              (uint32_t(bytes[4 * i + 3]) << 24);
+  }
+}
+
+void rtm_dpi_mem_write_beat(unsigned int addr, const unsigned int* data, unsigned int strb) {
+  LoggedWrite entry;
+  entry.addr = addr & ~31u;
+  entry.strb = strb;
+  for (int i = 0; i < 32; i++) {
+    entry.data[i] = uint8_t(data[i / 4] >> (8 * (i % 4)));
+    if ((strb >> i) & 1) state().memory.write_byte(entry.addr + uint32_t(i), entry.data[i]);
+  }
+  state().log.push_back(entry);
+}
+
+int rtm_dpi_mem_load_file(const char* path, unsigned int base) {
+  std::FILE* file = std::fopen(path, "rb");
+  if (!file) {
+    std::printf("rtm_dpi_mem_load_file: cannot open %s\n", path);
+    return -1;
+  }
+  std::vector<uint8_t> buffer(1 << 16);
+  uint32_t addr = base;
+  size_t got;
+  while ((got = std::fread(buffer.data(), 1, buffer.size(), file)) > 0) {
+    state().memory.write(addr, buffer.data(), uint32_t(got));
+    addr += uint32_t(got);
+  }
+  std::fclose(file);
+  return 0;
+}
+
+int rtm_dpi_case_frame(const char* path, unsigned int base, unsigned int stride, int width, int height) {
+  std::FILE* file = std::fopen(path, "rb");
+  if (!file) {
+    std::printf("rtm_dpi_case_frame: cannot open %s\n", path);
+    return -1;
+  }
+  std::vector<uint8_t> row(size_t(2) * width);
+  for (int y = 0; y < height; y++) {
+    if (std::fread(row.data(), 1, row.size(), file) != row.size()) {
+      std::printf("rtm_dpi_case_frame: %s is shorter than %dx%d\n", path, width, height);
+      std::fclose(file);
+      return -1;
+    }
+    state().memory.write(base + uint32_t(y) * stride, row.data(), uint32_t(row.size()));
+  }
+  std::fclose(file);
+  return 0;
+}
+
+int rtm_dpi_case_pyramid(unsigned int level0_base, unsigned int level0_stride, int width, int height, int levels,
+                         unsigned int pyr_base) {
+  if (width < 1 || height < 1 || levels < 1 || levels > 4) return -1;
+  rtm::Plane16 level(size_t(width) * height);
+  std::vector<uint8_t> row(size_t(2) * width);
+  for (int y = 0; y < height; y++) {
+    state().memory.read(level0_base + uint32_t(y) * level0_stride, uint32_t(row.size()), row.data());
+    for (int x = 0; x < width; x++) level[size_t(y) * width + x] = uint16_t(row[2 * x] | (row[2 * x + 1] << 8));
+  }
+
+  // Build with the reset kernel and store each level at its offset
+  const rtm::JobCfg defaults;
+  for (int l = 1; l <= levels; l++) {
+    const int w = rtm::level_width(width, l - 1), h = rtm::level_height(height, l - 1);
+    level = rtm::pyr_level(level, w, h, defaults.k0, defaults.k1, defaults.k2, l == 1);
+    const int wl = rtm::level_width(width, l), hl = rtm::level_height(height, l);
+    const uint32_t base = pyr_base + rtm::pyramid_level_offset(width, height, l);
+    std::vector<uint8_t> bytes(size_t(2) * wl);
+    for (int y = 0; y < hl; y++) {
+      for (int x = 0; x < wl; x++) {
+        bytes[2 * x] = uint8_t(level[size_t(y) * wl + x]);
+        bytes[2 * x + 1] = uint8_t(level[size_t(y) * wl + x] >> 8);
+      }
+      state().memory.write(base + uint32_t(y) * rtm::luma_stride(wl), bytes.data(), uint32_t(bytes.size()));
+    }
+  }
+  return 0;
+}
+
+int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int verbose) {
+  DpiState& st = state();
+  const rtm::JobCfg cfg = rtm::unpack_desc(desc);
+  const rtm::Completion seen = rtm::unpack_cmpl(cmpl);
+  const int invalid = rtm::validate_job(st.build, cfg);
+
+  // Error and abort: every write must land in the job's buffers
+  if (seen.outcome != 0) {
+    Checker check(cfg, nullptr);
+    check.field("tag", cfg.tag, seen.tag);
+    if (seen.outcome == 3) check.fail("outcome 3 is not defined");
+    if (seen.outcome == 2) check.field("err_code", 0, seen.err_code);
+    if (seen.outcome == 1 && invalid) check.field("err_code", invalid, seen.err_code);
+    if (seen.outcome == 1 && !invalid && seen.err_code != 0x10 && seen.err_code != 0x11) {
+      check.fail("error code 0x%02x on a valid descriptor, AXI_READ or AXI_WRITE expected", seen.err_code);
+    }
+    const std::vector<Region> regions = invalid ? std::vector<Region>() : job_regions(st.build, cfg);
+    for (const LoggedWrite& w : st.log) {
+      for (int b = 0; b < 32; b++) {
+        if (!((w.strb >> b) & 1)) continue;
+        const uint32_t addr = w.addr + uint32_t(b);
+        bool inside = false;
+        for (const Region& region : regions) inside = inside || region.contains(addr);
+        if (!inside) {
+          check.fail("address 0x%08x: write outside the job's buffers", addr);
+          break;
+        }
+      }
+    }
+    check.print();
+    if (verbose || check.mismatches()) {
+      std::printf("rtm_dpi_job_check: tag %u outcome %d, %zu writes checked against buffers, %d mismatches\n",
+                  cfg.tag, seen.outcome, st.log.size(), check.mismatches());
+    }
+    st.engine->reset();
+    st.log.clear();
+    return check.mismatches();
+  }
+
+  // Run the model to the same stop point
+  rtm::StopPoint stop;
+  stop.hit = seen.deadline;
+  stop.level = seen.dl_level;
+  stop.pass = seen.dl_pass;
+  const bool ambiguous = stop.hit && stop.pass == 0 && stop.level >= 1 && stop.level <= 4 &&
+                         rtm::level_width(cfg.width, stop.level) > st.build.chain_w;
+  const rtm::Engine before = *st.engine;
+  int best = -1;
+  size_t best_passes = 0;
+  std::vector<std::string> best_messages;
+  for (int occurrence = 1; occurrence <= (ambiguous ? 2 : 1) && best != 0; occurrence++) {
+    rtm::Engine engine = before;
+    rtm::JobResult result;
+    try {
+      result = engine.run_job(cfg, memory_reader(), stop, occurrence);
+    } catch (const std::exception& error) {
+      std::printf("rtm_dpi_job_check: tag %u: model error: %s\n", cfg.tag, error.what());
+      *st.engine = engine;
+      st.log.clear();
+      return 1;
+    }
+    Checker check(cfg, &result);
+    compare_job(check, result, seen, st.log);
+    if (best < 0 || check.mismatches() < best) {
+      best = check.mismatches();
+      best_passes = result.passes.size();
+      best_messages = check.messages();
+      *st.engine = engine;
+    }
+  }
+
+  for (const std::string& text : best_messages) std::printf("rtm_dpi_job_check: tag %u: %s\n", cfg.tag, text.c_str());
+  if (verbose || best) {
+    std::printf("rtm_dpi_job_check: tag %u: %zu passes, %zu writes logged, %d mismatches\n", cfg.tag, best_passes,
+                st.log.size(), best);
+  }
+  st.log.clear();
+  return best;
+}
+
+}  // extern "C"

@@ -69,7 +69,10 @@ module rtm_top #(
     output wire irq
 );
 
+  // Only the widths of the wiring are used here
+  /* verilator lint_off UNUSEDPARAM */
   `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BEAT_W = RTM_AXI_DATA_W;
 

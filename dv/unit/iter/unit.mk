@@ -1,0 +1,54 @@
+# Solver chain unit test: one build holding the chain at four sizes
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+
+# Run from the repository root alone, the fragment brings the model sources
+ifeq ($(filter Makefile,$(notdir $(MAKEFILE_LIST))),)
+include dv/model/model.mk
+endif
+
+ITER_OUT := $(BUILD)/unit-iter
+ITER_BIN := $(ITER_OUT)/Vrtm_iter_tb
+ITER_SEED ?= 1
+ITER_TIMEOUT ?= 300
+
+ITER_TB := dv/unit/iter/rtm_iter_tb_run.sv dv/unit/iter/rtm_iter_tb.sv
+ITER_DPI := dv/unit/iter/iter_dpi.cpp
+ITER_DEPS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
+  rtl/rtm_defs.vh rtl/iter/files.f rtl/iter/sva.f $(wildcard rtl/iter/*.v rtl/iter/*.sv) \
+  $(ITER_TB) $(ITER_DPI) $(wildcard dv/model/*.cpp dv/model/*.h)
+
+UNIT_TESTS += test-iter
+
+.PHONY: test-iter
+
+# Build the testbench with the model's datapath functions
+$(ITER_BIN): $(ITER_DEPS)
+	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
+	@mkdir -p $(ITER_OUT)
+	@echo "test-iter: building"
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique \
+	  --top-module rtm_iter_tb -Mdir $(ITER_OUT)/obj -o ../Vrtm_iter_tb \
+	  +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
+	  -f rtl/iter/files.f -f rtl/iter/sva.f $(ITER_TB) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_OUT)/build.log 2>&1 \
+	  || { tail -n 40 $(ITER_OUT)/build.log; exit 1; }
+
+# Run every case and print the summary; a run that ends without one fails
+test-iter: $(ITER_BIN)
+	@echo "test-iter: running"
+	@log=$(ITER_OUT)/run.log; \
+	timeout $(ITER_TIMEOUT) $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) 2>&1 \
+	  | tee $$log | grep -v -E '^(- |\[)' || true; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
+	if [ -z "$$summary" ]; then \
+	  echo "test-iter: the run ended without a summary, last lines of $$log:"; \
+	  tail -n 8 $$log | sed 's/^/  /'; \
+	  echo "test-iter: 0 passed, 1 failed"; exit 1; \
+	fi; \
+	echo "test-iter: $$summary"; \
+	[ "$$(echo $$summary | cut -d' ' -f3)" = 0 ]

@@ -1,0 +1,3 @@
+rtl/iter/rtm_iter_stage.v
+rtl/iter/rtm_iter_gdelay.v
+rtl/iter/rtm_iter.v

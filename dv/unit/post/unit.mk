@@ -1,0 +1,53 @@
+# Output stage unit test, propagation and post-processing together, with and
+# without the post option
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+POST_SEED ?= 1
+
+# Run alone, the fragment reads the model sources itself
+ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/post/unit.mk)
+include dv/model/model.mk
+endif
+
+POST_DIR := $(BUILD)/unit-post
+POST_BUILDS := post_en1 post_en0
+POST_PARAMS_post_en1 := -GPOST_EN=1 -GLINE_W=960
+POST_PARAMS_post_en0 := -GPOST_EN=0 -GLINE_W=960
+POST_RTL := $(shell cat rtl/prop/files.f rtl/post/files.f 2>/dev/null)
+POST_SVA := $(shell cat rtl/prop/sva.f rtl/post/sva.f 2>/dev/null)
+POST_SRCS := rtl/common/rtm_fifo.v rtl/common/rtm_pack.v rtl/common/rtm_ram_1r1w.v \
+  rtl/common/rtm_stream_sva.sv $(POST_RTL) $(POST_SVA) dv/unit/post/tb_post.sv
+POST_CPP = dv/unit/post/post_dpi.cpp $(RTM_MODEL_DP_SRCS)
+
+UNIT_TESTS += test-post
+
+.PHONY: test-post
+
+$(POST_DIR)/%/Vtb_post: $(POST_SRCS) dv/unit/post/post_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/post/unit.mk rtl/rtm_defs.vh
+	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
+	@mkdir -p $(POST_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --top-module tb_post -Mdir $(POST_DIR)/$* -o Vtb_post +incdir+rtl \
+	  $(POST_PARAMS_$*) $(POST_SRCS) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  $(addprefix $(CURDIR)/,$(POST_CPP))
+
+test-post: $(addprefix $(POST_DIR)/,$(addsuffix /Vtb_post,$(POST_BUILDS)))
+	@pass=0; fail=0; \
+	for name in $(POST_BUILDS); do \
+	  echo "test-post: $$name started"; \
+	  if timeout 600 $(POST_DIR)/$$name/Vtb_post +SEED=$(POST_SEED) +verilator+rand+reset+2 \
+	      +verilator+seed+$(POST_SEED) 2>&1 | tee $(POST_DIR)/$$name.log; then :; fi; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(POST_DIR)/$$name.log | tail -n 1); \
+	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(POST_DIR)/$$name.log; then \
+	    echo "test-post: $$name did not finish cleanly"; fail=$$((fail + 1)); \
+	  else \
+	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
+	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

@@ -1,0 +1,1 @@
+rtl/post/rtm_post_sva.sv

@@ -1,0 +1,1 @@
+rtl/prop/rtm_prop.v

@@ -1,0 +1,51 @@
+# Gradient unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+GRAD_SEED ?= 1
+
+# Run alone, the fragment reads the model sources itself
+ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/grad/unit.mk)
+include dv/model/model.mk
+endif
+
+GRAD_DIR := $(BUILD)/unit-grad
+GRAD_BUILDS := line960
+GRAD_PARAMS_line960 := -GLINE_W=960
+GRAD_RTL := $(shell cat rtl/grad/files.f 2>/dev/null)
+GRAD_SVA := $(shell cat rtl/grad/sva.f 2>/dev/null)
+GRAD_SRCS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
+  $(GRAD_RTL) $(GRAD_SVA) dv/unit/grad/tb_grad.sv
+GRAD_CPP = dv/unit/grad/grad_dpi.cpp $(RTM_MODEL_DP_SRCS)
+
+UNIT_TESTS += test-grad
+
+.PHONY: test-grad
+
+$(GRAD_DIR)/%/Vtb_grad: $(GRAD_SRCS) dv/unit/grad/grad_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/grad/unit.mk rtl/rtm_defs.vh
+	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
+	@mkdir -p $(GRAD_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --top-module tb_grad -Mdir $(GRAD_DIR)/$* -o Vtb_grad +incdir+rtl \
+	  $(GRAD_PARAMS_$*) $(GRAD_SRCS) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  $(addprefix $(CURDIR)/,$(GRAD_CPP))
+
+test-grad: $(addprefix $(GRAD_DIR)/,$(addsuffix /Vtb_grad,$(GRAD_BUILDS)))
+	@pass=0; fail=0; \
+	for name in $(GRAD_BUILDS); do \
+	  echo "test-grad: $$name started"; \
+	  if timeout 600 $(GRAD_DIR)/$$name/Vtb_grad +SEED=$(GRAD_SEED) +verilator+rand+reset+2 \
+	      +verilator+seed+$(GRAD_SEED) 2>&1 | tee $(GRAD_DIR)/$$name.log; then :; fi; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GRAD_DIR)/$$name.log | tail -n 1); \
+	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(GRAD_DIR)/$$name.log; then \
+	    echo "test-grad: $$name did not finish cleanly"; fail=$$((fail + 1)); \
+	  else \
+	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
+	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

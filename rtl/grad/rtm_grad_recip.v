@@ -1,0 +1,268 @@
+// Gradient reciprocal by seed and one Newton step
+
+module rtm_grad_recip (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        clear,
+    input  wire        en,
+    input  wire [15:0] alpha2,
+    input  wire        s_valid,
+    input  wire [15:0] s_ix,
+    input  wire [15:0] s_iy,
+    input  wire [15:0] s_it,
+    input  wire        s_eol,
+    input  wire        s_eof,
+    output wire        m_valid,
+    output wire [63:0] m_data,
+    output wire        m_eol,
+    output wire        m_eof
+);
+
+  localparam integer STAGES = 14;
+  localparam integer GW = 16;
+  localparam integer TAG_W = 3 * GW + 2;
+  localparam integer D_W = 32;
+  localparam integer K_W = 5;
+  localparam integer X_W = 16;
+  localparam integer E_W = 18;
+  localparam integer M_W = 13;
+  localparam integer CHECK_W = X_W + M_W + 1;
+  localparam integer ALPHA_SHIFT = 10;
+
+  localparam [D_W:0] E_BIAS = 33'h1_0000_4000;
+  localparam [E_W+15:0] Y_HALF = 34'h0_0000_8000;
+  localparam [CHECK_W-1:0] ONE = 30'h1000_0000;
+  localparam [M_W-1:0] M_WRAP = 13'h1000;
+  localparam [K_W-1:0] K_BIAS_HI = 5'd9;
+  localparam [K_W-1:0] K_BIAS_LO = 5'd10;
+  localparam [GW-1:0] R_EMPTY = 16'hFFFF;
+
+  // Gradients and flags ride along the whole pipeline
+  reg [TAG_W-1:0] tag_reg[0:STAGES-1];
+  reg [STAGES-1:0] valid_reg;
+
+  // Denominator
+  reg [D_W-1:0] sq_x_reg;
+  reg [D_W-1:0] sq_y_reg;
+  reg [D_W-1:0] sum_reg;
+  reg [D_W-1:0] den_reg;
+  reg [D_W-1:0] den2_reg;
+  reg [K_W-1:0] k_reg;
+  reg empty3_reg;
+
+  // Mantissa of the denominator and its seed
+  reg [X_W-1:0] x5_reg;
+  reg [K_W-1:0] k5_reg;
+  reg empty5_reg;
+  reg [X_W-1:0] x6_reg;
+  reg [15:0] y0_reg;
+  reg [K_W-1:0] k6_reg;
+  reg empty6_reg;
+  reg [31:0] xy_reg;
+  reg [15:0] y0_7_reg;
+  reg [X_W-1:0] x7_reg;
+  reg [K_W-1:0] k7_reg;
+  reg empty7_reg;
+
+  // Newton step
+  reg [E_W-1:0] e_reg;
+  reg [15:0] y0_8_reg;
+  reg [X_W-1:0] x8_reg;
+  reg [K_W-1:0] k8_reg;
+  reg empty8_reg;
+  reg [X_W-1:0] x9_reg;
+  reg [K_W-1:0] k9_reg;
+  reg empty9_reg;
+  reg [X_W-1:0] x10_reg;
+  reg [K_W-1:0] k10_reg;
+  reg empty10_reg;
+  reg [M_W-1:0] m0_reg;
+  reg [X_W-1:0] x11_reg;
+  reg [K_W-1:0] k11_reg;
+  reg empty11_reg;
+  reg [M_W-1:0] m0_12_reg;
+  reg [M_W-1:0] m0_less_reg;
+  reg [M_W-1:0] m0_more_reg;
+  reg [X_W-1:0] x12_reg;
+  reg [K_W-1:0] k12_reg;
+  reg empty12_reg;
+
+  // Rounding correction
+  reg [CHECK_W-1:0] over_reg;
+  reg [CHECK_W-1:0] under_reg;
+  reg [M_W-1:0] m0_13_reg;
+  reg [M_W-1:0] m0_less13_reg;
+  reg [M_W-1:0] m0_more13_reg;
+  reg [K_W-1:0] k13_reg;
+  reg empty13_reg;
+  reg [GW-1:0] r_reg;
+
+  wire signed [GW-1:0] ix = s_ix;
+  wire signed [GW-1:0] iy = s_iy;
+  wire [15:0] seed;
+  wire [E_W+15:0] y_product;
+  // Rounding shifts drop the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [D_W:0] e_full = E_BIAS - {1'b0, xy_reg};
+  wire [E_W+15:0] y_rounded = y_product + Y_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [X_W-1:0] x_norm;
+  wire [       M_W-1:0] m12 = (over_reg < ONE) ? m0_more13_reg :
+                                (under_reg > ONE) ? m0_less13_reg : m0_13_reg;
+
+  // Normalize the denominator to its leading one
+  reg [K_W-1:0] lead;
+  integer bit_index;
+  always @(*) begin
+    lead = {K_W{1'b0}};
+    for (bit_index = 0; bit_index < D_W; bit_index = bit_index + 1) begin
+      if (den_reg[bit_index]) begin
+        lead = bit_index[K_W-1:0];
+      end
+    end
+  end
+
+  // Bits below the mantissa are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [D_W-1:0] den_shifted = den2_reg << (~k_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign x_norm = den_shifted[D_W-1:D_W-X_W];
+
+  rtm_grad_seed u_seed (
+      .index(x5_reg[X_W-2-:7]),
+      .seed (seed)
+  );
+
+  // Second Newton product, the error term reaches 17 bits
+  rtm_grad_mul #(
+      .B_W(E_W)
+  ) u_y_mul (
+      .clk    (clk),
+      .en     (en),
+      .coef   (y0_8_reg),
+      .operand(e_reg),
+      .product(y_product)
+  );
+
+  assign m_valid = valid_reg[STAGES-1];
+  assign m_data  = {r_reg, tag_reg[STAGES-1][3*GW-1:0]};
+  assign m_eol   = tag_reg[STAGES-1][3*GW];
+  assign m_eof   = tag_reg[STAGES-1][3*GW+1];
+
+  // Valid bits
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid_reg <= {STAGES{1'b0}};
+    end else if (en) begin
+      valid_reg <= {valid_reg[STAGES-2:0], s_valid};
+    end
+  end
+
+  // Carry the gradients
+  integer stage;
+  always @(posedge clk) begin
+    if (en) begin
+      tag_reg[0] <= {s_eof, s_eol, s_it, s_iy, s_ix};
+      for (stage = 1; stage < STAGES; stage = stage + 1) begin
+        tag_reg[stage] <= tag_reg[stage-1];
+      end
+    end
+  end
+
+  // Square, add and find the leading one
+  always @(posedge clk) begin
+    if (en) begin
+      sq_x_reg   <= ix * ix;
+      sq_y_reg   <= iy * iy;
+      sum_reg    <= sq_x_reg + sq_y_reg;
+      den_reg    <= sum_reg + {6'd0, alpha2, {ALPHA_SHIFT{1'b0}}};
+      den2_reg   <= den_reg;
+      k_reg      <= lead;
+      empty3_reg <= (den_reg == {D_W{1'b0}});
+    end
+  end
+
+  // Take the mantissa and look up the seed
+  always @(posedge clk) begin
+    if (en) begin
+      x5_reg     <= x_norm;
+      k5_reg     <= k_reg;
+      empty5_reg <= empty3_reg;
+      x6_reg     <= x5_reg;
+      y0_reg     <= seed;
+      k6_reg     <= k5_reg;
+      empty6_reg <= empty5_reg;
+    end
+  end
+
+  // First Newton product and the error term
+  always @(posedge clk) begin
+    if (en) begin
+      xy_reg     <= x6_reg * y0_reg;
+      y0_7_reg   <= y0_reg;
+      x7_reg     <= x6_reg;
+      k7_reg     <= k6_reg;
+      empty7_reg <= empty6_reg;
+      e_reg      <= e_full[D_W-:E_W];
+      y0_8_reg   <= y0_7_reg;
+      x8_reg     <= x7_reg;
+      k8_reg     <= k7_reg;
+      empty8_reg <= empty7_reg;
+    end
+  end
+
+  // Wait for the second product, then round it to Q1.12
+  always @(posedge clk) begin
+    if (en) begin
+      x9_reg      <= x8_reg;
+      k9_reg      <= k8_reg;
+      empty9_reg  <= empty8_reg;
+      x10_reg     <= x9_reg;
+      k10_reg     <= k9_reg;
+      empty10_reg <= empty9_reg;
+      m0_reg      <= y_rounded[20+:M_W];
+      x11_reg     <= x10_reg;
+      k11_reg     <= k10_reg;
+      empty11_reg <= empty10_reg;
+    end
+  end
+
+  // Neighbours of the estimate
+  always @(posedge clk) begin
+    if (en) begin
+      m0_12_reg   <= m0_reg;
+      m0_less_reg <= m0_reg - 1'b1;
+      m0_more_reg <= m0_reg + 1'b1;
+      x12_reg     <= x11_reg;
+      k12_reg     <= k11_reg;
+      empty12_reg <= empty11_reg;
+    end
+  end
+
+  // Check the estimate against its half steps
+  always @(posedge clk) begin
+    if (en) begin
+      over_reg      <= x12_reg * {m0_12_reg, 1'b1};
+      under_reg     <= x12_reg * {m0_less_reg, 1'b1};
+      m0_13_reg     <= m0_12_reg;
+      m0_less13_reg <= m0_less_reg;
+      m0_more13_reg <= m0_more_reg;
+      k13_reg       <= k12_reg;
+      empty13_reg   <= empty12_reg;
+    end
+  end
+
+  // Pack mantissa and exponent
+  always @(posedge clk) begin
+    if (en) begin
+      if (empty13_reg) begin
+        r_reg <= R_EMPTY;
+      end else if (m12 == M_WRAP) begin
+        r_reg <= {k13_reg - K_BIAS_LO, 11'd0};
+      end else begin
+        r_reg <= {k13_reg - K_BIAS_HI, m12[10:0]};
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/grad/rtm_grad_sva.sv

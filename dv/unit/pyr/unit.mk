@@ -1,0 +1,52 @@
+# Pyramid unit test, at the default and the layout line length
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+PYR_SEED ?= 1
+
+# Run alone, the fragment reads the model sources itself
+ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/pyr/unit.mk)
+include dv/model/model.mk
+endif
+
+PYR_DIR := $(BUILD)/unit-pyr
+PYR_BUILDS := line960 line240
+PYR_PARAMS_line960 := -GLINE_W=960
+PYR_PARAMS_line240 := -GLINE_W=240
+PYR_RTL := $(shell cat rtl/pyr/files.f 2>/dev/null)
+PYR_SVA := $(shell cat rtl/pyr/sva.f 2>/dev/null)
+PYR_SRCS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_pack.v rtl/common/rtm_stream_sva.sv \
+  $(PYR_RTL) $(PYR_SVA) dv/unit/pyr/tb_pyr.sv
+PYR_CPP = dv/unit/pyr/pyr_dpi.cpp $(RTM_MODEL_DP_SRCS)
+
+UNIT_TESTS += test-pyr
+
+.PHONY: test-pyr
+
+$(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/pyr/unit.mk rtl/rtm_defs.vh
+	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
+	@mkdir -p $(PYR_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --top-module tb_pyr -Mdir $(PYR_DIR)/$* -o Vtb_pyr +incdir+rtl \
+	  $(PYR_PARAMS_$*) $(PYR_SRCS) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  $(addprefix $(CURDIR)/,$(PYR_CPP))
+
+test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))
+	@pass=0; fail=0; \
+	for name in $(PYR_BUILDS); do \
+	  echo "test-pyr: $$name started"; \
+	  if timeout 600 $(PYR_DIR)/$$name/Vtb_pyr +SEED=$(PYR_SEED) +verilator+rand+reset+2 \
+	      +verilator+seed+$(PYR_SEED) 2>&1 | tee $(PYR_DIR)/$$name.log; then :; fi; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PYR_DIR)/$$name.log | tail -n 1); \
+	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(PYR_DIR)/$$name.log; then \
+	    echo "test-pyr: $$name did not finish cleanly"; fail=$$((fail + 1)); \
+	  else \
+	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
+	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

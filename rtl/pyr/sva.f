@@ -1,0 +1,1 @@
+rtl/pyr/rtm_pyr_sva.sv

@@ -1,0 +1,59 @@
+# Warp unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+
+# Run alone, the fragment needs the model's source list itself
+ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/warp/unit.mk)
+include dv/model/model.mk
+endif
+
+WARP_DIR := $(BUILD)/unit-warp
+WARP_SEED ?= 1
+WARP_TIMEOUT ?= 600
+WARP_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_unpack.v \
+  rtl/common/rtm_stream_sva.sv
+WARP_TB := dv/unit/warp/rtm_warp_tb.sv
+WARP_DPI := dv/unit/warp/warp_dpi.cpp
+WARP_DEPS := $(WARP_RTL) $(WARP_TB) $(WARP_DPI) rtl/rtm_defs.vh rtl/warp/files.f rtl/warp/sva.f \
+  $(wildcard rtl/warp/*.v rtl/warp/*.sv dv/model/*.cpp dv/model/*.h)
+
+# Default build and the small build without the second cache
+WARP_BUILDS := default small
+WARP_PARAMS_default := -GLINE_W=960 -GTRI_EN=1
+WARP_PARAMS_small := -GLINE_W=240 -GTRI_EN=0
+
+UNIT_TESTS += test-warp
+
+.PHONY: test-warp
+
+$(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
+	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then \
+	  echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
+	@mkdir -p $(WARP_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique \
+	  --top-module rtm_warp_tb -Mdir $(WARP_DIR)/$* -o Vrtm_warp_tb \
+	  +incdir+rtl $(WARP_PARAMS_$*) \
+	  $(WARP_RTL) -f rtl/warp/files.f -f rtl/warp/sva.f $(WARP_TB) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  $(CURDIR)/$(WARP_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS))
+
+# Run every build, then report the cases over all of them
+test-warp: $(foreach b,$(WARP_BUILDS),$(WARP_DIR)/$(b)/Vrtm_warp_tb)
+	@pass=0; fail=0; \
+	for b in $(WARP_BUILDS); do \
+	  echo "test-warp: build $$b"; \
+	  timeout $(WARP_TIMEOUT) $(WARP_DIR)/$$b/Vrtm_warp_tb +verilator+rand+reset+2 \
+	    +verilator+seed+$(WARP_SEED) 2>&1 | tee $(WARP_DIR)/$$b.log || true; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(WARP_DIR)/$$b.log | tail -n 1); \
+	  if [ -z "$$line" ]; then \
+	    echo "test-warp: build $$b ended without a summary"; fail=$$((fail + 1)); \
+	  else \
+	    pass=$$((pass + $${line%% passed*})); \
+	    rest=$${line#*, }; fail=$$((fail + $${rest%% failed*})); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

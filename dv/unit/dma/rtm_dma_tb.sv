@@ -1,0 +1,863 @@
+// DMA unit testbench
+
+module rtm_dma_tb;
+
+  import rtm_dma_tb_pkg::*;
+
+  localparam int MAX_WR_OUT = 16;
+  localparam longint CASE_CYCLES = 400000;
+  localparam longint TOTAL_CYCLES = 4000000;
+  localparam int ROUNDS = 8;
+  localparam real MIN_RATE = 0.9;
+  localparam real MIN_LONG_RATE = 0.25;
+  localparam int LONG_LATENCY = 200;
+  localparam longint RD_LAG = 1;
+  localparam longint WR_LAG = 2;
+  localparam longint ERR_LAG = 2;
+
+  localparam int IDLE = 0;
+  localparam int RUNNING = 1;
+  localparam int FINISHING = 2;
+
+  bit clk;
+  always #5 clk = ~clk;
+
+  // DUT connections
+  logic          rst_n;
+  logic          cmd_valid;
+  logic [   3:0] cmd_channel;
+  logic [  31:0] cmd_base;
+  logic [  15:0] cmd_row_bytes;
+  logic [  11:0] cmd_rows;
+  logic [  31:0] cmd_stride;
+  logic          cmd_target;
+  logic [   9:0] ch_busy;
+  logic          abort;
+  logic          clear;
+  logic          count_clear;
+  logic          drained;
+  logic          err_valid;
+  logic [   3:0] err_channel;
+  logic [  31:0] err_addr;
+  logic [   1:0] err_resp;
+  logic          stray_pulse;
+  logic [  31:0] rd_bytes;
+  logic [  31:0] wr_bytes;
+  logic [  15:0] cfg_attr;
+  logic [   5:0] m_rd_valid;
+  logic [   5:0] m_rd_ready;
+  logic [1535:0] m_rd_data;
+  logic [   5:0] m_rd_eol;
+  logic [   5:0] m_rd_eof;
+  logic [   3:0] s_wr_valid;
+  logic [   3:0] s_wr_ready;
+  logic [1023:0] s_wr_data;
+  logic [   3:0] s_wr_eol;
+  logic [   3:0] s_wr_eof;
+  logic [   3:0] m_axi_awid;
+  logic [  31:0] m_axi_awaddr;
+  logic [   7:0] m_axi_awlen;
+  logic [   2:0] m_axi_awsize;
+  logic [   1:0] m_axi_awburst;
+  logic          m_axi_awlock;
+  logic [   3:0] m_axi_awcache;
+  logic [   2:0] m_axi_awprot;
+  logic [   3:0] m_axi_awqos;
+  logic          m_axi_awvalid;
+  logic          m_axi_awready;
+  logic [ 255:0] m_axi_wdata;
+  logic [  31:0] m_axi_wstrb;
+  logic          m_axi_wlast;
+  logic          m_axi_wvalid;
+  logic          m_axi_wready;
+  logic [   3:0] m_axi_bid;
+  logic [   1:0] m_axi_bresp;
+  logic          m_axi_bvalid;
+  logic          m_axi_bready;
+  logic [   3:0] m_axi_arid;
+  logic [  31:0] m_axi_araddr;
+  logic [   7:0] m_axi_arlen;
+  logic [   2:0] m_axi_arsize;
+  logic [   1:0] m_axi_arburst;
+  logic          m_axi_arlock;
+  logic [   3:0] m_axi_arcache;
+  logic [   2:0] m_axi_arprot;
+  logic [   3:0] m_axi_arqos;
+  logic          m_axi_arvalid;
+  logic          m_axi_arready;
+  logic [   3:0] m_axi_rid;
+  logic [ 255:0] m_axi_rdata;
+  logic [   1:0] m_axi_rresp;
+  logic          m_axi_rlast;
+  logic          m_axi_rvalid;
+  logic          m_axi_rready;
+
+  rtm_dma #(
+      .MAX_WR_OUT(MAX_WR_OUT)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (cmd_valid),
+      .cmd_channel  (cmd_channel),
+      .cmd_base     (cmd_base),
+      .cmd_row_bytes(cmd_row_bytes),
+      .cmd_rows     (cmd_rows),
+      .cmd_stride   (cmd_stride),
+      .cmd_target   (cmd_target),
+      .ch_busy      (ch_busy),
+      .abort        (abort),
+      .clear        (clear),
+      .count_clear  (count_clear),
+      .drained      (drained),
+      .err_valid    (err_valid),
+      .err_channel  (err_channel),
+      .err_addr     (err_addr),
+      .err_resp     (err_resp),
+      .stray_pulse  (stray_pulse),
+      .rd_bytes     (rd_bytes),
+      .wr_bytes     (wr_bytes),
+      .cfg_attr     (cfg_attr),
+      .m_rd_valid   (m_rd_valid),
+      .m_rd_ready   (m_rd_ready),
+      .m_rd_data    (m_rd_data),
+      .m_rd_eol     (m_rd_eol),
+      .m_rd_eof     (m_rd_eof),
+      .s_wr_valid   (s_wr_valid),
+      .s_wr_ready   (s_wr_ready),
+      .s_wr_data    (s_wr_data),
+      .s_wr_eol     (s_wr_eol),
+      .s_wr_eof     (s_wr_eof),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // Testbench state
+  rtm_dma_rng rng;
+  rtm_dma_mem mem;
+  rtm_dma_consumer consumer[NUM_RD];
+  rtm_dma_producer producer[NUM_WR];
+  rtm_dma_desc cmd_q[$];
+  longint cycle_count = 0;
+  longint case_start = 0;
+  longint reset_release = -1;
+  longint stray_seen = 0;
+  longint err_fired = -1;
+  bit reset_request = 0;
+  bit release_request = 0;
+  bit abort_request = 0;
+  bit clear_request = 0;
+  bit count_clear_request = 0;
+  int busy_state[NUM_CH];
+  longint busy_from[NUM_CH];
+  longint busy_until[NUM_CH];
+  bit [31:0] next_free;
+  int passed = 0;
+  int failed = 0;
+  int case_fail_base;
+  string case_name;
+
+  // Advance one clock: step the models at the falling edge and drive the next inputs
+  task automatic cycle();
+    rtm_dma_desc d;
+    @(negedge clk);
+    cycle_count++;
+    if (cycle_count > TOTAL_CYCLES) begin
+      fail("global cycle watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+    mem.now = cycle_count;
+
+    // Sample the manager side
+    mem.ar_valid = m_axi_arvalid;
+    mem.ar_id = m_axi_arid;
+    mem.ar_addr = m_axi_araddr;
+    mem.ar_len = m_axi_arlen;
+    mem.ar_size = m_axi_arsize;
+    mem.ar_burst = m_axi_arburst;
+    mem.ar_lock = m_axi_arlock;
+    mem.ar_cache = m_axi_arcache;
+    mem.ar_prot = m_axi_arprot;
+    mem.ar_qos = m_axi_arqos;
+    mem.aw_valid = m_axi_awvalid;
+    mem.aw_id = m_axi_awid;
+    mem.aw_addr = m_axi_awaddr;
+    mem.aw_len = m_axi_awlen;
+    mem.aw_size = m_axi_awsize;
+    mem.aw_burst = m_axi_awburst;
+    mem.aw_lock = m_axi_awlock;
+    mem.aw_cache = m_axi_awcache;
+    mem.aw_prot = m_axi_awprot;
+    mem.aw_qos = m_axi_awqos;
+    mem.w_valid = m_axi_wvalid;
+    mem.w_data = m_axi_wdata;
+    mem.w_strb = m_axi_wstrb;
+    mem.w_last = m_axi_wlast;
+    mem.r_ready = m_axi_rready;
+    mem.b_ready = m_axi_bready;
+    mem.attr = cfg_attr;
+
+    // Step the subordinate, consumers and producers
+    mem.step();
+    for (int c = 0; c < NUM_RD; c++)
+      consumer[c].step(m_rd_valid[c], m_rd_data[c*256+:256], m_rd_eol[c], m_rd_eof[c], cycle_count);
+    for (int w = 0; w < NUM_WR; w++) producer[w].step(s_wr_ready[w]);
+
+    check_cycle();
+
+    // Drive the next inputs
+    m_axi_arready = mem.ar_ready;
+    m_axi_awready = mem.aw_ready;
+    m_axi_wready = mem.w_ready;
+    m_axi_rvalid = mem.r_valid;
+    m_axi_rid = mem.r_id;
+    m_axi_rdata = mem.r_data;
+    m_axi_rresp = mem.r_resp;
+    m_axi_rlast = mem.r_last;
+    m_axi_bvalid = mem.b_valid;
+    m_axi_bid = mem.b_id;
+    m_axi_bresp = mem.b_resp;
+    for (int c = 0; c < NUM_RD; c++) m_rd_ready[c] = consumer[c].ready;
+    for (int w = 0; w < NUM_WR; w++) begin
+      s_wr_valid[w] = producer[w].valid;
+      s_wr_data[w*256+:256] = producer[w].data;
+      s_wr_eol[w] = producer[w].eol;
+      s_wr_eof[w] = producer[w].eof;
+    end
+
+    // Apply requests queued by the test
+    if (reset_request) begin
+      rst_n = 0;
+      reset_request = 0;
+      reset_release = -1;
+    end
+    if (release_request) begin
+      rst_n = 1;
+      release_request = 0;
+      reset_release = cycle_count;
+    end
+    abort = abort_request;
+    clear = clear_request;
+    count_clear = count_clear_request;
+    abort_request = 0;
+    count_clear_request = 0;
+    if (clear_request) begin
+      clear_request = 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        busy_state[c] = IDLE;
+        busy_from[c]  = cycle_count;
+      end
+    end
+    cmd_valid = 0;
+    d = null;
+    if (cmd_q.size() != 0) d = cmd_q.pop_front();
+    if (d != null) begin
+      cmd_valid = 1;
+      cmd_channel = d.channel[3:0];
+      cmd_base = d.base;
+      cmd_row_bytes = d.row_bytes[15:0];
+      cmd_rows = d.rows[11:0];
+      cmd_stride = d.stride;
+      cmd_target = 0;
+      mem.start(d);
+      if (d.channel < NUM_RD) consumer[d.channel].start(d);
+      else producer[d.channel-FIRST_WR].start(d);
+      busy_state[d.channel] = RUNNING;
+      busy_from[d.channel]  = cycle_count;
+    end
+  endtask
+
+  // Per-cycle checks against the testbench's own bookkeeping
+  task automatic check_cycle();
+    if (rst_n !== 1'b1 || reset_release < 0) return;
+
+    if (cycle_count > reset_release && (m_axi_rready !== 1'b1 || m_axi_bready !== 1'b1))
+      fail($sformatf("RREADY or BREADY low at cycle %0d", cycle_count));
+
+    if (stray_pulse === 1'b1) stray_seen++;
+
+    // Nothing outstanding in the DUT means nothing outstanding in memory
+    if (drained === 1'b1 && (!mem.quiet() || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid))
+      fail($sformatf("drained at cycle %0d with bursts still in the memory model", cycle_count));
+
+    // First error appears exactly after its response
+    if (mem.err_fired_cycle >= 0 && err_fired < 0) err_fired = mem.err_fired_cycle;
+    if (err_valid === 1'b1 && (err_fired < 0 || cycle_count < err_fired + ERR_LAG))
+      fail($sformatf("err_valid at cycle %0d before any error response", cycle_count));
+    if (err_fired >= 0 && cycle_count == err_fired + ERR_LAG && err_valid !== 1'b1)
+      fail($sformatf("err_valid missing at cycle %0d", cycle_count));
+
+    // Channel busy from command to last beat or last response
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (busy_state[c] == RUNNING) begin
+        if (c < NUM_RD && consumer[c].done) begin
+          busy_state[c] = FINISHING;
+          busy_until[c] = consumer[c].eof_cycle + RD_LAG;
+        end
+        if (c >= FIRST_WR && mem.write_done_cycle[c-FIRST_WR] >= 0) begin
+          busy_state[c] = FINISHING;
+          busy_until[c] = mem.write_done_cycle[c-FIRST_WR] + WR_LAG;
+        end
+      end
+      if (busy_state[c] == FINISHING && cycle_count >= busy_until[c]) busy_state[c] = IDLE;
+      if (cycle_count > busy_from[c]) begin
+        if (busy_state[c] == IDLE && ch_busy[c] !== 1'b0)
+          fail($sformatf("ch_busy[%0d] high while idle at cycle %0d", c, cycle_count));
+        if (busy_state[c] != IDLE && ch_busy[c] !== 1'b1)
+          fail($sformatf("ch_busy[%0d] low before completion at cycle %0d", c, cycle_count));
+      end
+    end
+  endtask
+
+  task automatic run_cycles(int n);
+    for (int i = 0; i < n; i++) cycle();
+  endtask
+
+  // Reset the DUT and the memory model together
+  task automatic reset_all(int cycles);
+    reset_request = 1;
+    cmd_q.delete();
+    cycle();
+    mem.reset();
+    for (int c = 0; c < NUM_RD; c++) consumer[c].reset();
+    for (int w = 0; w < NUM_WR; w++) producer[w].reset();
+    for (int c = 0; c < NUM_CH; c++) begin
+      busy_state[c] = IDLE;
+      busy_from[c]  = cycle_count + 1;
+    end
+    err_fired  = -1;
+    stray_seen = 0;
+    run_cycles(cycles);
+    release_request = 1;
+  endtask
+
+  function automatic bit [31:0] alloc(int bytes);
+    bit [31:0] base;
+    if (rng.chance(30)) begin
+      base = ((next_free + PAGE_BYTES) & ~32'(PAGE_BYTES - 1)) - 32 * rng.range(1, 24);
+    end else begin
+      base = ((next_free + 31) & ~32'd31) + 32 * rng.range(0, 127);
+    end
+    next_free = base + bytes + 32 * rng.range(1, 8);
+    return base;
+  endfunction
+
+  function automatic rtm_dma_desc random_desc(int channel, int max_row_bytes, int max_rows);
+    rtm_dma_desc d = new;
+    d.channel = channel;
+    if (rng.chance(25)) d.row_bytes = 32 * rng.range(1, max_row_bytes / 32);
+    else d.row_bytes = rng.range(1, max_row_bytes);
+    d.rows   = rng.range(1, max_rows);
+    d.stride = 32 * (d.beats_per_row() + rng.range(0, 3));
+    d.base   = alloc(d.rows * d.stride);
+    return d;
+  endfunction
+
+  function automatic rtm_dma_desc fixed_desc(int channel, int row_bytes, int rows);
+    rtm_dma_desc d = new;
+    d.channel = channel;
+    d.row_bytes = row_bytes;
+    d.rows = rows;
+    d.stride = 32 * (d.beats_per_row() + 1);
+    d.base = alloc(d.rows * d.stride);
+    return d;
+  endfunction
+
+  // Done once the stream or the responses are complete and ch_busy has had time to fall
+  function automatic bit channel_done(int c);
+    if (busy_state[c] != IDLE) return 0;
+    if (c < NUM_RD) return consumer[c].done;
+    return producer[c-FIRST_WR].done && mem.write_done_cycle[c-FIRST_WR] >= 0;
+  endfunction
+
+  // Wait for a set of channels, failing the case if the watchdog expires
+  task automatic wait_channels(bit [NUM_CH-1:0] channels, longint limit);
+    longint start = cycle_count;
+    bit all_done;
+    do begin
+      cycle();
+      all_done = (cmd_q.size() == 0);
+      for (int c = 0; c < NUM_CH; c++) if (channels[c] && !channel_done(c)) all_done = 0;
+      if (cycle_count - start > limit) begin
+        fail($sformatf("watchdog: channels %b not done after %0d cycles", channels, limit));
+        return;
+      end
+    end while (!all_done);
+  endtask
+
+  task automatic wait_drained(longint limit);
+    longint start = cycle_count;
+    while (drained !== 1'b1) begin
+      cycle();
+      if (cycle_count - start > limit) begin
+        fail($sformatf("watchdog: not drained after %0d cycles", limit));
+        return;
+      end
+    end
+  endtask
+
+  // Byte counters against the memory model's own tally
+  task automatic check_counters();
+    run_cycles(4);
+    if (rd_bytes !== 32'(mem.r_beats * BEAT_BYTES))
+      fail($sformatf("rd_bytes %0d, memory returned %0d beats", rd_bytes, mem.r_beats));
+    if (wr_bytes !== 32'(mem.w_bytes))
+      fail($sformatf("wr_bytes %0d, memory took %0d strobed bytes", wr_bytes, mem.w_bytes));
+    if (stray_seen != mem.stray_cycles)
+      fail($sformatf(
+           "stray_pulse high %0d cycles, %0d stray cycles injected", stray_seen, mem.stray_cycles));
+  endtask
+
+  // Start transfers on a random set of channels and check them to the end
+  task automatic random_round(bit [NUM_CH-1:0] allowed, int count, int max_row_bytes, int max_rows);
+    bit [NUM_CH-1:0] chosen = '0;
+    int tries = 0;
+    while ($countones(
+        chosen
+    ) < count && tries < 100) begin
+      bit [3:0] pick = 4'(rng.range(0, NUM_CH - 1));
+      if (allowed[pick]) chosen[pick] = 1;
+      tries++;
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (chosen[c]) begin
+        rtm_dma_desc d = random_desc(c, max_row_bytes, max_rows);
+        $display("  start %s", d.image());
+        repeat (rng.range(0, 3)) cmd_q.push_back(null);
+        cmd_q.push_back(d);
+      end
+    end
+    wait_channels(chosen, CASE_CYCLES);
+  endtask
+
+  task automatic begin_case(string name);
+    case_name = name;
+    case_fail_base = fail_count;
+    case_start = cycle_count;
+    $display("case %s: started at cycle %0d", name, cycle_count);
+  endtask
+
+  task automatic end_case();
+    if (fail_count == case_fail_base) begin
+      passed++;
+      $display("case %s: passed (%0d cycles)", case_name, cycle_count - case_start);
+    end else begin
+      failed++;
+      $display("case %s: FAILED (%0d errors)", case_name, fail_count - case_fail_base);
+    end
+  endtask
+
+  function automatic void set_traffic(int stall, int max_latency, int ready);
+    mem.ar_stall = stall;
+    mem.aw_stall = stall;
+    mem.w_stall = stall;
+    mem.r_stall = stall;
+    mem.b_stall = stall;
+    mem.min_latency = 1;
+    mem.max_latency = max_latency;
+    for (int c = 0; c < NUM_RD; c++) consumer[c].ready_percent = ready;
+    for (int w = 0; w < NUM_WR; w++) producer[w].valid_percent = ready;
+  endfunction
+
+  // Random traffic on several channels at once
+  task automatic case_random(string name, int stall, int max_latency, int ready, int max_row_bytes);
+    begin_case(name);
+    set_traffic(stall, max_latency, ready);
+    cfg_attr = 16'(rng.next()) & 16'h7F7F;
+    reset_all(3);
+    for (int r = 0; r < ROUNDS; r++) begin
+      $display("  round %0d", r);
+      if (r == ROUNDS - 1) begin
+        check_counters();
+        clear_counters();
+      end
+      random_round('1, rng.range(3, 7), max_row_bytes, 20);
+      mem.check_writes(1);
+    end
+    check_counters();
+    end_case();
+  endtask
+
+  // Zero both byte counters between transfers
+  task automatic clear_counters();
+    count_clear_request = 1;
+    cycle();
+    mem.r_beats = 0;
+    mem.w_bytes = 0;
+    cycle();
+    if (rd_bytes !== 32'd0 || wr_bytes !== 32'd0)
+      fail($sformatf("count_clear left rd_bytes %0d wr_bytes %0d", rd_bytes, wr_bytes));
+  endtask
+
+  // Error response on R or B while other channels are in flight
+  task automatic case_error(string name, bit on_read, int id, int nth, bit row_end, int beat,
+                            bit [1:0] resp, bit [NUM_CH-1:0] later);
+    bit [NUM_CH-1:0] others = '0;
+    longint ar_mark;
+    longint aw_mark;
+    rtm_dma_desc d;
+    begin_case(name);
+    set_traffic(20, 24, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    // Optional later errors, held back by the memory until the first one is out
+    mem.later_errors = later;
+    if (on_read) begin
+      mem.inject_rd_id = id;
+      mem.inject_rd_nth = nth;
+      mem.inject_rd_row_end = row_end;
+      mem.inject_rd_beat = beat;
+      mem.inject_rd_resp = resp;
+    end else begin
+      mem.inject_wr_id = id;
+      mem.inject_wr_nth = nth;
+      mem.inject_wr_row_end = row_end;
+      mem.inject_wr_resp = resp;
+    end
+    run_cycles(1);
+    d = fixed_desc(id, 1500 + 32 * rng.range(0, 40) + rng.range(0, 31), 6);
+    $display("  target %s", d.image());
+    cmd_q.push_back(d);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (later[c]) begin
+        rtm_dma_desc o = fixed_desc(c, 2000, 4);
+        $display("  later error target %s", o.image());
+        cmd_q.push_back(o);
+        others[c] = 1;
+      end
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (c != id && !others[c] && $countones(others) < 4 && rng.chance(50)) begin
+        rtm_dma_desc o = random_desc(c, 3000, 12);
+        $display("  start %s", o.image());
+        cmd_q.push_back(o);
+        others[c] = 1;
+      end
+    end
+
+    // Wait for the error to be reported
+    begin
+      longint start = cycle_count;
+      while (err_valid !== 1'b1 && cycle_count - start < CASE_CYCLES) cycle();
+    end
+    if (err_valid !== 1'b1 || mem.first_err_id < 0) begin
+      fail("error response never reported");
+    end else begin
+      if (mem.first_err_id != id)
+        fail($sformatf("first error response came from id %0d, not the target", mem.first_err_id));
+      if (err_channel !== 4'(mem.first_err_id))
+        fail($sformatf("err_channel %0d, expected %0d", err_channel, mem.first_err_id));
+      if (err_addr !== mem.first_err_addr)
+        fail($sformatf("err_addr %h, expected %h", err_addr, mem.first_err_addr));
+      if (err_resp !== mem.first_err_resp)
+        fail($sformatf("err_resp %0d, expected %0d", err_resp, mem.first_err_resp));
+      $display("  error reported: channel %0d addr %h resp %0d", err_channel, err_addr, err_resp);
+    end
+    ar_mark = mem.ar_fires;
+    aw_mark = mem.aw_fires;
+    $display("  %0d read and %0d write bursts in flight", mem.read_q.size(),
+             mem.aw_q.size() + mem.b_q.size());
+    wait_drained(CASE_CYCLES);
+    run_cycles(50);
+    if (mem.later_hit != later)
+      fail($sformatf("later errors reached %b of %b", mem.later_hit, later));
+    if (err_channel !== 4'(id) || err_addr !== mem.first_err_addr)
+      fail($sformatf(
+           "error fields changed after later responses: channel %0d addr %h", err_channel, err_addr
+           ));
+
+    // Beats behind the error never reach a stream
+    for (int c = 0; c < NUM_RD; c++) begin
+      if (consumer[c].beats > mem.r_beats_at_error[c])
+        fail($sformatf(
+             "read stream %0d took %0d beats, only %0d arrived before the error",
+             c,
+             consumer[c].beats,
+             mem.r_beats_at_error[c]
+             ));
+    end
+    finish_halt(ar_mark, aw_mark, 1);
+    end_case();
+  endtask
+
+  // After an error or abort: drain, check, clear and run a clean transfer
+  task automatic finish_halt(longint ar_mark, longint aw_mark, bit expect_error);
+    wait_drained(CASE_CYCLES);
+    run_cycles(50);
+    if (drained !== 1'b1) fail("drained fell while halted");
+    if (!mem.quiet()) fail("memory model still holds bursts after drained");
+    if (mem.ar_fires > ar_mark + 2 || mem.aw_fires > aw_mark + 2)
+      fail($sformatf(
+           "new requests after halt: AR %0d->%0d AW %0d->%0d",
+           ar_mark,
+           mem.ar_fires,
+           aw_mark,
+           mem.aw_fires
+           ));
+    if (err_valid !== expect_error) fail($sformatf("err_valid %0d after drain", err_valid));
+    mem.check_writes(0);
+    for (int w = 0; w < NUM_WR; w++) producer[w].reset();
+    check_counters();
+
+    // Clear, then a complete transfer must work
+    clear_request = 1;
+    cycle();
+    cycle();
+    if (err_valid !== 1'b0) fail("err_valid still set after clear");
+    if (ch_busy !== '0) fail($sformatf("ch_busy %b after clear", ch_busy));
+    for (int c = 0; c < NUM_RD; c++) consumer[c].reset();
+    mem.reset();
+    mem.written.delete();
+    mem.expected.delete();
+    err_fired = -1;
+    stray_seen = 0;
+    count_clear_request = 1;
+    run_cycles(2);
+    random_round('1, 3, 3000, 8);
+    mem.check_writes(1);
+    check_counters();
+  endtask
+
+  // Abort with reads in flight
+  task automatic case_abort();
+    longint ar_mark;
+    longint aw_mark;
+    longint beats_at_abort[NUM_RD];
+    begin_case("abort_reads_in_flight");
+    set_traffic(15, 40, 60);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int c = 0; c < 5; c++) cmd_q.push_back(fixed_desc(c, 2048 + rng.range(0, 900), 16));
+    cmd_q.push_back(fixed_desc(7, 2500, 10));
+    run_cycles(300);
+    if (mem.read_q.size() == 0) fail("no reads in flight at the abort");
+    $display("  abort with %0d read bursts in flight", mem.read_q.size());
+    abort_request = 1;
+    cycle();
+    for (int c = 0; c < NUM_RD; c++) beats_at_abort[c] = mem.r_beats_id[c];
+    cycle();
+    ar_mark = mem.ar_fires;
+    aw_mark = mem.aw_fires;
+    wait_drained(CASE_CYCLES);
+    run_cycles(50);
+
+    // Beats after the abort are dropped
+    for (int c = 0; c < NUM_RD; c++) begin
+      if (consumer[c].beats > beats_at_abort[c])
+        fail($sformatf(
+             "read stream %0d took %0d beats, only %0d arrived before the abort",
+             c,
+             consumer[c].beats,
+             beats_at_abort[c]
+             ));
+    end
+    if (consumer[0].done && consumer[1].done && consumer[2].done)
+      fail("reads completed before the abort took effect");
+    finish_halt(ar_mark, aw_mark, 0);
+    end_case();
+  endtask
+
+  // Stray responses between real traffic
+  task automatic case_stray();
+    begin_case("stray_responses");
+    set_traffic(20, 16, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    cmd_q.push_back(fixed_desc(0, 2000, 10));
+    cmd_q.push_back(fixed_desc(1, 700, 14));
+    cmd_q.push_back(fixed_desc(6, 1800, 8));
+    cmd_q.push_back(fixed_desc(7, 96, 12));
+    run_cycles(60);
+    mem.inject_stray_r(5, 3);
+    run_cycles(40);
+    mem.inject_stray_b(9);
+    run_cycles(40);
+    mem.inject_stray_r(12, 1);
+    run_cycles(40);
+    mem.inject_stray_b(3);
+    run_cycles(40);
+    mem.inject_stray_b(15);
+    wait_channels(10'b00_1100_0011, CASE_CYCLES);
+    run_cycles(20);
+    if (mem.stray_cycles == 0) fail("no stray response was delivered");
+    $display("  %0d stray cycles injected, %0d pulses seen", mem.stray_cycles, stray_seen);
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // Reset in mid-traffic with the memory model, then a command in the first cycle
+  task automatic case_reset();
+    rtm_dma_desc d;
+    begin_case("reset_mid_traffic");
+    set_traffic(20, 24, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int c = 0; c < NUM_CH; c += 2) cmd_q.push_back(fixed_desc(c, 2500, 12));
+    run_cycles(250);
+    if (mem.read_q.size() == 0 && mem.b_q.size() == 0) fail("nothing in flight at the reset");
+    reset_all(2);
+    mem.written.delete();
+    mem.expected.delete();
+    d = fixed_desc(1, 1000, 5);
+    cmd_q.push_back(d);
+    cmd_q.push_back(fixed_desc(8, 1000, 5));
+    cycle();
+    if (cmd_channel !== 4'd1 || cmd_valid !== 1'b1 || rst_n !== 1'b1)
+      fail("command not presented in the first cycle after reset");
+    wait_channels(10'b01_0000_0010, CASE_CYCLES);
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // One read and one write channel against a memory with no stalls
+  task automatic case_throughput();
+    rtm_dma_desc rd;
+    rtm_dma_desc wr;
+    real rate_r;
+    real rate_w;
+    begin_case("throughput");
+    set_traffic(0, 1, 100);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    next_free = (next_free + 2 * PAGE_BYTES) & ~32'(PAGE_BYTES - 1);
+    rd = new;
+    rd.channel = 0;
+    rd.row_bytes = 4096;
+    rd.rows = 16;
+    rd.stride = 4096;
+    rd.base = alloc(rd.rows * rd.stride);
+    wr = new;
+    wr.channel = 6;
+    wr.row_bytes = 4096;
+    wr.rows = 16;
+    wr.stride = 4096;
+    wr.base = alloc(wr.rows * wr.stride);
+    cmd_q.push_back(rd);
+    cmd_q.push_back(wr);
+    wait_channels(10'b00_0100_0001, CASE_CYCLES);
+    rate_r = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
+    rate_w = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
+    $display("  R %0d beats at %0.3f beats/clock, W %0d beats at %0.3f beats/clock", mem.r_beats,
+             rate_r, mem.w_fires, rate_w);
+    if (mem.r_beats != longint'(rd.total_beats()) || mem.w_fires != longint'(wr.total_beats()))
+      fail("beat counts do not match the transfers");
+    if (rate_r < MIN_RATE) fail($sformatf("R rate %0.3f below %0.2f", rate_r, MIN_RATE));
+    if (rate_w < MIN_RATE) fail($sformatf("W rate %0.3f below %0.2f", rate_w, MIN_RATE));
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  bit [63:0] seed = 64'd1;
+
+  // One read and one write channel at 200 cycles of memory latency
+  task automatic case_long_latency();
+    rtm_dma_desc rd;
+    rtm_dma_desc wr;
+    real rate_r;
+    real rate_w;
+    begin_case("latency_200");
+    set_traffic(0, LONG_LATENCY, 100);
+    mem.min_latency = LONG_LATENCY;
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    rd = fixed_desc(3, 4096, 12);
+    wr = fixed_desc(9, 4096, 12);
+    cmd_q.push_back(rd);
+    cmd_q.push_back(wr);
+    wait_channels(10'b10_0000_1000, CASE_CYCLES);
+    rate_r = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
+    rate_w = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
+    $display("  R %0d beats at %0.3f beats/clock, W %0d beats at %0.3f beats/clock", mem.r_beats,
+             rate_r, mem.w_fires, rate_w);
+    if (rate_r < MIN_LONG_RATE) fail($sformatf("R rate %0.3f below %0.2f", rate_r, MIN_LONG_RATE));
+    if (rate_w < MIN_LONG_RATE) fail($sformatf("W rate %0.3f below %0.2f", rate_w, MIN_LONG_RATE));
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  initial begin
+    void'($value$plusargs("SEED=%d", seed));
+    $display("rtm_dma unit test, seed %0d", seed);
+    rng = new(seed);
+    mem = new(seed * 3 + 1);
+    for (int c = 0; c < NUM_RD; c++) consumer[c] = new(c, mem, seed * 7 + 64'(c));
+    for (int w = 0; w < NUM_WR; w++) producer[w] = new(w, mem, seed * 11 + 64'(w));
+    next_free = 32'h1000_0000 + 32 * rng.range(0, 1000);
+    rst_n = 0;
+    cmd_valid = 0;
+    cmd_channel = 0;
+    cmd_base = 0;
+    cmd_row_bytes = 0;
+    cmd_rows = 0;
+    cmd_stride = 0;
+    cmd_target = 0;
+    abort = 0;
+    clear = 0;
+    count_clear = 0;
+    cfg_attr = 16'h0303;
+    m_rd_ready = '0;
+    s_wr_valid = '0;
+    s_wr_data = '0;
+    s_wr_eol = '0;
+    s_wr_eof = '0;
+
+    case_random("random_light", 10, 8, 90, 3000);
+    case_random("random_stalls", 35, 40, 50, 3000);
+    case_random("random_slow_consumers", 10, 16, 20, 3000);
+    case_random("random_short_rows", 10, 8, 90, 100);
+    case_error("r_error_first_beat", 1, 2, 2, 0, 0, 2'd2, '0);
+    case_error("r_error_mid_burst", 1, 4, 1, 0, 7, 2'd3, '0);
+    case_error("r_error_row_end", 1, 0, 2, 1, -1, 2'd2, '0);
+    case_error("b_error_mid_transfer", 0, 7, 3, 0, 0, 2'd2, '0);
+    case_error("b_error_row_end", 0, 9, 1, 1, 0, 2'd3, '0);
+    case_error("r_error_then_more_errors", 1, 1, 4, 0, 0, 2'd2, 10'b01_0000_1000);
+    case_abort();
+    case_stray();
+    case_reset();
+    case_throughput();
+    case_long_latency();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

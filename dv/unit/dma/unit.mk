@@ -1,0 +1,40 @@
+# DMA unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+
+DMA_UNIT_DIR := $(BUILD)/unit-dma
+DMA_UNIT_BIN := $(DMA_UNIT_DIR)/obj/Vrtm_dma_tb
+DMA_UNIT_SEED ?= 1
+DMA_UNIT_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
+  $(shell cat rtl/dma/files.f rtl/dma/sva.f)
+DMA_UNIT_TB := dv/unit/dma/rtm_dma_tb_pkg.sv dv/unit/dma/rtm_dma_tb.sv
+
+UNIT_TESTS += test-dma
+
+.PHONY: test-dma
+
+$(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f rtl/dma/sva.f
+	@mkdir -p $(DMA_UNIT_DIR)
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique \
+	  --top-module rtm_dma_tb -Mdir $(DMA_UNIT_DIR)/obj -o Vrtm_dma_tb \
+	  +incdir+rtl $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
+	  -CFLAGS -O1
+
+# Run the simulation and pass only on its own clean summary line
+test-dma: $(DMA_UNIT_BIN)
+	@echo "test-dma: running seed $(DMA_UNIT_SEED)"
+	@rm -f $(DMA_UNIT_DIR)/test.status; \
+	( timeout 1800 $(DMA_UNIT_BIN) +SEED=$(DMA_UNIT_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(DMA_UNIT_SEED) 2>&1; echo $$? > $(DMA_UNIT_DIR)/test.status ) \
+	  | tee $(DMA_UNIT_DIR)/test.log; \
+	status=$$(cat $(DMA_UNIT_DIR)/test.status 2>/dev/null || echo 1); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(DMA_UNIT_DIR)/test.log | tail -n 1); \
+	if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
+	  echo "test-dma: simulation ended abnormally (exit $$status), counted as failed"; \
+	  exit 1; \
+	fi; \
+	echo "test-dma: $$summary"; \
+	case "$$summary" in *" 0 failed") ;; *) exit 1 ;; esac

@@ -1,0 +1,6 @@
+rtl/dma/rtm_dma_skid.v
+rtl/dma/rtm_dma_rr_arb.v
+rtl/dma/rtm_dma_walker.v
+rtl/dma/rtm_dma_rd_chan.v
+rtl/dma/rtm_dma_wr_chan.v
+rtl/dma/rtm_dma.v

@@ -1,0 +1,343 @@
+// DMA protocol and invariant checker
+
+module rtm_dma_sva #(
+    parameter integer MAX_RD_OUT = 16,
+    parameter integer MAX_WR_OUT = 16,
+    parameter integer RD_OUT_W   = 5,
+    parameter integer WR_OUT_W   = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        cmd_valid,
+    input wire [ 3:0] cmd_channel,
+    // Only the alignment bits are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [31:0] cmd_base,
+    input wire [15:0] cmd_row_bytes,
+    input wire [11:0] cmd_rows,
+    input wire [31:0] cmd_stride,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        cmd_target,
+    input wire [ 9:0] ch_busy,
+    input wire        clear,
+    input wire        drained,
+
+    input wire [   5:0] m_rd_valid,
+    input wire [   5:0] m_rd_ready,
+    input wire [1535:0] m_rd_data,
+    input wire [   5:0] m_rd_eol,
+    input wire [   5:0] m_rd_eof,
+    input wire [   3:0] s_wr_valid,
+    input wire [   3:0] s_wr_ready,
+    input wire [1023:0] s_wr_data,
+    input wire [   3:0] s_wr_eol,
+    input wire [   3:0] s_wr_eof,
+
+    input wire [  3:0] m_axi_awid,
+    input wire [ 31:0] m_axi_awaddr,
+    input wire [  7:0] m_axi_awlen,
+    input wire [  2:0] m_axi_awsize,
+    input wire [  1:0] m_axi_awburst,
+    input wire [  3:0] m_axi_awcache,
+    input wire [  2:0] m_axi_awprot,
+    input wire         m_axi_awvalid,
+    input wire         m_axi_awready,
+    input wire [255:0] m_axi_wdata,
+    input wire [ 31:0] m_axi_wstrb,
+    input wire         m_axi_wlast,
+    input wire         m_axi_wvalid,
+    input wire         m_axi_wready,
+    input wire         m_axi_bready,
+    input wire [  3:0] m_axi_arid,
+    input wire [ 31:0] m_axi_araddr,
+    input wire [  7:0] m_axi_arlen,
+    input wire [  2:0] m_axi_arsize,
+    input wire [  1:0] m_axi_arburst,
+    input wire [  3:0] m_axi_arcache,
+    input wire [  2:0] m_axi_arprot,
+    input wire         m_axi_arvalid,
+    input wire         m_axi_arready,
+    input wire         m_axi_rready,
+
+    input wire [RD_OUT_W-1:0] rd_out_reg,
+    input wire [WR_OUT_W-1:0] wr_out_reg,
+    input wire [         5:0] rd_push,
+    input wire [         5:0] rd_push_ready,
+    input wire [         5:0] rd_ret_take,
+    input wire [         5:0] rd_ret_valid,
+    input wire [         3:0] wr_push,
+    input wire [         3:0] wr_push_ready,
+    input wire [         3:0] wr_w_pop,
+    input wire [         3:0] wr_w_valid,
+    input wire [         3:0] wr_ret_take,
+    input wire [         3:0] wr_ret_valid,
+    input wire [        71:0] rd_row_beats,
+    input wire [        71:0] rd_rows,
+    input wire [        47:0] wr_row_beats,
+    input wire [        47:0] wr_rows
+);
+
+  localparam integer DATA_W = 256;
+  localparam integer DIM_W = 12;
+  localparam integer NUM_RD = 6;
+  localparam integer NUM_WR = 4;
+  localparam integer NUM_CH = 10;
+  localparam [13:0] PAGE_END = 14'd4096;
+  localparam integer QUEUE_DEPTH = 64;
+
+  // Track AW lengths in handshake order
+  reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
+  integer aw_head;
+  integer aw_tail;
+  integer w_beat;
+
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire aw_queued = (aw_head != aw_tail);
+  wire [7:0] aw_head_len = aw_len_queue[aw_head%QUEUE_DEPTH];
+
+  // First byte past each burst, relative to its page
+  wire [13:0] ar_end = {2'b00, m_axi_araddr[11:0]} + {1'b0, m_axi_arlen, 5'd0} + 14'd32;
+  wire [13:0] aw_end = {2'b00, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 5'd0} + 14'd32;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_head <= 0;
+      aw_tail <= 0;
+      w_beat  <= 0;
+    end else begin
+      if (aw_fire) begin
+        aw_len_queue[aw_tail%QUEUE_DEPTH] <= m_axi_awlen;
+        aw_tail <= aw_tail + 1;
+      end
+      if (w_fire) begin
+        if (m_axi_wlast) begin
+          w_beat  <= 0;
+          aw_head <= aw_head + 1;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+    end
+  end
+
+  // Handshake stability
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
+               m_axi_arcache, m_axi_arprot}
+  ));
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+               m_axi_awcache, m_axi_awprot}
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  // Burst shape
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= 8'd15);
+  a_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> ar_end <= PAGE_END);
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_end <= PAGE_END);
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_araddr[4:0] == 5'd0);
+  a_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[4:0] == 5'd0);
+  a_ar_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01);
+  a_aw_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01);
+
+  // W beats follow accepted AW bursts in order
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_queued);
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && aw_queued |-> m_axi_wlast == (w_beat == {24'd0, aw_head_len}));
+
+  // Outstanding limits
+  a_rd_out :
+  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - RD_OUT_W) {1'b0}}, rd_out_reg} <= MAX_RD_OUT);
+  a_wr_out :
+  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out_reg} <= MAX_WR_OUT);
+
+  // Reset level at the previous edge. Both start cleared, so the first edge after time zero is
+  // never taken as a second clock of reset or of operation.
+  reg running_reg;
+  reg resetting_reg;
+
+  initial begin
+    running_reg   = 1'b0;
+    resetting_reg = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    running_reg   <= rst_n;
+    resetting_reg <= !rst_n;
+  end
+
+  // Ready levels in and out of reset
+  a_ready_high :
+  assert property (@(posedge clk) rst_n && running_reg |-> m_axi_rready && m_axi_bready);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && resetting_reg |->
+      !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
+
+  // FIFOs and return walkers
+  a_rd_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_push & ~rd_push_ready) == 6'd0);
+  a_wr_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_push & ~wr_push_ready) == 4'd0);
+  a_wr_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_w_pop & ~wr_w_valid) == 4'd0);
+  a_rd_return_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_ret_take & ~rd_ret_valid) == 6'd0);
+  a_wr_return_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_ret_take & ~wr_ret_valid) == 4'd0);
+
+  // Sequencer obligations on commands
+  a_cmd_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_channel < NUM_CH[3:0]);
+  a_cmd_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_channel < NUM_CH[3:0] |-> !ch_busy[cmd_channel]);
+  a_cmd_no_scratchpad :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !cmd_target);
+  a_cmd_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> cmd_rows != 12'd0 && cmd_row_bytes != 16'd0);
+  a_cmd_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> cmd_base[4:0] == 5'd0 && cmd_stride[4:0] == 5'd0);
+  a_clear_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> drained);
+
+  // Stream checkers on every read and write stream
+  genvar c;
+  generate
+    for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
+      rtm_stream_sva #(
+          .DATA_W    (DATA_W),
+          .DIM_W     (DIM_W),
+          .CHECK_DIMS(1)
+      ) u_stream (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear),
+          .valid    (m_rd_valid[c]),
+          .ready    (m_rd_ready[c]),
+          .data     (m_rd_data[c*DATA_W+:DATA_W]),
+          .eol      (m_rd_eol[c]),
+          .eof      (m_rd_eof[c]),
+          .row_items(rd_row_beats[c*DIM_W+:DIM_W]),
+          .rows     (rd_rows[c*DIM_W+:DIM_W])
+      );
+    end
+    for (c = 0; c < NUM_WR; c = c + 1) begin : g_wr
+      rtm_stream_sva #(
+          .DATA_W    (DATA_W),
+          .DIM_W     (DIM_W),
+          .CHECK_DIMS(1)
+      ) u_stream (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear),
+          .valid    (s_wr_valid[c]),
+          .ready    (s_wr_ready[c]),
+          .data     (s_wr_data[c*DATA_W+:DATA_W]),
+          .eol      (s_wr_eol[c]),
+          .eof      (s_wr_eof[c]),
+          .row_items(wr_row_beats[c*DIM_W+:DIM_W]),
+          .rows     (wr_rows[c*DIM_W+:DIM_W])
+      );
+    end
+  endgenerate
+
+endmodule
+
+bind rtm_dma rtm_dma_sva #(
+    .MAX_RD_OUT(MAX_RD_OUT),
+    .MAX_WR_OUT(MAX_WR_OUT),
+    .RD_OUT_W  (RD_OUT_W),
+    .WR_OUT_W  (WR_OUT_W)
+) u_dma_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_valid    (cmd_valid),
+    .cmd_channel  (cmd_channel),
+    .cmd_base     (cmd_base),
+    .cmd_row_bytes(cmd_row_bytes),
+    .cmd_rows     (cmd_rows),
+    .cmd_stride   (cmd_stride),
+    .cmd_target   (cmd_target),
+    .ch_busy      (ch_busy),
+    .clear        (clear),
+    .drained      (drained),
+    .m_rd_valid   (m_rd_valid),
+    .m_rd_ready   (m_rd_ready),
+    .m_rd_data    (m_rd_data),
+    .m_rd_eol     (m_rd_eol),
+    .m_rd_eof     (m_rd_eof),
+    .s_wr_valid   (s_wr_valid),
+    .s_wr_ready   (s_wr_ready),
+    .s_wr_data    (s_wr_data),
+    .s_wr_eol     (s_wr_eol),
+    .s_wr_eof     (s_wr_eof),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rready (m_axi_rready),
+    .rd_out_reg   (rd_out_reg),
+    .wr_out_reg   (wr_out_reg),
+    .rd_push      (rd_push),
+    .rd_push_ready(rd_push_ready),
+    .rd_ret_take  (rd_ret_take),
+    .rd_ret_valid (rd_ret_valid),
+    .wr_push      (wr_push),
+    .wr_push_ready(wr_push_ready),
+    .wr_w_pop     (wr_w_pop),
+    .wr_w_valid   (wr_w_valid),
+    .wr_ret_take  (wr_ret_take),
+    .wr_ret_valid (wr_ret_valid),
+    .rd_row_beats (rd_row_beats),
+    .rd_rows      (rd_rows),
+    .wr_row_beats (wr_row_beats),
+    .wr_rows      (wr_rows)
+);

@@ -1,0 +1,1 @@
+rtl/dma/rtm_dma_sva.sv

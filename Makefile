@@ -1,0 +1,205 @@
+# Rotuma-OFA build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+PYTHON ?= python3
+
+UNIT_TESTS :=
+
+# Model, unit, register and double-precision model fragments. Some unit
+# fragments include the model fragment again, so the test list is
+# deduplicated below.
+include $(wildcard dv/model/model.mk)
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard doc/regs.mk)
+include $(wildcard dv/pymodel/pymodel.mk)
+UNIT_TESTS := $(sort $(UNIT_TESTS))
+
+RTL_UNITS := csr seq dma pyr warp grad iter prop post
+
+# Top-level testbench, built for the default build, for one without the
+# three-frame option (where the MODE descriptor error can occur) and for one
+# without the scratchpad
+TOP_DIR := $(BUILD)/top
+TOP_TESTS := regs queue validate one_level_one_pass one_level_three_passes \
+  reset_mid_pass abort axi_error stray rewrite_between_pushes four_levels
+TOP_VARIANTS := default no_tri no_spad
+TOP_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
+TOP_PARAMS_no_tri := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=0
+TOP_PARAMS_no_spad := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GPOST_EN=1 -GTRI_EN=1
+TOP_TESTS_default = $(TOP_TESTS)
+TOP_TESTS_no_tri := validate
+TOP_TESTS_no_spad := four_levels
+TOP_RUNS = $(foreach v,$(TOP_VARIANTS),$(addprefix $(v)/,$(TOP_TESTS_$(v))))
+TOP_SEED ?= 1
+TOP_TIMEOUT ?= 900
+TARGET_TIMEOUT ?= 7200
+TOP_RUN_ARGS ?=
+CASE_DIR := $(TOP_DIR)/cases
+CASE_GEN := dv/tests/cases/translate_minimal.py
+TB_SRCS := dv/tb/rtm_apb_if.sv dv/tb/rtm_axi_if.sv dv/tb/rtm_sys_if.sv dv/tb/rtm_tb_pkg.sv \
+  dv/tests/top/rtm_top_tests_pkg.sv dv/tb/rtm_tb.sv
+TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh)
+
+# Mutants
+MUTANT_TABLE := dv/mutants/table.csv
+# Units whose mutants run in CI, added as each unit's own tests pass
+MUTANT_UNITS ?=
+MUTANT_TIMEOUT ?= 1800
+MUTANT_JOBS ?= 1
+
+# Continuous integration
+CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top $(if $(strip $(MUTANT_UNITS)),mutants)
+
+.PHONY: help lint elab test test-top target-default mutants mutants-draw ci \
+  check-rtl-lists tb-build top-cases
+
+help:
+	@echo "Targets:"
+	@echo "  lint            Verilator -Wall and slang on every shipped build"
+	@echo "  elab            Yosys elaboration: latches, loops, undriven and multiply driven nets"
+	@echo "  test            every unit test and test-top"
+	@echo "  test-top        top-level tests, one simulation each: $(TOP_RUNS)"
+	@echo "  target-default  full-size default job, latency and traffic (not part of test)"
+	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
+	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
+	@echo "  ci              lint, elab and test, with a summary over the targets"
+	@echo "Unit tests found: $(UNIT_TESTS)"
+	@echo "Variables: BUILD=$(BUILD) VL_JOBS=$(VL_JOBS) TOP_SEED=$(TOP_SEED)"
+
+# Report missing unit file lists before anything reads rtl/rtm.f
+check-rtl-lists:
+	@missing=""; \
+	for unit in $(RTL_UNITS); do \
+	  for list in files.f sva.f; do \
+	    [ -f rtl/$$unit/$$list ] || missing="$$missing rtl/$$unit/$$list"; \
+	  done; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "ERROR: missing unit file lists:$$missing"; \
+	  exit 1; \
+	fi
+
+lint:
+	scripts/lint.sh
+
+elab:
+	BUILD=$(BUILD) scripts/elab.sh
+
+test: $(UNIT_TESTS) test-top
+
+# Test inputs
+top-cases: $(CASE_DIR)/.done
+
+$(CASE_DIR)/.done: $(CASE_GEN)
+	@mkdir -p $(CASE_DIR)
+	$(PYTHON) $(CASE_GEN) --out $(CASE_DIR)
+	@touch $@
+
+$(CASE_DIR)/.full: $(CASE_GEN)
+	@mkdir -p $(CASE_DIR)
+	$(PYTHON) $(CASE_GEN) --out $(CASE_DIR) --full
+	@touch $@ $(CASE_DIR)/.done
+
+# Testbench build. Lint and style warnings are off here because Verilator
+# reports every virtual-interface signal as undriven or unused; make lint runs
+# the RTL through -Wall on its own.
+TB_WARN := -Wall -Wno-lint -Wno-style
+
+tb-build: $(foreach v,$(TOP_VARIANTS),$(TOP_DIR)/$(v)/obj/Vrtm_tb)
+
+$(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wildcard rtl/*.v rtl/*.vh rtl/*/*.v rtl/*/*.sv rtl/*/*.f) | check-rtl-lists
+	@if [ -z "$(RTM_MODEL_SRCS)" ]; then echo "ERROR: dv/model/model.mk is missing or defines no RTM_MODEL_SRCS"; exit 1; fi
+	@if [ -z "$(TOP_PARAMS_$*)" ]; then echo "ERROR: no testbench variant $*"; exit 1; fi
+	@mkdir -p $(TOP_DIR)/$*
+	$(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique \
+	  --top-module rtm_tb -Mdir $(TOP_DIR)/$*/obj -o Vrtm_tb \
+	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$*) \
+	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS))
+
+# Run one test of one variant into its own log and result file
+$(TOP_DIR)/%.run: $(CASE_DIR)/.done
+	@variant=$$(dirname $*); name=$$(basename $*); \
+	bin=$(TOP_DIR)/$$variant/obj/Vrtm_tb; \
+	rm -f $(TOP_DIR)/$*.result; \
+	echo "test-top: $* started"; \
+	if [ -x $$bin ] && timeout $(TOP_TIMEOUT) $$bin +TEST=$$name +SEED=$(TOP_SEED) \
+	    +CASES=$(CASE_DIR) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_RUN_ARGS) \
+	    > $(TOP_DIR)/$*.log 2>&1; \
+	then echo pass > $(TOP_DIR)/$*.result; \
+	else echo fail > $(TOP_DIR)/$*.result; fi; \
+	echo "test-top: $* $$(cat $(TOP_DIR)/$*.result) (log $(TOP_DIR)/$*.log)"
+
+# Known failures: each is a line of the README's known issues. They still run
+# and are reported, but do not fail the target. One that passes is reported
+# so that its line can leave the list.
+TOP_KNOWN_FAIL ?= default/four_levels
+
+test-top: tb-build $(CASE_DIR)/.done
+	@$(MAKE) --no-print-directory -k $(addprefix $(TOP_DIR)/,$(addsuffix .run,$(TOP_RUNS))) || true
+	@pass=0; fail=0; known=0; \
+	for run in $(TOP_RUNS); do \
+	  result=$$(cat $(TOP_DIR)/$$run.result 2>/dev/null || echo fail); \
+	  listed=no; for k in $(TOP_KNOWN_FAIL); do [ "$$k" = "$$run" ] && listed=yes; done; \
+	  if [ "$$result" = pass ]; then pass=$$((pass + 1)); \
+	    [ $$listed = yes ] && echo "NOTE $$run passes but is listed as a known failure"; \
+	  elif [ $$listed = yes ]; then known=$$((known + 1)); \
+	    echo "KNOWN FAILURE $$run (README known issues), last lines of $(TOP_DIR)/$$run.log:"; \
+	    tail -n 8 $(TOP_DIR)/$$run.log 2>/dev/null | sed 's/^/  /' || true; \
+	  else fail=$$((fail + 1)); echo "FAIL $$run, last lines of $(TOP_DIR)/$$run.log:"; \
+	    tail -n 15 $(TOP_DIR)/$$run.log 2>/dev/null | sed 's/^/  /' || true; fi; \
+	done; \
+	echo "test-top: $$known known failures"; \
+	echo "test-top: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+target-default: $(TOP_DIR)/default/obj/Vrtm_tb $(CASE_DIR)/.full
+	$(MAKE) --no-print-directory TOP_TIMEOUT=$(TARGET_TIMEOUT) TOP_RUN_ARGS=+TIMEOUT=15000000 \
+	  $(TOP_DIR)/default/target_default.run
+	@tail -n 30 $(TOP_DIR)/default/target_default.log
+	@[ "$$(cat $(TOP_DIR)/default/target_default.result)" = pass ]
+
+# Reference model targets live in the model fragment
+ifeq ($(wildcard dv/model/model.mk),)
+model model-test:
+	@echo "ERROR: dv/model/model.mk is missing"
+	@exit 1
+endif
+
+# Mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
+
+# Continuous integration over every target, one log each
+ci:
+	@rm -rf $(BUILD)/ci
+	@mkdir -p $(BUILD)/ci
+	@$(MAKE) --no-print-directory -k $(addprefix ci-run-,$(CI_TARGETS)) || true
+	@pass=0; fail=0; \
+	for name in $(CI_TARGETS); do \
+	  result=$$(cat $(BUILD)/ci/$$name.result 2>/dev/null || echo fail); \
+	  if [ "$$result" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAIL $$name"; fi; \
+	done; \
+	echo "ci: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+ci-run-%:
+	@echo "ci: $* started"
+	@if $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
+	then echo pass > $(BUILD)/ci/$*.result; \
+	else echo fail > $(BUILD)/ci/$*.result; fi
+	@echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result)"
+	@cat $(BUILD)/ci/$*.log

@@ -1,0 +1,194 @@
+// Testbench environment
+
+class rtm_env;
+  virtual rtm_sys_if sys;
+  virtual rtm_apb_if apb_vif;
+  virtual rtm_axi_if axi_vif;
+
+  rtm_apb_agent      apb;
+  rtm_axi_mem        mem;
+  rtm_scoreboard     sb;
+
+  // Build parameters of the design under test
+  int                stages;
+  int                line_w;
+  int                chain_w;
+  bit                spad_en;
+  bit                post_en;
+  bit                tri_en;
+
+  string             cases_dir = "build/cases";
+  bit [31:0]         next_free = 32'h0010_0000;
+  bit [31:0]         next_tag = 32'h100;
+
+  function new(virtual rtm_sys_if sys_bus, virtual rtm_apb_if apb_bus, virtual rtm_axi_if axi_bus,
+               int build_stages, int build_line_w, int build_chain_w, bit build_spad,
+               bit build_post, bit build_tri);
+    sys = sys_bus;
+    apb_vif = apb_bus;
+    axi_vif = axi_bus;
+    stages = build_stages;
+    line_w = build_line_w;
+    chain_w = build_chain_w;
+    spad_en = build_spad;
+    post_en = build_post;
+    tri_en = build_tri;
+    apb = new(apb_vif);
+    mem = new(axi_vif);
+    sb = new(sys, axi_vif, mem);
+    void'($value$plusargs("CASES=%s", cases_dir));
+    rtm_dpi_build(stages, line_w, chain_w, int'(spad_en), int'(post_en), int'(tri_en));
+    rtm_dpi_mem_clear();
+  endfunction
+
+  task start();
+    apb.idle();
+    mem.set_reset(1);
+    fork
+      mem.run();
+      sb.run();
+    join_none
+  endtask
+
+  task wait_cycles(int unsigned count);
+    repeat (count) @(posedge sys.clk);
+  endtask
+
+  // Hold the block, and the memory model unless told otherwise, in reset
+  task reset_block(int unsigned cycles = 8, bit with_memory = 1);
+    sys.rst_n <= 1'b0;
+    if (with_memory) mem.set_reset(1);
+    apb.idle();
+    @(posedge sys.clk);
+    sb.on_reset();
+    wait_cycles(cycles);
+    mem.set_reset(0);
+    sys.rst_n <= 1'b1;
+  endtask
+
+  // Buffers start at a random 32-byte offset into a fresh 4 KiB page
+  function bit [31:0] alloc(int unsigned bytes);
+    bit [31:0] base = next_free + 32 * $urandom_range(0, 127);
+    next_free = (base + bytes + 32'h1FFF) & ~32'hFFF;
+    return base;
+  endfunction
+
+  function bit [31:0] new_tag();
+    next_tag++;
+    return next_tag;
+  endfunction
+
+  // Test frames written by the case generator
+  function string case_path(int width, int height, int frame);
+    return $sformatf("%s/tex_%0dx%0d_f%0d.raw", cases_dir, width, height, frame);
+  endfunction
+
+  function void load_frame(int width, int height, int frame, bit [31:0] base, bit [31:0] stride);
+    int status = rtm_dpi_case_frame(case_path(width, height, frame), base, stride, width, height);
+    rtm_report::check(status == 0, $sformatf("load %s at 0x%08h (status %0d)",
+                                             case_path(width, height, frame), base, status));
+  endfunction
+
+  function void preload_pyramid(bit [31:0] level0_base, bit [31:0] stride, int width, int height,
+                                int levels, bit [31:0] pyr_base);
+    int status = rtm_dpi_case_pyramid(level0_base, stride, width, height, levels, pyr_base);
+    rtm_report::check(status == 0, $sformatf("preload %0d-level pyramid of %0dx%0d at 0x%08h (status %0d)",
+                                             levels, width, height, pyr_base, status));
+  endfunction
+
+  // A job with fresh buffers for one input frame
+  function rtm_job new_job(string name, int width, int height, int levels, bit [31:0] in_base,
+                           bit [31:0] in_stride, bit [31:0] prev_base);
+    rtm_job job = new(name);
+    int width1 = rtm_level_width(width, 1);
+    int height1 = rtm_level_height(height, 1);
+    job.tag = new_tag();
+    job.width = width;
+    job.height = height;
+    job.levels = levels;
+    job.in_base = in_base;
+    job.in_stride = in_stride;
+    job.prev_base = prev_base;
+    job.prev2_base = 0;
+    job.pyr_base = alloc(rtm_pyramid_bytes(width, height, levels));
+    job.work_base = alloc(rtm_work_bytes(width, height, levels));
+    job.flow_stride = rtm_flow_stride(width1) + 32 * $urandom_range(0, 2);
+    job.flow_base = alloc(job.flow_stride * height1);
+    job.conf_stride = rtm_round_up32(width1) + 32 * $urandom_range(0, 2);
+    job.conf_base = alloc(job.conf_stride * height1);
+    job.caps = '{8'd1, 8'd1, 8'd1, 8'd1};
+    return job;
+  endfunction
+
+  // A frame in memory with a random padded stride
+  function void place_frame(int width, int height, int frame, output bit [31:0] base,
+                            output bit [31:0] stride);
+    stride = rtm_luma_stride(width) + 32 * $urandom_range(0, 2);
+    base = alloc(stride * height);
+    load_frame(width, height, frame, base, stride);
+  endfunction
+
+  task submit(rtm_job job, bit expect_err = 0);
+    job.write_registers(apb);
+    push(job, expect_err);
+  endtask
+
+  task push(rtm_job job, bit expect_err = 0);
+    apb.write(RTM_REG_CMD, 32'd1 << RTM_CMD_PUSH, 4'hF, expect_err);
+    if (!expect_err) sb.pushed(job);
+    if (expect_err) rtm_report::note($sformatf("pushed %s, refusal expected", job.describe()));
+    else rtm_report::note($sformatf("pushed %s", job.describe()));
+  endtask
+
+  task read_status(output bit [31:0] status);
+    apb.read(RTM_REG_STATUS, status);
+  endtask
+
+  // Poll STATUS until the completion queue holds count records
+  task wait_records(int count, int unsigned timeout, string what);
+    bit [31:0] status;
+    longint deadline = sb.now + timeout;
+    do begin
+      read_status(status);
+      if (int'(status[RTM_STATUS_CQ_COUNT_LSB+:4]) >= count) break;
+      wait_cycles(16);
+    end while (sb.now < deadline);
+    rtm_report::check(int'(status[RTM_STATUS_CQ_COUNT_LSB+:4]) >= count,
+                      $sformatf("%s: %0d completion records within %0d cycles (have %0d)", what,
+                                count, timeout, status[RTM_STATUS_CQ_COUNT_LSB+:4]));
+  endtask
+
+  // Read the head record through CQ_*, compare with the tap, and pop it
+  task pop_record(output bit [RTM_CMPL_W-1:0] record);
+    bit [31:0] word;
+    bit [RTM_CMPL_W-1:0] expected;
+    rtm_job job;
+    for (int i = 0; i < RTM_CMPL_W / 32; i++) begin
+      apb.read(12'(RTM_REG_CQ_TAG + 4 * i), word);
+      record[32*i+:32] = word;
+    end
+    if (sb.records.size() == 0) begin
+      rtm_report::fail($sformatf("CQ registers show tag 0x%0h but no record was pushed",
+                                 record[31:0]));
+    end else begin
+      expected = sb.records.pop_front();
+      job = sb.record_jobs.pop_front();
+      rtm_report::check(record === expected,
+                        $sformatf("CQ registers of %s show the record pushed by the engine",
+                                  job.describe()));
+    end
+    apb.write(RTM_REG_CMD, 32'd1 << RTM_CMD_POP);
+  endtask
+
+  // Wait for one record, pop it and check its outcome and error code
+  task expect_record(rtm_job job, int outcome, int err_code, int unsigned timeout);
+    bit [RTM_CMPL_W-1:0] record;
+    wait_records(1, timeout, job.describe());
+    pop_record(record);
+    rtm_report::check_eq(record[RTM_CMPL_TAG_LSB+:32], job.tag, {job.describe(), " record tag"});
+    rtm_report::check_eq(rtm_scoreboard::outcome_of(record), outcome,
+                         {job.describe(), " outcome"});
+    rtm_report::check_eq(rtm_scoreboard::err_code_of(record), err_code,
+                         {job.describe(), " error code"});
+  endtask
+endclass

@@ -1,0 +1,60 @@
+// Top-level testbench classes
+
+package rtm_tb_pkg;
+
+  `include "rtm_defs.vh"
+
+  // Reference model and its memory
+  import "DPI-C" function void rtm_dpi_build(
+    input int stages,
+    input int line_w,
+    input int chain_w,
+    input int spad_en,
+    input int post_en,
+    input int tri_en
+  );
+  import "DPI-C" function void rtm_dpi_engine_reset();
+  import "DPI-C" function void rtm_dpi_mem_clear();
+  import "DPI-C" function void rtm_dpi_mem_read_beat(
+    input int unsigned addr,
+    output bit [255:0] data
+  );
+  import "DPI-C" function void rtm_dpi_mem_write_beat(
+    input int unsigned addr,
+    input bit [255:0] data,
+    input int unsigned strb
+  );
+  import "DPI-C" function int rtm_dpi_mem_load_file(
+    input string path,
+    input int unsigned base
+  );
+  import "DPI-C" function int rtm_dpi_case_frame(
+    input string path,
+    input int unsigned base,
+    input int unsigned stride,
+    input int width,
+    input int height
+  );
+  import "DPI-C" function int rtm_dpi_case_pyramid(
+    input int unsigned level0_base,
+    input int unsigned level0_stride,
+    input int width,
+    input int height,
+    input int levels,
+    input int unsigned pyr_base
+  );
+  import "DPI-C" function int rtm_dpi_job_check(
+    input bit [RTM_DESC_W-1:0] desc,
+    input bit [RTM_CMPL_W-1:0] cmpl,
+    input int verbose
+  );
+
+  `include "rtm_report.svh"
+  `include "rtm_layout.svh"
+  `include "rtm_apb_agent.svh"
+  `include "rtm_axi_mem.svh"
+  `include "rtm_job.svh"
+  `include "rtm_scoreboard.svh"
+  `include "rtm_env.svh"
+
+endpackage

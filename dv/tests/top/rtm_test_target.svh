@@ -1,0 +1,41 @@
+// Full-size default job: latency and traffic targets
+
+class rtm_test_target extends rtm_test;
+  // Requirement figures
+  localparam longint LatencyLimit = 6_000_000;
+  localparam longint TrafficLimit = 60_000_000;
+
+  function new(rtm_env test_env);
+    super.new(test_env);
+    name = "target_default";
+    job_timeout = 12_000_000;
+  endfunction
+
+  virtual task run();
+    rtm_job job;
+    longint cycles, traffic;
+
+    env.mem.lat_min = 200;
+    env.mem.lat_max = 200;
+    env.mem.stall_pct = 30;
+    env.sb.verbose_check = 1;
+
+    phase("default job, 1920x1080, four levels, default caps, pyramid preloaded");
+    job = preloaded_job("default", 1920, 1080, 4, 1);
+    job.caps = '{8'd4, 8'd8, 8'd16, 8'd16};
+    run_job(job);
+
+    cycles = longint'(env.sb.last_record[RTM_CMPL_CYCLES_LSB+:32]);
+    traffic = env.sb.last_rd_bytes + env.sb.last_wr_bytes;
+    rtm_report::note($sformatf("target: job cycles %0d (record), %0d (bus), limit %0d", cycles,
+                               env.sb.last_job_cycles, LatencyLimit));
+    rtm_report::note($sformatf("target: read %0d bytes, written %0d bytes, total %0d, limit %0d",
+                               env.sb.last_rd_bytes, env.sb.last_wr_bytes, traffic, TrafficLimit));
+    rtm_report::check(cycles <= LatencyLimit && env.sb.last_job_cycles <= LatencyLimit,
+                      "latency of the default job within 6.0 million cycles");
+    if (env.spad_en)
+      rtm_report::check(traffic < TrafficLimit, "traffic of the default job under 60 MB");
+    else
+      rtm_report::note("target: traffic limit applies to builds with the scratchpad, reported only");
+  endtask
+endclass

@@ -1,0 +1,73 @@
+// Top-level test programs
+
+package rtm_top_tests_pkg;
+  import rtm_tb_pkg::*;
+
+  `include "rtm_test.svh"
+  `include "rtm_test_regs.svh"
+  `include "rtm_test_queue.svh"
+  `include "rtm_test_validate.svh"
+  `include "rtm_test_one_level.svh"
+  `include "rtm_test_reset_mid_pass.svh"
+  `include "rtm_test_abort.svh"
+  `include "rtm_test_axi_error.svh"
+  `include "rtm_test_stray.svh"
+  `include "rtm_test_rewrite.svh"
+  `include "rtm_test_four_levels.svh"
+  `include "rtm_test_target.svh"
+
+  // Select a test by name
+  function automatic rtm_test create_test(string name, rtm_env env);
+    case (name)
+      "regs": begin
+        rtm_test_regs test = new(env);
+        return test;
+      end
+      "queue": begin
+        rtm_test_queue test = new(env);
+        return test;
+      end
+      "validate": begin
+        rtm_test_validate test = new(env);
+        return test;
+      end
+      "one_level_one_pass": begin
+        rtm_test_one_level test = new(env, 1);
+        return test;
+      end
+      "one_level_three_passes": begin
+        rtm_test_one_level test = new(env, 3);
+        return test;
+      end
+      "reset_mid_pass": begin
+        rtm_test_reset_mid_pass test = new(env);
+        return test;
+      end
+      "abort": begin
+        rtm_test_abort test = new(env);
+        return test;
+      end
+      "axi_error": begin
+        rtm_test_axi_error test = new(env);
+        return test;
+      end
+      "stray": begin
+        rtm_test_stray test = new(env);
+        return test;
+      end
+      "rewrite_between_pushes": begin
+        rtm_test_rewrite test = new(env);
+        return test;
+      end
+      "four_levels": begin
+        rtm_test_four_levels test = new(env);
+        return test;
+      end
+      "target_default": begin
+        rtm_test_target test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

@@ -18,6 +18,7 @@ include $(wildcard dv/model/model.mk)
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard doc/regs.mk)
 include $(wildcard dv/pymodel/pymodel.mk)
+include $(wildcard formal/formal.mk)
 UNIT_TESTS := $(sort $(UNIT_TESTS))
 
 RTL_UNITS := csr seq dma pyr warp grad iter prop post
@@ -27,7 +28,8 @@ RTL_UNITS := csr seq dma pyr warp grad iter prop post
 # without the scratchpad
 TOP_DIR := $(BUILD)/top
 TOP_TESTS := regs queue validate one_level_one_pass one_level_three_passes \
-  reset_mid_pass abort axi_error stray rewrite_between_pushes four_levels
+  reset_mid_pass abort axi_error stray rewrite_between_pushes four_levels \
+  seq_start pyramid_record three_frame deadline_reset early_stop_first_pass
 TOP_VARIANTS := default no_tri no_spad
 TOP_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
 TOP_PARAMS_no_tri := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=0
@@ -54,7 +56,8 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 
 # Continuous integration
-CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top $(if $(strip $(MUTANT_UNITS)),mutants)
+CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top coefficients accuracy formal \
+  $(if $(strip $(MUTANT_UNITS)),mutants)
 
 .PHONY: help lint elab test test-top target-default mutants mutants-draw ci \
   check-rtl-lists tb-build top-cases
@@ -141,7 +144,10 @@ $(TOP_DIR)/%.run: $(CASE_DIR)/.done
 # Known failures: each is a line of the README's known issues. They still run
 # and are reported, but do not fail the target. One that passes is reported
 # so that its line can leave the list.
-TOP_KNOWN_FAIL ?= default/four_levels
+# four_levels fails in builds with the scratchpad option, which is not built
+# yet. early_stop_first_pass fails in the design, which does not flag early
+# stop after the single pass of a level with a cap of 1.
+TOP_KNOWN_FAIL ?= default/four_levels default/early_stop_first_pass
 
 test-top: tb-build $(CASE_DIR)/.done
 	@$(MAKE) --no-print-directory -k $(addprefix $(TOP_DIR)/,$(addsuffix .run,$(TOP_RUNS))) || true

@@ -373,7 +373,8 @@ JobResult Engine::run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint
   entry.width = cfg.width;
   entry.height = cfg.height;
   entry.levels = cfg.levels;
-  last_[1] = last_[0];
+  // A two-frame PYR leaves only itself in the record
+  last_[1] = cfg.tri ? last_[0] : Record();
   last_[0] = entry;
 
   if (seq_start) {

@@ -15,6 +15,11 @@ package rtm_top_tests_pkg;
   `include "rtm_test_rewrite.svh"
   `include "rtm_test_four_levels.svh"
   `include "rtm_test_target.svh"
+  `include "rtm_test_seq_start.svh"
+  `include "rtm_test_pyramid_record.svh"
+  `include "rtm_test_three_frame.svh"
+  `include "rtm_test_deadline_reset.svh"
+  `include "rtm_test_early_stop.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -65,6 +70,26 @@ package rtm_top_tests_pkg;
       end
       "target_default": begin
         rtm_test_target test = new(env);
+        return test;
+      end
+      "seq_start": begin
+        rtm_test_seq_start test = new(env);
+        return test;
+      end
+      "pyramid_record": begin
+        rtm_test_pyramid_record test = new(env);
+        return test;
+      end
+      "three_frame": begin
+        rtm_test_three_frame test = new(env);
+        return test;
+      end
+      "deadline_reset": begin
+        rtm_test_deadline_reset test = new(env);
+        return test;
+      end
+      "early_stop_first_pass": begin
+        rtm_test_early_stop test = new(env);
         return test;
       end
       default: return null;

@@ -1,0 +1,99 @@
+#!/usr/bin/env bash
+# Formal proof runner
+
+set -u
+
+build_dir=$1
+limit=$2
+jobs=$3
+shift 3
+
+mkdir -p "$build_dir"
+
+run_one() {
+  local run=$1
+  local proof=${run%%:*}
+  local task=${run#*:}
+  local sby_file=formal/$proof/$proof.sby
+  local work_dir=$build_dir/$proof-$task
+  local log=$work_dir.log
+  local mode depth start code seconds status result
+
+  # Read the mode and depth the task runs with, through its tags
+  local tags tag value
+  tags=$(awk -v task="$task" '/^\[/ { in_tasks = ($0 == "[tasks]"); next }
+    in_tasks && $1 == task { print }' "$sby_file")
+  mode=
+  depth=
+  for tag in $tags; do
+    value=$(sed -n "s/^$tag: *mode *//p" "$sby_file" | head -n 1)
+    [ -n "$value" ] && [ -z "$mode" ] && mode=$value
+    value=$(sed -n "s/^$tag: *depth *//p" "$sby_file" | head -n 1)
+    [ -n "$value" ] && [ -z "$depth" ] && depth=$value
+  done
+
+  echo "formal: $proof $task ($mode) started"
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$work_dir" "$sby_file" "$task" >"$log" 2>&1
+  code=$?
+  seconds=$(($(date +%s) - start))
+
+  # Count only a PASS status, a missing one fails
+  status=MISSING
+  if [ -f "$work_dir/status" ]; then
+    status=$(awk '{ print $1; exit }' "$work_dir/status")
+  fi
+  if [ "$code" -eq 124 ]; then
+    status=TIMEOUT
+  fi
+
+  # Name what a pass means for the mode
+  if [ "$code" -eq 0 ] && [ "$status" = PASS ]; then
+    case $mode in
+      prove) result="proved (unbounded)" ;;
+      bmc) result="bounded to depth $depth, no failure" ;;
+      cover) result="every cover reached within depth $depth" ;;
+      *) result="passed" ;;
+    esac
+    echo "PASS $proof $task: $result (${seconds} s)" >"$work_dir.result"
+  else
+    result="status $status, exit $code (${seconds} s)"
+    result="$result$(grep -oE "failed assertion [^ ]+ .* step [0-9]+|unreached cover statement [^ ]+" "$log" |
+      sed 's/ at [^ ]* / /' | sort -u | sed 's/^/; /' | tr -d '\n')"
+    echo "FAIL $proof $task: $result" >"$work_dir.result"
+  fi
+  echo "formal: $(cat "$work_dir.result")"
+}
+
+# Run the tasks, at most JOBS at once
+for run in "$@"; do
+  proof=${run%%:*}
+  task=${run#*:}
+  rm -f "$build_dir/$proof-$task.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$run" &
+done
+wait
+
+# Summarise in the order given
+passed=0
+failed=0
+echo "formal: summary"
+for run in "$@"; do
+  proof=${run%%:*}
+  task=${run#*:}
+  line="FAIL $proof $task: no result"
+  if [ -f "$build_dir/$proof-$task.result" ]; then
+    line=$(cat "$build_dir/$proof-$task.result")
+  fi
+  echo "  $line"
+  case $line in
+    PASS*) passed=$((passed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,44 @@
+# Register file unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+VL_JOBS ?= 2
+CSR_SEED ?= 1
+
+CSR_DIR := $(BUILD)/unit-csr
+CSR_BUILDS := default pnr_bare
+CSR_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
+CSR_PARAMS_pnr_bare := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=120 -GSPAD_EN=0 -GPOST_EN=0 -GTRI_EN=0
+CSR_SRCS := rtl/common/rtm_ram_1r1w.v rtl/common/rtm_fifo.v \
+  $(shell cat rtl/csr/files.f rtl/csr/sva.f 2>/dev/null) \
+  dv/unit/csr/tb_csr.sv
+
+UNIT_TESTS += test-csr
+
+.PHONY: test-csr
+
+$(CSR_DIR)/%/Vtb_csr: $(CSR_SRCS) dv/unit/csr/unit.mk rtl/rtm_defs.vh
+	@mkdir -p $(CSR_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --top-module tb_csr -Mdir $(CSR_DIR)/$* -o Vtb_csr +incdir+rtl \
+	  $(CSR_PARAMS_$*) -CFLAGS -O1 $(CSR_SRCS)
+
+test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))
+	@pass=0; fail=0; \
+	for name in $(CSR_BUILDS); do \
+	  echo "test-csr: $$name started"; \
+	  timeout 600 $(CSR_DIR)/$$name/Vtb_csr +verilator+rand+reset+2 \
+	    +verilator+seed+$(CSR_SEED) > $(CSR_DIR)/$$name.log 2>&1 || true; \
+	  grep -E '^(test|FAIL|ERROR)|%Error|Assertion' $(CSR_DIR)/$$name.log || true; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CSR_DIR)/$$name.log | tail -n 1); \
+	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(CSR_DIR)/$$name.log; then \
+	    echo "test-csr: $$name did not finish cleanly"; fail=$$((fail + 1)); \
+	  else \
+	    echo "test-csr: $$name $$line"; \
+	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
+	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

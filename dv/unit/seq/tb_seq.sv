@@ -1,0 +1,1575 @@
+// Sequencer testbench
+
+module tb_seq #(
+    parameter int STAGES  = 32,
+    parameter int LINE_W  = 960,
+    parameter int POST_EN = 1,
+    parameter int TRI_EN  = 1
+);
+
+  // The shared definitions hold many constants this testbench does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int JOB_TIMEOUT = 200000;
+  localparam int NCH = 10;
+  localparam int MEASURE_SLACK = 4;
+
+  // Pass kinds
+  localparam int K_PYR = 0;
+  localparam int K_SOLVE0 = 1;
+  localparam int K_SOLVE = 2;
+  localparam int K_FINAL = 3;
+  localparam int K_PROP = 4;
+  localparam int K_ZERO = 5;
+
+  typedef struct {
+    bit [31:0] tag;
+    bit [1:0]  flags;
+    bit [31:0] in_base;
+    bit [31:0] in_stride;
+    bit [31:0] pyr_base;
+    bit [31:0] prev_base;
+    bit [31:0] prev2_base;
+    bit [31:0] work_base;
+    bit [31:0] flow_base;
+    bit [31:0] flow_stride;
+    bit [31:0] conf_base;
+    bit [31:0] conf_stride;
+    int        width;
+    int        height;
+    int        levels;
+    bit        tri_mode;
+    int        caps[4];
+    int        thresh;
+    longint    budget;
+    int        alpha2;
+    int        k0,          k1, k2;
+    int        p0,          p1, d1;
+    int        gain;
+    bit [15:0] attr;
+  } job_t;
+
+  typedef struct {
+    int        channel;
+    bit [31:0] base;
+    int        row_bytes;
+    int        rows;
+    bit [31:0] stride;
+    bit        target;
+  } cmd_t;
+
+  typedef struct {
+    int         kind;
+    int         level;
+    bit [191:0] pcfg;
+    bit         rd0_pyr;
+    bit         g_mem;
+    longint     t_start;
+    longint     t_end;
+    bit         completed;
+    longint     acc_sum;
+    bit         acc_given;
+    int         clamped;
+  } pass_t;
+
+  // Fault injected into one job
+  typedef enum {
+    FAULT_NONE,
+    FAULT_ABORT,
+    FAULT_AXI,
+    FAULT_AXI_IN_ABORT
+  } fault_t;
+
+  bit clk;
+  bit rst_n;
+
+  logic desc_valid;
+  wire desc_ready;
+  logic [582:0] desc_data;
+  wire cmpl_valid;
+  logic cmpl_ready;
+  wire [223:0] cmpl_data;
+  logic abort_cmd;
+  logic err_clear_cmd;
+  wire busy;
+  wire halted;
+  wire aborting;
+  wire err_valid;
+  wire [7:0] err_code;
+  wire [3:0] err_channel;
+  wire [1:0] err_resp;
+  wire [31:0] err_addr;
+  wire ch_cmd_valid;
+  wire [3:0] ch_cmd_channel;
+  wire [31:0] ch_cmd_base;
+  wire [15:0] ch_cmd_row_bytes;
+  wire [11:0] ch_cmd_rows;
+  wire [31:0] ch_cmd_stride;
+  wire ch_cmd_target;
+  logic [9:0] ch_busy;
+  wire dma_abort;
+  wire dma_clear;
+  wire dma_count_clear;
+  logic dma_drained;
+  logic dma_err_valid;
+  logic [3:0] dma_err_channel;
+  logic [31:0] dma_err_addr;
+  logic [1:0] dma_err_resp;
+  logic [31:0] dma_rd_bytes;
+  logic [31:0] dma_wr_bytes;
+  wire [15:0] dma_attr;
+  wire [191:0] pcfg;
+  wire pass_start;
+  wire dp_clear;
+  wire route_rd0_pyr;
+  wire route_g_mem;
+  logic [47:0] iter_acc_sum;
+  logic iter_acc_valid;
+  logic [31:0] warp_clamped;
+
+  rtm_seq #(
+      .STAGES (STAGES),
+      .LINE_W (LINE_W),
+      .CHAIN_W(LINE_W),
+      .SPAD_EN(0),
+      .POST_EN(POST_EN),
+      .TRI_EN (TRI_EN)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_desc_valid    (desc_valid),
+      .s_desc_ready    (desc_ready),
+      .s_desc_data     (desc_data),
+      .m_cmpl_valid    (cmpl_valid),
+      .m_cmpl_ready    (cmpl_ready),
+      .m_cmpl_data     (cmpl_data),
+      .abort_cmd       (abort_cmd),
+      .err_clear_cmd   (err_clear_cmd),
+      .busy            (busy),
+      .halted          (halted),
+      .aborting        (aborting),
+      .err_valid       (err_valid),
+      .err_code        (err_code),
+      .err_channel     (err_channel),
+      .err_resp        (err_resp),
+      .err_addr        (err_addr),
+      .ch_cmd_valid    (ch_cmd_valid),
+      .ch_cmd_channel  (ch_cmd_channel),
+      .ch_cmd_base     (ch_cmd_base),
+      .ch_cmd_row_bytes(ch_cmd_row_bytes),
+      .ch_cmd_rows     (ch_cmd_rows),
+      .ch_cmd_stride   (ch_cmd_stride),
+      .ch_cmd_target   (ch_cmd_target),
+      .ch_busy         (ch_busy),
+      .dma_abort       (dma_abort),
+      .dma_clear       (dma_clear),
+      .dma_count_clear (dma_count_clear),
+      .dma_drained     (dma_drained),
+      .dma_err_valid   (dma_err_valid),
+      .dma_err_channel (dma_err_channel),
+      .dma_err_addr    (dma_err_addr),
+      .dma_err_resp    (dma_err_resp),
+      .dma_rd_bytes    (dma_rd_bytes),
+      .dma_wr_bytes    (dma_wr_bytes),
+      .dma_attr        (dma_attr),
+      .pcfg            (pcfg),
+      .pass_start      (pass_start),
+      .dp_clear        (dp_clear),
+      .route_rd0_pyr   (route_rd0_pyr),
+      .route_g_mem     (route_g_mem),
+      .iter_acc_sum    (iter_acc_sum),
+      .iter_acc_valid  (iter_acc_valid),
+      .warp_clamped    (warp_clamped)
+  );
+
+  always #5 clk = ~clk;
+
+  int passed;
+  int failed;
+
+  // Scenario counts, so that a quiet run cannot pass unnoticed
+  int seen_seq_start;
+  int seen_early;
+  int seen_deadline;
+  int seen_deadline_no_flow;
+  int seen_abort;
+  int seen_axi;
+  int seen_axi_in_abort;
+  int seen_codes;
+  int seen_cap_one;
+  int seen_zero;
+  int seen_measured;
+  longint cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Fail a hung test
+  initial begin
+    #(longint'(WATCHDOG_CYCLES) * 10);
+    $display("ERROR: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [%0d]: %s", cycle, what);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Layout formulas
+  // ------------------------------------------------------------------
+
+  function automatic longint roundup32(input longint value);
+    return ((value + 31) / 32) * 32;
+  endfunction
+
+  function automatic longint level_w(input job_t job, input int level);
+    longint w = job.width;
+    for (int i = 0; i < level; i++) w = (w + 1) / 2;
+    return w;
+  endfunction
+
+  function automatic longint level_h(input job_t job, input int level);
+    longint h = job.height;
+    for (int i = 0; i < level; i++) h = (h + 1) / 2;
+    return h;
+  endfunction
+
+  function automatic longint luma_stride(input job_t job, input int level);
+    return roundup32(2 * level_w(job, level));
+  endfunction
+
+  function automatic longint flow_stride(input job_t job, input int level);
+    return roundup32(4 * level_w(job, level));
+  endfunction
+
+  function automatic longint grad_stride(input job_t job, input int level);
+    return roundup32(8 * level_w(job, level));
+  endfunction
+
+  function automatic longint pyr_offset(input job_t job, input int level);
+    longint offset = 0;
+    for (int l = 1; l < level; l++) offset += luma_stride(job, l) * level_h(job, l);
+    return offset;
+  endfunction
+
+  function automatic longint work_grad_offset(input job_t job, input int level);
+    longint offset = 0;
+    for (int l = 1; l < level; l++) begin
+      offset += level_h(job, l) * (grad_stride(job, l) + 2 * flow_stride(job, l));
+    end
+    return offset;
+  endfunction
+
+  function automatic longint work_du_offset(input job_t job, input int level);
+    return work_grad_offset(job, level) + level_h(job, level) * grad_stride(job, level);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Expected channel commands of a pass
+  // ------------------------------------------------------------------
+
+  function automatic cmd_t make_cmd(input int channel, input bit [31:0] base, input int row_bytes,
+                                    input int rows, input bit [31:0] stride);
+    cmd_t c;
+    c.channel = channel;
+    c.base = base;
+    c.row_bytes = row_bytes;
+    c.rows = rows;
+    c.stride = stride;
+    c.target = 1'b0;
+    return c;
+  endfunction
+
+  function automatic void expected_cmds(input job_t job, input int kind, input int level,
+                                        ref cmd_t cmds[$]);
+    longint w, wa;
+    int h, ha;
+    bit coarsest, out_level, writes_flow;
+    cmds.delete();
+    if (kind == K_PYR) begin
+      cmds.push_back(make_cmd(0, job.in_base, 2 * job.width, job.height, job.in_stride));
+      for (int l = 1; l <= job.levels; l++) begin
+        cmds.push_back(make_cmd(
+                       6 + l - 1,
+                       job.pyr_base + pyr_offset(
+                           job, l
+                       ),
+                       2 * level_w(
+                           job, l
+                       ),
+                       level_h(
+                           job, l
+                       ),
+                       luma_stride(
+                           job, l)
+                       ));
+      end
+      return;
+    end
+    w = level_w(job, level);
+    h = level_h(job, level);
+    wa = level_w(job, level + 1);
+    ha = level_h(job, level + 1);
+    coarsest = (level == job.levels);
+    out_level = (level == 1);
+    writes_flow = (kind == K_FINAL || kind == K_PROP || kind == K_ZERO);
+    if (kind == K_SOLVE0) begin
+      cmds.push_back(make_cmd(
+                     0, job.prev_base + pyr_offset(job, level), 2 * w, h, luma_stride(job, level)));
+      cmds.push_back(make_cmd(
+                     1, job.pyr_base + pyr_offset(job, level), 2 * w, h, luma_stride(job, level)));
+      if (job.tri_mode) begin
+        cmds.push_back(make_cmd(
+                       2, job.prev2_base + pyr_offset(job, level), 2 * w, h, luma_stride(job, level)
+                       ));
+      end
+    end
+    if ((kind == K_SOLVE0 || writes_flow) && !coarsest) begin
+      cmds.push_back(
+          make_cmd(
+          3, job.work_base + work_du_offset(job, level + 1), 4 * wa, ha, flow_stride(job, level + 1)
+          ));
+    end
+    if (kind == K_SOLVE || kind == K_FINAL || kind == K_PROP) begin
+      cmds.push_back(
+          make_cmd(4, job.work_base + work_du_offset(job, level), 4 * w, h, flow_stride(job, level)
+          ));
+    end
+    if (kind == K_SOLVE || kind == K_FINAL || (kind == K_PROP && out_level)) begin
+      cmds.push_back(
+          make_cmd(
+          5, job.work_base + work_grad_offset(job, level), 8 * w, h, grad_stride(job, level)));
+    end
+    if (kind == K_SOLVE0) begin
+      cmds.push_back(
+          make_cmd(
+          6, job.work_base + work_grad_offset(job, level), 8 * w, h, grad_stride(job, level)));
+    end
+    if (kind == K_SOLVE0 || kind == K_SOLVE || (writes_flow && !out_level)) begin
+      cmds.push_back(
+          make_cmd(7, job.work_base + work_du_offset(job, level), 4 * w, h, flow_stride(job, level)
+          ));
+    end
+    if (writes_flow && out_level) begin
+      cmds.push_back(make_cmd(8, job.flow_base, 4 * w, h, job.flow_stride));
+      if (POST_EN != 0) cmds.push_back(make_cmd(9, job.conf_base, w, h, job.conf_stride));
+    end
+  endfunction
+
+  function automatic bit [191:0] expected_pcfg(input job_t job, input int kind, input int level);
+    bit [191:0] p;
+    p = '0;
+    p[2:0] = 3'(kind);
+    p[5:3] = 3'(level);
+    p[17:6] = 12'((kind == K_PYR) ? job.width : level_w(job, level));
+    p[29:18] = 12'((kind == K_PYR) ? job.height : level_h(job, level));
+    p[32:30] = 3'(job.levels);
+    p[33] = job.tri_mode;
+    p[34] = (kind != K_PYR) && (level == job.levels);
+    p[35] = (level == 1);
+    p[36] = (kind == K_SOLVE0);
+    p[37] = (kind == K_PROP) && (level == 1);
+    p[46:38] = 9'(job.k0);
+    p[54:47] = 8'(job.k1);
+    p[62:55] = 8'(job.k2);
+    p[78:63] = 16'(job.p0);
+    p[94:79] = 16'(job.p1);
+    p[110:95] = 16'(job.d1);
+    p[126:111] = 16'(job.alpha2);
+    p[142:127] = 16'(job.gain);
+    return p;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Descriptor checks in priority order
+  // ------------------------------------------------------------------
+
+  function automatic int expected_check(input job_t job);
+    bit too_small;
+    bit align;
+    longint w1;
+    if (job.width == 0 || job.height == 0 || job.width > 2 * LINE_W) return RTM_ERR_SIZE;
+    if (job.levels == 0 || job.levels > 4) return RTM_ERR_LEVELS;
+    too_small = 1'b0;
+    for (int l = 1; l <= job.levels; l++) begin
+      if (level_w(job, l) < 4 || level_h(job, l) < 4) too_small = 1'b1;
+    end
+    if (too_small) return RTM_ERR_SIZE;
+    w1 = level_w(job, 1);
+    align = (job.in_base % 32 != 0) || (job.pyr_base % 32 != 0) || (job.prev_base % 32 != 0) ||
+            (job.work_base % 32 != 0) || (job.flow_base % 32 != 0) ||
+            (job.tri_mode && job.prev2_base % 32 != 0) ||
+            (POST_EN != 0 && job.conf_base % 32 != 0) ||
+            (job.in_stride % 32 != 0) || (job.flow_stride % 32 != 0) ||
+            (POST_EN != 0 && job.conf_stride % 32 != 0) ||
+            (longint'(job.in_stride) < 2 * job.width) ||
+            (longint'(job.flow_stride) < 4 * w1) ||
+            (POST_EN != 0 && longint'(job.conf_stride) < w1);
+    if (align) return RTM_ERR_ALIGN;
+    for (int l = 0; l < 4; l++) if (job.caps[l] > 512 / STAGES) return RTM_ERR_CAP;
+    if (job.tri_mode && TRI_EN == 0) return RTM_ERR_MODE;
+    if (job.k0 + 2 * job.k1 + 2 * job.k2 != 256 || job.p0 + 2 * job.p1 != 16384) begin
+      return RTM_ERR_KERNEL;
+    end
+    if (job.alpha2 == 0) return RTM_ERR_ALPHA;
+    return 0;
+  endfunction
+
+  function automatic bit [582:0] pack_desc(input job_t job);
+    bit [582:0] d;
+    d = '0;
+    d[31:0] = job.tag;
+    d[33:32] = job.flags;
+    d[65:34] = job.in_base;
+    d[97:66] = job.in_stride;
+    d[129:98] = job.pyr_base;
+    d[161:130] = job.prev_base;
+    d[193:162] = job.prev2_base;
+    d[225:194] = job.work_base;
+    d[257:226] = job.flow_base;
+    d[289:258] = job.flow_stride;
+    d[321:290] = job.conf_base;
+    d[353:322] = job.conf_stride;
+    d[365:354] = 12'(job.width);
+    d[377:366] = 12'(job.height);
+    d[380:378] = 3'(job.levels);
+    d[381] = job.tri_mode;
+    for (int l = 0; l < 4; l++) d[382+8*l+:8] = 8'(job.caps[l]);
+    d[429:414] = 16'(job.thresh);
+    d[461:430] = 32'(job.budget);
+    d[477:462] = 16'(job.alpha2);
+    d[486:478] = 9'(job.k0);
+    d[494:487] = 8'(job.k1);
+    d[502:495] = 8'(job.k2);
+    d[518:503] = 16'(job.p0);
+    d[534:519] = 16'(job.p1);
+    d[550:535] = 16'(job.d1);
+    d[566:551] = 16'(job.gain);
+    d[582:567] = job.attr;
+    return d;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Pyramid record model
+  // ------------------------------------------------------------------
+
+  bit rec_valid[2];
+  bit [31:0] rec_base[2];
+  int rec_width[2];
+  int rec_height[2];
+  int rec_levels[2];
+
+  function automatic void record_clear();
+    rec_valid[0] = 1'b0;
+    rec_valid[1] = 1'b0;
+  endfunction
+
+  function automatic bit record_knows(input bit [31:0] base, input job_t job);
+    for (int i = 0; i < 2; i++) begin
+      if (rec_valid[i] && rec_base[i] == base && rec_width[i] == job.width &&
+          rec_height[i] == job.height && rec_levels[i] >= job.levels) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit expected_seq_start(input job_t job);
+    if (job.flags[0]) return 1'b1;
+    if (job.flags[1]) return 1'b0;
+    if (!record_knows(job.prev_base, job)) return 1'b1;
+    if (job.tri_mode && !record_knows(job.prev2_base, job)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void record_push(input job_t job);
+    rec_valid[1]  = job.tri_mode && rec_valid[0];
+    rec_base[1]   = rec_base[0];
+    rec_width[1]  = rec_width[0];
+    rec_height[1] = rec_height[0];
+    rec_levels[1] = rec_levels[0];
+    rec_valid[0]  = 1'b1;
+    rec_base[0]   = job.pyr_base;
+    rec_width[0]  = job.width;
+    rec_height[0] = job.height;
+    rec_levels[0] = job.levels;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // DMA and datapath stubs
+  // ------------------------------------------------------------------
+
+  int busy_left[NCH];
+  longint ch_bytes[NCH];
+  bit stub_aborting;
+  int drain_left;
+  bit after_abort;
+  int busy_min = 16;
+  int busy_span = 32;
+  int slow_solve;
+  fault_t fault;
+  int fault_pass;
+  int fault_channel;
+  int fault_delay;
+  bit fault_done;
+  longint last_idle;
+  longint rd_total;
+  longint wr_total;
+  int cmd_errors;
+
+  pass_t passes[$];
+  cmd_t pass_cmds[$][$];
+  cmd_t pending[$];
+  int acc_delay;
+  int current_kind;
+  int pulse_abort;
+  int pulse_dp_clear;
+  int pulse_dma_clear;
+  longint t_dma_abort;
+  longint t_drained;
+  longint t_dp_clear;
+  longint t_dma_clear;
+  longint t_take;
+  longint t_acc;
+  bit aborting_seen;
+  bit [31:0] fault_addr;
+  bit [1:0] fault_resp;
+  longint t_record;
+  job_t current_job;
+  int stop_pattern;
+
+  assign dma_rd_bytes = 32'(rd_total);
+  assign dma_wr_bytes = 32'(wr_total);
+
+  // Early-stop sum offered after an iterating pass
+  function automatic longint acc_for(input int level, input int count, input int pattern);
+    longint limit, boundary;
+    limit = longint'(current_job.thresh) * level_w(current_job, level) *
+        level_h(current_job, level);
+    boundary = (limit + 31) / 32;
+    case ((pattern + level * 3 + count) % 5)
+      0: return (boundary > 0) ? boundary - 1 : 0;
+      1: return boundary;
+      2: return boundary + 1 + ($urandom % 1000);
+      3: return 0;
+      default: return 48'hFFFF_FFFF_FFFF;
+    endcase
+  endfunction
+
+  // A behavioural model, so blocking updates of its bookkeeping are intended
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        ch_busy <= '0;
+        dma_drained <= 1'b1;
+        dma_err_valid <= 1'b0;
+        stub_aborting <= 1'b0;
+        after_abort <= 1'b0;
+        iter_acc_valid <= 1'b0;
+        rd_total <= 0;
+        wr_total <= 0;
+        for (int c = 0; c < NCH; c++) busy_left[c] <= 0;
+      end else begin
+        dma_err_valid <= 1'b0;
+
+        // Count bytes cleared at job start
+        if (dma_count_clear) begin
+          rd_total <= 0;
+          wr_total <= 0;
+        end
+
+        // Take a command
+        if (ch_cmd_valid) begin
+          cmd_t c;
+          int   length;
+          c.channel = int'(ch_cmd_channel);
+          c.base = ch_cmd_base;
+          c.row_bytes = int'(ch_cmd_row_bytes);
+          c.rows = int'(ch_cmd_rows);
+          c.stride = ch_cmd_stride;
+          c.target = ch_cmd_target;
+          pending.push_back(c);
+          if (after_abort) cmd_errors++;
+          if (c.channel < NCH) begin
+            length = busy_min + ($urandom % busy_span);
+            if (slow_solve != 0 && current_kind == K_SOLVE) length = slow_solve + ($urandom % 64);
+            busy_left[c.channel] <= length;
+            ch_busy[c.channel]   <= 1'b1;
+            ch_bytes[c.channel] = longint'(c.row_bytes) * c.rows;
+            if ((fault == FAULT_AXI) && !fault_done && passes.size() - 1 == fault_pass) begin
+              fault_channel = c.channel;
+              busy_left[c.channel] <= 1 << 30;
+              fault_delay = 1 + ($urandom % 8);
+              fault_done  = 1'b1;
+            end
+          end
+        end
+
+        // Finish channels
+        for (int c = 0; c < NCH; c++) begin
+          if (ch_busy[c] && !stub_aborting && busy_left[c] > 0) begin
+            busy_left[c] <= busy_left[c] - 1;
+            if (busy_left[c] == 1) begin
+              ch_busy[c] <= 1'b0;
+              if (c < 6) rd_total <= rd_total + ch_bytes[c];
+              else wr_total <= wr_total + ch_bytes[c];
+            end
+          end
+        end
+        if (ch_busy != 0) dma_drained <= 1'b0;
+
+        // Raise the injected AXI error
+        if (fault_delay > 0) begin
+          fault_delay--;
+          if (fault_delay == 0) begin
+            dma_err_valid   <= 1'b1;
+            dma_err_channel <= 4'(fault_channel);
+            fault_addr = 32'h1000_0000 + $urandom % 4096;
+            fault_resp = 2'd2 + 2'($urandom % 2);
+            dma_err_addr <= fault_addr;
+            dma_err_resp <= fault_resp;
+          end
+        end
+
+        // Drain after an abort
+        if (dma_abort) begin
+          pulse_abort++;
+          t_dma_abort   = cycle;
+          aborting_seen = aborting;
+          stub_aborting <= 1'b1;
+          after_abort   <= 1'b1;
+          drain_left = 3 + ($urandom % 20);
+          if (fault == FAULT_AXI_IN_ABORT && !fault_done) begin
+            fault_done = 1'b1;
+            fault_delay = 1 + ($urandom % 2);
+            fault_channel = 7;
+          end
+        end else if (stub_aborting) begin
+          drain_left--;
+          if (drain_left <= 0) begin
+            stub_aborting <= 1'b0;
+            ch_busy <= '0;
+            for (int c = 0; c < NCH; c++) busy_left[c] <= 0;
+            dma_drained <= 1'b1;
+            t_drained = cycle;
+          end
+        end
+        if (dma_clear) begin
+          pulse_dma_clear++;
+          t_dma_clear = cycle;
+          after_abort <= 1'b0;
+        end
+        if (dp_clear) begin
+          pulse_dp_clear++;
+          t_dp_clear = cycle;
+        end
+
+        // Note the end of every pass
+        if (ch_busy != 0 && (ch_busy & ~(ch_busy_falls())) == 0) begin
+          last_idle = cycle;
+          if (passes.size() != 0 && !stub_aborting) begin
+            passes[passes.size()-1].t_end = cycle;
+            passes[passes.size()-1].completed = 1'b1;
+            if (passes[passes.size()-1].kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) begin
+              acc_delay = 1 + ($urandom % 6);
+            end
+          end
+        end
+        if (ch_busy == 0 && !stub_aborting) dma_drained <= 1'b1;
+        if (dma_abort) dma_drained <= 1'b0;
+
+        // Offer the early-stop sum
+        if (acc_delay > 0) begin
+          acc_delay--;
+          if (acc_delay == 0 && passes.size() != 0) begin
+            pass_t p;
+            p = passes[passes.size()-1];
+            p.acc_sum = acc_for(p.level, passes_at_level(p.level), stop_pattern);
+            p.acc_given = 1'b1;
+            passes[passes.size()-1] = p;
+            iter_acc_sum <= 48'(p.acc_sum);
+            t_acc = cycle;
+            iter_acc_valid <= 1'b1;
+          end
+        end
+
+        // Open a pass
+        if (pass_start) begin
+          pass_t p;
+          if (!busy) cmd_errors++;
+          if (passes.size() != 0) pass_cmds.push_back(pending);
+          else if (pending.size() != 0) cmd_errors++;
+          pending.delete();
+          p.kind = int'(pcfg[2:0]);
+          p.level = int'(pcfg[5:3]);
+          p.pcfg = pcfg;
+          p.rd0_pyr = route_rd0_pyr;
+          p.g_mem = route_g_mem;
+          p.t_start = cycle;
+          p.t_end = 0;
+          p.completed = 1'b0;
+          p.acc_sum = 0;
+          p.acc_given = 1'b0;
+          p.clamped = int'($urandom % 5000);
+          warp_clamped <= 32'(p.clamped);
+          current_kind = p.kind;
+          passes.push_back(p);
+          iter_acc_valid <= 1'b0;
+          acc_delay = 0;
+        end
+      end
+    end
+
+  // Channels whose last busy cycle is this one
+  function automatic bit [9:0] ch_busy_falls();
+    bit [9:0] f;
+    for (int c = 0; c < NCH; c++) f[c] = ch_busy[c] && !stub_aborting && busy_left[c] == 1;
+    return f;
+  endfunction
+
+  // Counted passes of a level in the passes seen so far
+  function automatic int passes_at_level(input int level);
+    int n = 0;
+    foreach (passes[i]) begin
+      if (passes[i].level == level && passes[i].kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) n++;
+    end
+    return n;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Pass sequence checker
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    int     level;
+    int     count;
+    bit     writeout;
+    int     early;
+    int     counts[4];
+    bit     deadline;
+    int     dl_level;
+    int     dl_pass;
+    bit     no_flow;
+    int     next_kind;  // -1 ends the job
+    longint measured;
+    int     clamped;
+  } sb_t;
+
+  function automatic longint nominal(input job_t job, input int kind, input int level);
+    longint w, h;
+    w = level_w(job, level);
+    h = level_h(job, level);
+    if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + STAGES * (w + 1 + 16) + 1024;
+    return w * h + 1024;
+  endfunction
+
+  // Planned-pass cost N + R, lower and upper bound
+  function automatic void plan_cost(input job_t job, input sb_t st, output longint low,
+                                    output longint high);
+    longint n_low, n_high, rest;
+    n_low  = nominal(job, st.next_kind, st.level);
+    n_high = n_low;
+    if (st.next_kind == K_SOLVE && st.measured >= 0) begin
+      if (st.measured - MEASURE_SLACK > n_low) seen_measured++;
+      if (st.measured - MEASURE_SLACK > n_low) n_low = st.measured - MEASURE_SLACK;
+      if (st.measured + MEASURE_SLACK > n_high) n_high = st.measured + MEASURE_SLACK;
+    end
+    rest = 0;
+    if (st.next_kind == K_SOLVE0 || st.next_kind == K_SOLVE) rest = nominal(job, K_PROP, st.level);
+    for (int l = 1; l < st.level; l++) rest += nominal(job, K_ZERO, l);
+    low  = n_low + rest;
+    high = n_high + rest;
+  endfunction
+
+  function automatic int level_start(input job_t job, input int level);
+    return (job.caps[level-1] == 0) ? K_ZERO : K_SOLVE0;
+  endfunction
+
+  // Advance the state over a completed pass
+  function automatic sb_t after_pass(input job_t job, input sb_t st_in, input pass_t p,
+                                     input bit seq_start);
+    sb_t st = st_in;
+    int  cap;
+    if (p.kind == K_PYR) begin
+      if (seq_start) begin
+        st.next_kind = -1;
+        st.no_flow   = 1'b1;
+      end else begin
+        st.level = job.levels;
+        st.count = 0;
+        st.measured = -1;
+        st.next_kind = level_start(job, st.level);
+      end
+      return st;
+    end
+    cap = job.caps[st.level-1];
+    if (p.kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) begin
+      st.count++;
+      st.counts[st.level-1] = st.count;
+    end
+    if (p.kind == K_SOLVE0) st.clamped += p.clamped;
+    if (p.kind == K_SOLVE) st.measured = p.t_end - p.t_start;
+    if (p.kind == K_SOLVE0 && cap == 1) begin
+      st.next_kind = K_PROP;
+    end else if ((p.kind == K_SOLVE0 || p.kind == K_SOLVE) && !p.acc_given) begin
+      st.next_kind = -2;
+    end else if (p.kind == K_SOLVE0 || p.kind == K_SOLVE) begin
+      longint limit;
+      limit = longint'(job.thresh) * level_w(job, st.level) * level_h(job, st.level);
+      if (p.acc_sum * 32 < limit) begin
+        st.early |= 1 << (st.level - 1);
+        st.next_kind = K_PROP;
+      end else if (st.count + 1 == cap) begin
+        st.next_kind = K_FINAL;
+      end else begin
+        st.next_kind = K_SOLVE;
+      end
+    end else if (st.level == 1) begin
+      st.next_kind = -1;
+    end else begin
+      st.level--;
+      st.count = 0;
+      st.measured = -1;
+      st.next_kind = st.writeout ? K_ZERO : level_start(job, st.level);
+    end
+    return st;
+  endfunction
+
+  typedef struct {
+    sb_t st;
+    int  index;
+  } branch_t;
+
+  function automatic bit pass_matches(input int i, input sb_t st);
+    return passes[i].kind == st.next_kind && passes[i].level == (st.next_kind == K_PYR ? 0 : st.level);
+  endfunction
+
+  // Follow the observed passes, trying both outcomes of every deadline check
+  function automatic bit walk(input job_t job, input sb_t start, input int first,
+                              input bit seq_start, input bit truncated, output sb_t final_st);
+    branch_t open[$];
+    branch_t b;
+    int count;
+    count = passes.size();
+    final_st = start;
+    b.st = start;
+    b.index = first;
+    open.push_back(b);
+    while (open.size() != 0) begin
+      sb_t st;
+      sb_t options  [$];
+      int  i;
+      bit  have_obs;
+      bit may_launch, may_refuse;
+      longint t_low, t_high, cost_low, cost_high;
+      b = open.pop_front();
+      st = b.st;
+      i = b.index;
+      have_obs = (i < count);
+      if (st.next_kind == -1) begin
+        if (!have_obs) begin
+          final_st = st;
+          return 1'b1;
+        end
+        continue;
+      end
+      if (st.next_kind == -2 || (!have_obs && truncated)) begin
+        if (!have_obs && truncated) begin
+          final_st = st;
+          return 1'b1;
+        end
+        continue;
+      end
+      t_low = passes[i-1].t_end - t_take;
+      t_high = (have_obs ? passes[i].t_start : t_record) - t_take;
+      may_launch = 1'b1;
+      may_refuse = 1'b0;
+      if (!st.writeout && job.budget != 0) begin
+        plan_cost(job, st, cost_low, cost_high);
+        may_launch = (t_low + cost_low <= job.budget);
+        may_refuse = (t_high + cost_high > job.budget);
+      end
+      if (may_launch) options.push_back(st);
+      if (may_refuse) begin
+        sb_t refused = st;
+        refused.writeout = 1'b1;
+        refused.deadline = 1'b1;
+        refused.dl_level = st.level;
+        refused.dl_pass  = st.count;
+        if (st.count != 0) refused.next_kind = K_PROP;
+        else if (st.level != job.levels) refused.next_kind = K_ZERO;
+        else begin
+          refused.next_kind = -1;
+          refused.no_flow   = 1'b1;
+        end
+        if (refused.next_kind == -1) begin
+          if (!have_obs) begin
+            final_st = refused;
+            return 1'b1;
+          end
+        end else begin
+          options.push_back(refused);
+        end
+      end
+      foreach (options[o]) begin
+        if (!have_obs || !pass_matches(i, options[o])) continue;
+        if (!passes[i].completed) begin
+          if (truncated && i == count - 1) begin
+            final_st = options[o];
+            return 1'b1;
+          end
+          continue;
+        end
+        b.st = after_pass(job, options[o], passes[i], seq_start);
+        b.index = i + 1;
+        open.push_back(b);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Job driver and record checks
+  // ------------------------------------------------------------------
+
+  task automatic send_job(input job_t job);
+    @(negedge clk);
+    desc_valid <= 1'b1;
+    desc_data  <= pack_desc(job);
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    t_take = cycle;
+    #1;
+    desc_valid <= 1'b0;
+  endtask
+
+  task automatic wait_record(output bit [223:0] record);
+    int guard = 0;
+    while (guard < JOB_TIMEOUT) begin
+      @(negedge clk);
+      cmpl_ready <= ($urandom % 4) != 0;
+      @(posedge clk);
+      if (cmpl_valid && cmpl_ready) break;
+      guard++;
+    end
+    check(guard < JOB_TIMEOUT, "record arrives before the job timeout");
+    record   = cmpl_data;
+    t_record = cycle;
+    #1;
+    cmpl_ready <= 1'b0;
+  endtask
+
+  // Check each observed pass against its own kind and level
+  function automatic void check_pass_details(input job_t job);
+    cmd_t expected[$];
+    for (int i = 0; i < passes.size(); i++) begin
+      pass_t p = passes[i];
+      cmd_t got[$];
+      bit ok;
+      got = (i < pass_cmds.size()) ? pass_cmds[i] : pending;
+      check(p.pcfg == expected_pcfg(job, p.kind, p.level), $sformatf(
+            "pass %0d kind %0d level %0d pcfg %h expected %h",
+            i,
+            p.kind,
+            p.level,
+            p.pcfg,
+            expected_pcfg(
+                job, p.kind, p.level
+            )
+            ));
+      check(p.rd0_pyr == (p.kind == K_PYR) && p.g_mem == (p.kind != K_SOLVE0), $sformatf(
+            "pass %0d routes", i));
+      if (!p.completed) continue;
+      expected_cmds(job, p.kind, p.level, expected);
+      ok = (got.size() == expected.size());
+      foreach (expected[e]) begin
+        bit found = 1'b0;
+        foreach (got[g]) if (got[g] == expected[e]) found = 1'b1;
+        if (!found) begin
+          ok = 1'b0;
+          $display("  pass %0d kind %0d level %0d: missing ch %0d base %h rb %0d rows %0d st %0d",
+                   i, p.kind, p.level, expected[e].channel, expected[e].base,
+                   expected[e].row_bytes, expected[e].rows, expected[e].stride);
+        end
+      end
+      if (!ok) begin
+        foreach (got[g]) begin
+          $display("  got ch %0d base %h rb %0d rows %0d st %0d", got[g].channel, got[g].base,
+                   got[g].row_bytes, got[g].rows, got[g].stride);
+        end
+      end
+      check(ok, $sformatf("pass %0d kind %0d level %0d channel commands", i, p.kind, p.level));
+    end
+  endfunction
+
+  int jobs_run;
+
+
+  // Run one job and check everything it produced
+  task automatic run_job(input job_t job, input fault_t job_fault, input int fault_at);
+    bit [223:0] record;
+    int expected_code;
+    bit seq_start;
+    sb_t st;
+    sb_t final_st;
+    bit truncated;
+    bit ok;
+    int outcome;
+    int abort_at;
+    current_job = job;
+    passes.delete();
+    pass_cmds.delete();
+    pending.delete();
+    fault = job_fault;
+    fault_done = 1'b0;
+    fault_delay = 0;
+    pulse_abort = 0;
+    pulse_dp_clear = 0;
+    pulse_dma_clear = 0;
+    t_dma_abort = 0;
+    t_drained = 0;
+    cmd_errors = 0;
+    stop_pattern = int'($urandom % 5);
+    expected_code = expected_check(job);
+    seq_start = expected_seq_start(job);
+    jobs_run++;
+    $display(
+        "job %0d: tag %h %0dx%0d levels %0d tri %0d caps %0d/%0d/%0d/%0d thresh %0d budget %0d fault %s",
+        jobs_run, job.tag, job.width, job.height, job.levels, job.tri_mode, job.caps[0],
+        job.caps[1], job.caps[2], job.caps[3], job.thresh, job.budget, job_fault.name());
+    if (job_fault == FAULT_AXI) begin
+      fault_pass = fault_at;
+      fault_channel = 0;
+    end
+
+    fork
+      send_job(job);
+      begin
+        if (job_fault == FAULT_ABORT || job_fault == FAULT_AXI_IN_ABORT) begin
+          abort_at = fault_at;
+          @(posedge clk);
+          while (!(desc_valid && desc_ready)) @(posedge clk);
+          repeat (abort_at) @(negedge clk);
+          // Keep clear of pass ends and early-stop sums, where counting the
+          // pass is a matter of one clock either way
+          while (cycle - last_idle < 6 || cycle - t_acc < 6) @(negedge clk);
+          abort_cmd <= 1'b1;
+          @(negedge clk);
+          abort_cmd <= 1'b0;
+        end
+      end
+    join
+    wait_record(record);
+    if (passes.size() != 0) pass_cmds.push_back(pending);
+    check(cmd_errors == 0, "commands only inside passes and never after an abort");
+
+    outcome = int'(record[33:32]);
+    check(record[31:0] == job.tag, "record tag");
+    check(dma_attr == job.attr, "dma_attr follows the job");
+    check_pass_details(job);
+
+    if (expected_code != 0) seen_codes |= 1 << expected_code;
+    if (expected_code != 0) begin
+      // Refused descriptor
+      check(passes.size() == 0, "no pass for a refused descriptor");
+      check(outcome == RTM_OUT_ERROR && int'(record[63:56]) == expected_code, $sformatf(
+            "record error code %0d expected %0d", record[63:56], expected_code));
+      check(err_valid && int'(err_code) == expected_code && halted, "err outputs hold the code");
+      check(record[95:64] == 0 && record[223:192] == 0, "no passes counted");
+      record_clear();
+      return;
+    end
+
+    // Abort or AXI error truncate the sequence
+    truncated = (pulse_abort != 0);
+    if (truncated) begin
+      check(aborting_seen == (job_fault == FAULT_ABORT || job_fault == FAULT_AXI_IN_ABORT),
+            "aborting status during the drain");
+      check(
+          t_drained >= t_dma_abort && t_dp_clear > t_drained && t_dma_clear > t_drained &&
+            t_record >= t_dma_clear && t_record >= t_dp_clear,
+          "drain, then clears, then the record");
+      check(pulse_abort == 1, "one dma_abort pulse");
+    end
+
+    st.level = 0;
+    st.count = 0;
+    st.writeout = 1'b0;
+    st.early = 0;
+    st.counts = '{0, 0, 0, 0};
+    st.deadline = 1'b0;
+    st.dl_level = 0;
+    st.dl_pass = 0;
+    st.no_flow = 1'b0;
+    st.measured = -1;
+    st.clamped = 0;
+    st.next_kind = K_PYR;
+
+    if (passes.size() == 0) begin
+      ok = truncated;
+      final_st = st;
+    end else if (passes[0].kind != K_PYR || passes[0].level != 0) begin
+      ok = 1'b0;
+      final_st = st;
+    end else if (!passes[0].completed) begin
+      ok = truncated && passes.size() == 1;
+      final_st = st;
+    end else begin
+      record_push(job);
+      st = after_pass(job, st, passes[0], seq_start);
+      ok = walk(job, st, 1, seq_start, truncated, final_st);
+    end
+    check(ok, $sformatf("pass sequence of %0d passes follows the rules", passes.size()));
+    if (!ok) begin
+      foreach (passes[i]) begin
+        $display("  pass %0d kind %0d level %0d t %0d..%0d acc %0d", i, passes[i].kind,
+                 passes[i].level, passes[i].t_start - t_take, passes[i].t_end - t_take,
+                 passes[i].acc_sum);
+      end
+    end
+
+    // Record fields
+    if (job_fault == FAULT_ABORT || job_fault == FAULT_AXI_IN_ABORT) begin
+      check(outcome == RTM_OUT_ABORTED || (!truncated && outcome == RTM_OUT_DONE), $sformatf(
+            "record outcome %0d after abort", outcome));
+    end else if (job_fault == FAULT_AXI && truncated) begin
+      check(
+          outcome == RTM_OUT_ERROR &&
+            int'(record[63:56]) == ((fault_channel < 6) ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE),
+          "record says AXI error");
+    end else begin
+      check(outcome == RTM_OUT_DONE && record[63:56] == 0, $sformatf(
+            "record outcome %0d done", outcome));
+    end
+    if (job_fault == FAULT_ABORT || job_fault == FAULT_AXI_IN_ABORT) record_clear();
+    if (truncated) begin
+      record_clear();
+      check(err_valid == (job_fault != FAULT_ABORT) && halted == err_valid,
+            "error capture after the drain");
+      if (job_fault != FAULT_ABORT) begin
+        check(
+            err_channel == 4'(fault_channel) && err_code ==
+              ((fault_channel < 6) ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE) &&
+              err_addr == fault_addr && err_resp == fault_resp,
+            "err outputs hold the response");
+      end
+    end
+    if (ok) begin
+      check(record[34] == seq_start, "seq_start flag");
+      check(record[35] == final_st.no_flow, $sformatf(
+            "no_flow flag %0d expected %0d", record[35], final_st.no_flow));
+      check(
+          record[36] == final_st.deadline && int'(record[39:37]) == final_st.dl_level &&
+            int'(record[55:48]) == final_st.dl_pass,
+          $sformatf(
+          "deadline fields %0d/%0d/%0d expected %0d/%0d/%0d",
+          record[36],
+          record[39:37],
+          record[55:48],
+          final_st.deadline,
+          final_st.dl_level,
+          final_st.dl_pass
+          ));
+      check(int'(record[47:40]) == final_st.early, $sformatf(
+            "early flags %h expected %h", record[47:40], final_st.early));
+      for (int l = 0; l < 4; l++) begin
+        check(int'(record[64+8*l+:8]) == final_st.counts[l], $sformatf(
+              "passes at level %0d: %0d expected %0d", l + 1, record[64+8*l+:8], final_st.counts[l]
+              ));
+      end
+      check(int'(record[223:192]) == final_st.clamped, "clamped sum over SOLVE0 passes");
+    end
+    if (!truncated && passes.size() != 0 && !(final_st.no_flow && final_st.deadline)) begin
+      check(longint'(record[127:96]) == last_idle + 1 - t_take, $sformatf(
+            "cycles %0d expected %0d", record[127:96], last_idle + 1 - t_take));
+    end
+    check(longint'(record[127:96]) <= t_record - t_take, "cycles end before the record");
+    check(longint'(record[159:128]) == rd_total && longint'(record[191:160]) == wr_total,
+          "record traffic counters");
+    check(pulse_dp_clear >= 1, "dp_clear at job start");
+    if (record[34]) seen_seq_start++;
+    if (record[47:40] != 0) seen_early++;
+    if (record[36]) seen_deadline++;
+    if (record[36] && record[35]) seen_deadline_no_flow++;
+    if (truncated && job_fault == FAULT_ABORT) seen_abort++;
+    if (truncated && job_fault == FAULT_AXI) seen_axi++;
+    if (truncated && job_fault == FAULT_AXI_IN_ABORT && err_valid) seen_axi_in_abort++;
+    foreach (passes[i]) begin
+      if (passes[i].kind == K_PROP && passes[i].level > 0 && job.caps[passes[i].level-1] == 1) begin
+        seen_cap_one++;
+      end
+      if (passes[i].kind == K_ZERO) seen_zero++;
+    end
+    @(negedge clk);
+    check(!busy && !aborting, "idle after the record");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Job generators
+  // ------------------------------------------------------------------
+
+  function automatic bit [31:0] aligned_address();
+    return {$urandom % 32'h4000_0000, 5'd0} & 32'hFFFF_FFE0;
+  endfunction
+
+  function automatic job_t base_job(input int width_span = 150, input int height_span = 110);
+    job_t job;
+    int   max_levels;
+    job.tag = $urandom;
+    job.flags = 2'b10;
+    job.width = 24 + int'($urandom % width_span);
+    job.height = 24 + int'($urandom % height_span);
+    max_levels = 0;
+    for (int l = 1; l <= 4; l++) begin
+      job.levels = l;
+      if (level_w(job, l) >= 4 && level_h(job, l) >= 4) max_levels = l;
+    end
+    job.levels   = 1 + int'($urandom % max_levels);
+    job.tri_mode = (TRI_EN != 0) && ($urandom % 2 == 0);
+    for (int l = 0; l < 4; l++) begin
+      int pick = int'($urandom % 8);
+      case (pick)
+        0: job.caps[l] = 0;
+        1: job.caps[l] = 1;
+        2: job.caps[l] = 512 / STAGES;
+        default: job.caps[l] = 2 + int'($urandom % 4);
+      endcase
+    end
+    job.thresh = ($urandom % 3 == 0) ? 0 : int'($urandom % 65536);
+    job.budget = 0;
+    job.in_base = aligned_address();
+    job.in_stride = 32'(roundup32(2 * job.width) + 32 * ($urandom % 3));
+    job.pyr_base = aligned_address();
+    job.prev_base = aligned_address();
+    job.prev2_base = aligned_address();
+    job.work_base = aligned_address();
+    job.flow_base = aligned_address();
+    job.flow_stride = 32'(roundup32(4 * level_w(job, 1)) + 32 * ($urandom % 3));
+    job.conf_base = aligned_address();
+    job.conf_stride = 32'(roundup32(level_w(job, 1)) + 32 * ($urandom % 3));
+    job.alpha2 = 1 + int'($urandom % 65535);
+    job.k1 = int'($urandom % 64);
+    job.k2 = int'($urandom % 64);
+    job.k0 = 256 - 2 * job.k1 - 2 * job.k2;
+    job.p1 = int'($urandom % 8192);
+    job.p0 = 16384 - 2 * job.p1;
+    job.d1 = int'($urandom % 65536);
+    job.gain = int'($urandom % 65536);
+    job.attr = 16'($urandom);
+    return job;
+  endfunction
+
+  // Nominal cost of the whole job without early stop, for budget choices
+  function automatic longint nominal_job(input job_t job);
+    longint total = 0;
+    for (int l = job.levels; l >= 1; l--) begin
+      if (job.caps[l-1] == 0) total += nominal(job, K_ZERO, l);
+      else if (job.caps[l-1] == 1) total += nominal(job, K_SOLVE0, l) + nominal(job, K_PROP, l);
+      else total += job.caps[l-1] * nominal(job, K_SOLVE, l);
+    end
+    return total;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    record_clear();
+  endtask
+
+  task automatic clear_error();
+    int guard = 0;
+    // Check that a halted engine takes nothing
+    @(negedge clk);
+    desc_valid <= 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      if (desc_ready) guard++;
+    end
+    check(guard == 0, "halted engine takes no descriptor");
+    @(negedge clk);
+    desc_valid <= 1'b0;
+    err_clear_cmd <= 1'b1;
+    @(negedge clk);
+    err_clear_cmd <= 1'b0;
+    @(negedge clk);
+    check(!err_valid && !halted, "err_clear releases the engine");
+  endtask
+
+  task automatic test_flow_jobs(input int count);
+    $display("test: flow jobs with previous pyramids declared valid");
+    for (int n = 0; n < count; n++) run_job(base_job(), FAULT_NONE, 0);
+  endtask
+
+  task automatic test_validation();
+    job_t job;
+    $display("test: descriptor checks and their order");
+    for (int code = 1; code <= 7; code++) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        job = base_job();
+        case (code)
+          1: begin
+            case (variant)
+              0: job.width = 0;
+              1: job.height = 0;
+              default: job.width = 2 * LINE_W + 1 + int'($urandom % 100);
+            endcase
+            if (variant == 2) job.levels = 7;
+          end
+          2: begin
+            job.levels = (variant == 0) ? 0 : 5 + variant;
+            job.width  = 6;
+          end
+          3: begin
+            case (variant)
+              0: job.work_base[3] = 1'b1;
+              1: job.flow_stride = 32'(4 * level_w(job, 1) - 32);
+              default: job.in_stride = job.in_stride + 8;
+            endcase
+            job.caps[0] = 200;
+          end
+          4: begin
+            job.caps[variant] = 512 / STAGES + 1 + variant;
+            job.alpha2 = 0;
+          end
+          5: begin
+            if (TRI_EN != 0) continue;
+            job.tri_mode = 1'b1;
+          end
+          6: begin
+            if (variant == 0) job.k0++;
+            else job.p1++;
+            job.alpha2 = 0;
+          end
+          default: job.alpha2 = 0;
+        endcase
+        if (code == 1 && variant == 0) job.levels = 0;
+        run_job(job, FAULT_NONE, 0);
+        clear_error();
+      end
+    end
+    // Level sizes below four pixels
+    job = base_job();
+    job.width = 40;
+    job.height = 20;
+    job.levels = 3;
+    run_job(job, FAULT_NONE, 0);
+    clear_error();
+  endtask
+
+  task automatic test_sequence_start();
+    job_t a, b, c, d;
+    $display("test: sequence starts and the pyramid record");
+    a = base_job();
+    a.flags = 2'b00;
+    a.tri_mode = 1'b0;
+    a.levels = 2;
+    run_job(a, FAULT_NONE, 0);
+    b = a;
+    b.tag = $urandom;
+    b.prev_base = a.pyr_base;
+    b.pyr_base = aligned_address();
+    run_job(b, FAULT_NONE, 0);
+    // Two-frame mode keeps only the newest pyramid
+    c = b;
+    c.tag = $urandom;
+    c.prev_base = a.pyr_base;
+    c.pyr_base = aligned_address();
+    run_job(c, FAULT_NONE, 0);
+    c = b;
+    c.tag = $urandom;
+    c.prev_base = b.pyr_base;
+    c.pyr_base = aligned_address();
+    c.flags = 2'b01;
+    run_job(c, FAULT_NONE, 0);
+    // Size change needs a new start
+    d = c;
+    d.tag = $urandom;
+    d.prev_base = c.pyr_base;
+    d.pyr_base = aligned_address();
+    d.flags = 2'b00;
+    d.height = c.height + 2;
+    run_job(d, FAULT_NONE, 0);
+    // Fewer levels match, more do not
+    a = d;
+    a.tag = $urandom;
+    a.prev_base = d.pyr_base;
+    a.pyr_base = aligned_address();
+    a.levels = (d.levels > 1) ? d.levels - 1 : 1;
+    run_job(a, FAULT_NONE, 0);
+    b = a;
+    b.tag = $urandom;
+    b.prev_base = a.pyr_base;
+    b.pyr_base = aligned_address();
+    b.levels = a.levels + 1;
+    run_job(b, FAULT_NONE, 0);
+    // Three-frame mode needs two recorded pyramids
+    if (TRI_EN != 0) begin
+      c = b;
+      c.tri_mode = 1'b1;
+      for (int n = 0; n < 4; n++) begin
+        c.tag = $urandom;
+        c.prev2_base = c.prev_base;
+        c.prev_base = c.pyr_base;
+        c.pyr_base = aligned_address();
+        run_job(c, FAULT_NONE, 0);
+      end
+    end
+    // Abort while idle clears the record
+    c = b;
+    c.tri_mode = 1'b0;
+    c.tag = $urandom;
+    c.prev_base = c.pyr_base;
+    c.pyr_base = aligned_address();
+    run_job(c, FAULT_NONE, 0);
+    @(negedge clk);
+    abort_cmd <= 1'b1;
+    @(negedge clk);
+    abort_cmd <= 1'b0;
+    record_clear();
+    c.tag = $urandom;
+    c.prev_base = c.pyr_base;
+    c.pyr_base = aligned_address();
+    run_job(c, FAULT_NONE, 0);
+    // An error clears the record
+    d = c;
+    d.tag = $urandom;
+    d.alpha2 = 0;
+    run_job(d, FAULT_NONE, 0);
+    clear_error();
+    c.tag = $urandom;
+    c.prev_base = c.pyr_base;
+    c.pyr_base = aligned_address();
+    run_job(c, FAULT_NONE, 0);
+    c.tag = $urandom;
+    c.prev_base = c.pyr_base;
+    c.pyr_base = aligned_address();
+    run_job(c, FAULT_NONE, 0);
+  endtask
+
+  task automatic test_early_stop(input int count);
+    job_t job;
+    $display("test: early stop against the threshold");
+    for (int n = 0; n < count; n++) begin
+      job = base_job();
+      job.thresh = 1 + int'($urandom % 65535);
+      for (int l = 0; l < 4; l++) job.caps[l] = 2 + int'($urandom % 5);
+      run_job(job, FAULT_NONE, 0);
+    end
+  endtask
+
+  task automatic test_abort(input int count);
+    job_t job;
+    $display("test: abort during a job");
+    for (int n = 0; n < count; n++) begin
+      job = base_job();
+      run_job(job, FAULT_ABORT, int'($urandom % 600));
+    end
+    job = base_job();
+    run_job(job, FAULT_AXI_IN_ABORT, 40 + int'($urandom % 300));
+    if (err_valid) clear_error();
+  endtask
+
+  task automatic test_axi_error(input int count);
+    job_t job;
+    $display("test: AXI error responses");
+    for (int n = 0; n < count; n++) begin
+      job = base_job();
+      run_job(job, FAULT_AXI, int'($urandom % 3));
+      if (err_valid) clear_error();
+    end
+  endtask
+
+  task automatic test_deadline(input int count);
+    job_t job;
+    $display("test: deadline budgets");
+    for (int n = 0; n < count; n++) begin
+      // Every fourth job has slow SOLVE passes on a small frame, so the
+      // measured length exceeds the nominal one
+      slow_solve = (n % 4 == 3) ? 3000 : 0;
+      job = (slow_solve != 0) ? base_job(24, 24) : base_job();
+      if (slow_solve != 0) for (int l = 0; l < 4; l++) job.caps[l] = 4 + int'($urandom % 4);
+      job.thresh = ($urandom % 2 == 0) ? 0 : job.thresh;
+      job.budget = 1 + longint'($urandom % 32'(nominal_job(job) + 20000));
+      if (slow_solve != 0) job.budget = 4000 + longint'($urandom % 16000);
+      run_job(job, FAULT_NONE, 0);
+    end
+    slow_solve = 0;
+  endtask
+
+  // Trace sequencer states on request
+  bit trace;
+  int last_state;
+  initial trace = $test$plusargs("TRACE");
+  always @(posedge clk) begin
+    if (trace && int'(dut.state_reg) != last_state) begin
+      $display("[%0d] state %0d kind %0d level %0d", cycle, dut.state_reg, dut.kind_reg,
+               dut.level_reg);
+    end
+    last_state <= int'(dut.state_reg);
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_seq: started, STAGES %0d LINE_W %0d POST_EN %0d TRI_EN %0d", STAGES, LINE_W,
+             POST_EN, TRI_EN);
+    desc_valid = 1'b0;
+    desc_data = '0;
+    cmpl_ready = 1'b0;
+    abort_cmd = 1'b0;
+    err_clear_cmd = 1'b0;
+    iter_acc_sum = '0;
+    warp_clamped = '0;
+    dma_err_channel = '0;
+    dma_err_addr = '0;
+    dma_err_resp = '0;
+    record_clear();
+    do_reset();
+    test_flow_jobs(12);
+    test_validation();
+    test_sequence_start();
+    test_early_stop(10);
+    test_abort(8);
+    test_axi_error(6);
+    test_deadline(32);
+    // First job after a reset is a sequence start
+    do_reset();
+    begin
+      job_t job;
+      job = base_job();
+      job.flags = 2'b00;
+      run_job(job, FAULT_NONE, 0);
+    end
+    $display(
+        "scenarios: seq_start %0d early %0d deadline %0d (no flow %0d) abort %0d axi %0d axi_in_abort %0d cap_one %0d zero %0d measured %0d codes %b",
+        seen_seq_start, seen_early, seen_deadline, seen_deadline_no_flow, seen_abort, seen_axi,
+        seen_axi_in_abort, seen_cap_one, seen_zero, seen_measured, seen_codes);
+    check(
+        seen_seq_start > 0 && seen_early > 0 && seen_deadline > 0 &&
+          seen_deadline_no_flow > 0 && seen_abort > 0 && seen_axi > 0 && seen_axi_in_abort > 0 &&
+          seen_cap_one > 0 && seen_zero > 0 && seen_measured > 0,
+        "every scenario was exercised");
+    check(seen_codes[7:1] == ((TRI_EN != 0) ? 7'b1101111 : 7'b1111111),
+          "every check code was raised");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/csr/rtm_csr_sva.sv

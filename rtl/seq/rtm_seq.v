@@ -1,0 +1,939 @@
+// Rotuma-OFA job and pass sequencer
+
+module rtm_seq #(
+    parameter integer STAGES  = 32,
+    parameter integer LINE_W  = 960,
+    /* verilator lint_off UNUSEDPARAM */
+    // Column stripes and the scratchpad target are not handled here, so
+    // these two are accepted for a uniform parameter list and unused.
+    parameter integer CHAIN_W = 960,
+    parameter integer SPAD_EN = 1,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter integer POST_EN = 1,
+    parameter integer TRI_EN  = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Descriptors and completion records
+    input  wire         s_desc_valid,
+    output wire         s_desc_ready,
+    input  wire [582:0] s_desc_data,
+    output wire         m_cmpl_valid,
+    input  wire         m_cmpl_ready,
+    output wire [223:0] m_cmpl_data,
+
+    // Commands and status
+    input  wire        abort_cmd,
+    input  wire        err_clear_cmd,
+    output wire        busy,
+    output wire        halted,
+    output wire        aborting,
+    output wire        err_valid,
+    output wire [ 7:0] err_code,
+    output wire [ 3:0] err_channel,
+    output wire [ 1:0] err_resp,
+    output wire [31:0] err_addr,
+
+    // DMA programming
+    output wire        ch_cmd_valid,
+    output wire [ 3:0] ch_cmd_channel,
+    output wire [31:0] ch_cmd_base,
+    output wire [15:0] ch_cmd_row_bytes,
+    output wire [11:0] ch_cmd_rows,
+    output wire [31:0] ch_cmd_stride,
+    output wire        ch_cmd_target,
+    input  wire [ 9:0] ch_busy,
+    output wire        dma_abort,
+    output wire        dma_clear,
+    output wire        dma_count_clear,
+    input  wire        dma_drained,
+    input  wire        dma_err_valid,
+    input  wire [ 3:0] dma_err_channel,
+    input  wire [31:0] dma_err_addr,
+    input  wire [ 1:0] dma_err_resp,
+    input  wire [31:0] dma_rd_bytes,
+    input  wire [31:0] dma_wr_bytes,
+    output wire [15:0] dma_attr,
+
+    // Datapath control
+    output wire [191:0] pcfg,
+    output wire         pass_start,
+    output wire         dp_clear,
+    output wire         route_rd0_pyr,
+    output wire         route_g_mem,
+    input  wire [ 47:0] iter_acc_sum,
+    input  wire         iter_acc_valid,
+    input  wire [ 31:0] warp_clamped
+);
+
+  // The shared definitions hold many constants this unit does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CAP_MAX = 512 / STAGES;
+  localparam integer WIDTH_MAX = 2 * LINE_W;
+  localparam integer SUM_W = 34;
+  localparam [2:0] MAX_LEVELS = RTM_MAX_LEVELS[2:0];
+  localparam [11:0] MIN_DIM = RTM_MIN_LEVEL_DIM[11:0];
+
+  // Job states
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_START = 5'd1;
+  localparam [4:0] S_LAYOUT = 5'd2;
+  localparam [4:0] S_CHECK = 5'd3;
+  localparam [4:0] S_VERDICT = 5'd4;
+  localparam [4:0] S_PLAN = 5'd5;
+  localparam [4:0] S_DL_PICK = 5'd6;
+  localparam [4:0] S_DL_ADD1 = 5'd7;
+  localparam [4:0] S_DL_ADD2 = 5'd8;
+  localparam [4:0] S_DL_ADD3 = 5'd9;
+  localparam [4:0] S_DL_CMP = 5'd10;
+  localparam [4:0] S_SETUP = 5'd11;
+  localparam [4:0] S_LAUNCH = 5'd12;
+  localparam [4:0] S_ISSUE = 5'd13;
+  localparam [4:0] S_WAIT = 5'd14;
+  localparam [4:0] S_PASS_END = 5'd15;
+  localparam [4:0] S_ACC_WAIT = 5'd16;
+  localparam [4:0] S_ACC_CMP = 5'd17;
+  localparam [4:0] S_DRAIN = 5'd18;
+  localparam [4:0] S_CLEAR = 5'd19;
+  localparam [4:0] S_REPORT = 5'd20;
+
+  localparam [1:0] SETTLE_CYCLES = 2'd2;
+
+  reg [4:0] state_reg;
+
+  // Job fields
+  reg [31:0] tag_reg;
+  reg [1:0] flags_reg;
+  reg [31:0] in_base_reg;
+  reg [31:0] in_stride_reg;
+  reg [31:0] pyr_base_reg;
+  reg [31:0] prev_base_reg;
+  reg [31:0] prev2_base_reg;
+  reg [31:0] work_base_reg;
+  reg [31:0] flow_base_reg;
+  reg [31:0] flow_stride_reg;
+  reg [31:0] conf_base_reg;
+  reg [31:0] conf_stride_reg;
+  reg [11:0] width_reg;
+  reg [11:0] height_reg;
+  reg [2:0] nlevels_reg;
+  reg tri_reg;
+  reg [31:0] caps_reg;
+  reg [15:0] thresh_reg;
+  reg [31:0] budget_reg;
+  reg [15:0] alpha2_reg;
+  reg [8:0] k0_reg;
+  reg [7:0] k1_reg;
+  reg [7:0] k2_reg;
+  reg [15:0] p0_reg;
+  reg [15:0] p1_reg;
+  reg [15:0] d1_reg;
+  reg [15:0] gain_reg;
+  reg [15:0] attr_reg;
+
+  // Pass progress
+  reg [2:0] kind_reg;
+  reg [2:0] level_reg;
+  reg [7:0] count_reg;
+  reg writeout_reg;
+  reg [1:0] settle_reg;
+  reg [31:0] pass_cycles_reg;
+  reg [31:0] solve_cycles_reg;
+
+  // Record fields
+  reg [1:0] outcome_reg;
+  reg [7:0] code_reg;
+  reg seq_start_reg;
+  reg no_flow_reg;
+  reg deadline_reg;
+  reg [2:0] dl_level_reg;
+  reg [7:0] dl_pass_reg;
+  reg [3:0] early_reg;
+  reg [31:0] passes_reg;
+  reg [31:0] cycles_reg;
+  reg counting_reg;
+  reg [31:0] clamped_reg;
+  reg [31:0] rd_bytes_reg;
+  reg [31:0] wr_bytes_reg;
+
+  // Error capture
+  reg err_valid_reg;
+  reg [7:0] err_code_reg;
+  reg [3:0] err_channel_reg;
+  reg [1:0] err_resp_reg;
+  reg [31:0] err_addr_reg;
+  reg aborting_reg;
+
+  // Pyramid record, entry 0 the newest
+  reg [1:0] rec_valid_reg;
+  reg [31:0] rec_base_reg[0:1];
+  reg [11:0] rec_width_reg[0:1];
+  reg [11:0] rec_height_reg[0:1];
+  reg [2:0] rec_levels_reg[0:1];
+
+  // Validation results
+  reg bad_size_reg;
+  reg bad_levels_reg;
+  reg bad_level_size_reg;
+  reg bad_align_reg;
+  reg bad_cap_reg;
+  reg bad_mode_reg;
+  reg bad_kernel_reg;
+  reg bad_alpha_reg;
+  reg prev_match_reg;
+  reg prev2_match_reg;
+
+  // Early stop compare halves
+  reg stop_hi_lt_reg;
+  reg stop_hi_eq_reg;
+  reg stop_lo_lt_reg;
+
+  // Deadline terms
+  reg [31:0] dl_nominal_reg;
+  reg [31:0] dl_measured_reg;
+  reg [31:0] dl_rest_reg;
+  reg [31:0] dl_zero_reg;
+  reg [SUM_W-1:0] dl_sum_reg;
+
+  // Outputs held in registers
+  reg [RTM_PCFG_W-1:0] pcfg_reg;
+  reg route_rd0_pyr_reg;
+  reg route_g_mem_reg;
+  reg pass_start_reg;
+  reg dp_clear_reg;
+  reg dma_abort_reg;
+  reg dma_clear_reg;
+  reg dma_count_clear_reg;
+
+  // Abort and AXI errors end a running job through the drain
+  wire job_running = (state_reg != S_IDLE) && (state_reg != S_DRAIN) &&
+                     (state_reg != S_CLEAR) && (state_reg != S_REPORT);
+  wire take = s_desc_valid & s_desc_ready;
+  wire cmpl_sent = m_cmpl_valid & m_cmpl_ready;
+  wire abort_job = job_running & abort_cmd;
+  wire axi_fail = job_running & dma_err_valid & ~abort_cmd;
+  wire capture_axi = dma_err_valid & ~err_valid_reg;
+  wire pass_done = (settle_reg == 2'd0) && (ch_busy == {RTM_NUM_CH{1'b0}});
+  wire pass_finished = (state_reg == S_WAIT) && pass_done;
+
+  // Layout
+  wire layout_done;
+  wire [4*12-1:0] level_width;
+  wire [4*12-1:0] level_height;
+  wire [4*16-1:0] luma_stride;
+  wire [4*16-1:0] lflow_stride;
+  wire [4*16-1:0] grad_stride;
+  wire [4*32-1:0] pyr_offset;
+  wire [4*32-1:0] grad_offset;
+  wire [4*32-1:0] du_offset;
+  wire [4*48-1:0] stop_limit;
+  wire [4*32-1:0] iter_nominal;
+  wire [4*32-1:0] other_nominal;
+  wire [4*32-1:0] zero_below;
+
+  rtm_seq_layout #(
+      .STAGES(STAGES)
+  ) u_layout (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (state_reg == S_START),
+      .width        (width_reg),
+      .height       (height_reg),
+      .thresh       (thresh_reg),
+      .done         (layout_done),
+      .level_width  (level_width),
+      .level_height (level_height),
+      .luma_stride  (luma_stride),
+      .flow_stride  (lflow_stride),
+      .grad_stride  (grad_stride),
+      .pyr_offset   (pyr_offset),
+      .grad_offset  (grad_offset),
+      .du_offset    (du_offset),
+      .stop_limit   (stop_limit),
+      .iter_nominal (iter_nominal),
+      .other_nominal(other_nominal),
+      .zero_below   (zero_below)
+  );
+
+  // Channel commands
+  wire pass_busy;
+
+  rtm_seq_pass #(
+      .POST_EN(POST_EN)
+  ) u_pass (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (state_reg == S_LAUNCH),
+      .cancel          (abort_job | axi_fail),
+      .kind            (kind_reg),
+      .level           (level_reg),
+      .nlevels         (nlevels_reg),
+      .tri_mode        (tri_reg),
+      .busy            (pass_busy),
+      .in_base         (in_base_reg),
+      .in_stride       (in_stride_reg),
+      .pyr_base        (pyr_base_reg),
+      .prev_base       (prev_base_reg),
+      .prev2_base      (prev2_base_reg),
+      .work_base       (work_base_reg),
+      .flow_base       (flow_base_reg),
+      .flow_stride     (flow_stride_reg),
+      .conf_base       (conf_base_reg),
+      .conf_stride     (conf_stride_reg),
+      .width           (width_reg),
+      .height          (height_reg),
+      .level_width     (level_width),
+      .level_height    (level_height),
+      .luma_stride     (luma_stride),
+      .lflow_stride    (lflow_stride),
+      .grad_stride     (grad_stride),
+      .pyr_offset      (pyr_offset),
+      .grad_offset     (grad_offset),
+      .du_offset       (du_offset),
+      .ch_cmd_valid    (ch_cmd_valid),
+      .ch_cmd_channel  (ch_cmd_channel),
+      .ch_cmd_base     (ch_cmd_base),
+      .ch_cmd_row_bytes(ch_cmd_row_bytes),
+      .ch_cmd_rows     (ch_cmd_rows),
+      .ch_cmd_stride   (ch_cmd_stride),
+      .ch_cmd_target   (ch_cmd_target)
+  );
+
+  // Current level slices
+  wire [1:0] here = level_reg[1:0] - 2'd1;
+  wire [11:0] w_here = level_width[here*12+:12];
+  wire [11:0] h_here = level_height[here*12+:12];
+  wire [7:0] cap_here = caps_reg[here*8+:8];
+  wire [47:0] limit_here = stop_limit[here*48+:48];
+
+  wire is_iterating_kind = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE) ||
+                           (kind_reg == RTM_PASS_FINAL);
+  wire leaves_du = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE);
+  wire counted_kind = is_iterating_kind;
+  wire [7:0] count_next = count_reg + 8'd1;
+
+  // Level-start pass of level l
+  function automatic [2:0] start_kind;
+    input [7:0] cap;
+    begin
+      start_kind = (cap == 8'd0) ? RTM_PASS_ZERO : RTM_PASS_SOLVE0;
+    end
+  endfunction
+
+  // Match a previous pyramid base against the record
+  function automatic base_known;
+    input [31:0] base;
+    input [1:0] valid;
+    input [31:0] base0;
+    input [11:0] width0;
+    input [11:0] height0;
+    input [2:0] levels0;
+    input [31:0] base1;
+    input [11:0] width1;
+    input [11:0] height1;
+    input [2:0] levels1;
+    input [11:0] width;
+    input [11:0] height;
+    input [2:0] levels;
+    begin
+      base_known = (valid[0] && base0 == base && width0 == width && height0 == height &&
+                    levels0 >= levels) ||
+                   (valid[1] && base1 == base && width1 == width && height1 == height &&
+                    levels1 >= levels);
+    end
+  endfunction
+
+  wire bad_any = bad_size_reg || bad_levels_reg || bad_level_size_reg || bad_align_reg ||
+                 bad_cap_reg || bad_mode_reg || bad_kernel_reg || bad_alpha_reg;
+
+  // Check sums for the deadline
+  wire [SUM_W-1:0] budget_wide = {{(SUM_W - 32) {1'b0}}, budget_reg};
+  wire dl_refused = (dl_sum_reg > budget_wide);
+
+  // Sequence the job
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= S_IDLE;
+      kind_reg      <= RTM_PASS_PYR;
+      level_reg     <= 3'd0;
+      count_reg     <= 8'd0;
+      writeout_reg  <= 1'b0;
+      settle_reg    <= 2'd0;
+      outcome_reg   <= RTM_OUT_DONE;
+      code_reg      <= RTM_ERR_NONE;
+      seq_start_reg <= 1'b0;
+      no_flow_reg   <= 1'b0;
+      deadline_reg  <= 1'b0;
+      dl_level_reg  <= 3'd0;
+      dl_pass_reg   <= 8'd0;
+      early_reg     <= 4'd0;
+      passes_reg    <= 32'd0;
+      aborting_reg  <= 1'b0;
+    end else begin
+      case (state_reg)
+        S_IDLE: begin
+          if (take) begin
+            state_reg     <= S_START;
+            kind_reg      <= RTM_PASS_PYR;
+            level_reg     <= 3'd0;
+            count_reg     <= 8'd0;
+            writeout_reg  <= 1'b0;
+            outcome_reg   <= RTM_OUT_DONE;
+            code_reg      <= RTM_ERR_NONE;
+            seq_start_reg <= 1'b0;
+            no_flow_reg   <= 1'b0;
+            deadline_reg  <= 1'b0;
+            dl_level_reg  <= 3'd0;
+            dl_pass_reg   <= 8'd0;
+            early_reg     <= 4'd0;
+            passes_reg    <= 32'd0;
+          end
+        end
+
+        S_START: state_reg <= S_LAYOUT;
+
+        S_LAYOUT: begin
+          if (layout_done) begin
+            state_reg <= S_CHECK;
+          end
+        end
+
+        S_CHECK: state_reg <= S_VERDICT;
+
+        // Report the first failed check by priority
+        S_VERDICT: begin
+          if (bad_any) begin
+            state_reg   <= S_REPORT;
+            outcome_reg <= RTM_OUT_ERROR;
+            if (bad_size_reg) code_reg <= RTM_ERR_SIZE;
+            else if (bad_levels_reg) code_reg <= RTM_ERR_LEVELS;
+            else if (bad_level_size_reg) code_reg <= RTM_ERR_SIZE;
+            else if (bad_align_reg) code_reg <= RTM_ERR_ALIGN;
+            else if (bad_cap_reg) code_reg <= RTM_ERR_CAP;
+            else if (bad_mode_reg) code_reg <= RTM_ERR_MODE;
+            else if (bad_kernel_reg) code_reg <= RTM_ERR_KERNEL;
+            else code_reg <= RTM_ERR_ALPHA;
+          end else begin
+            state_reg <= S_SETUP;
+            seq_start_reg <= flags_reg[RTM_FLAG_SEQ_START] ||
+                             (!flags_reg[RTM_FLAG_PREV_VALID] &&
+                              (!prev_match_reg || (tri_reg && !prev2_match_reg)));
+          end
+        end
+
+        // Check the deadline before every pass after PYR
+        S_PLAN: begin
+          if (writeout_reg || budget_reg == 32'd0) begin
+            state_reg <= S_SETUP;
+          end else begin
+            state_reg <= S_DL_PICK;
+          end
+        end
+        S_DL_PICK: state_reg <= S_DL_ADD1;
+        S_DL_ADD1: state_reg <= S_DL_ADD2;
+        S_DL_ADD2: state_reg <= S_DL_ADD3;
+        S_DL_ADD3: state_reg <= S_DL_CMP;
+        S_DL_CMP: begin
+          if (!dl_refused) begin
+            state_reg <= S_SETUP;
+          end else begin
+            // Write out from the state before the refused pass
+            writeout_reg <= 1'b1;
+            deadline_reg <= 1'b1;
+            dl_level_reg <= level_reg;
+            dl_pass_reg  <= count_reg;
+            if (count_reg != 8'd0) begin
+              kind_reg  <= RTM_PASS_PROP;
+              state_reg <= S_SETUP;
+            end else if (level_reg != nlevels_reg) begin
+              kind_reg  <= RTM_PASS_ZERO;
+              state_reg <= S_SETUP;
+            end else begin
+              no_flow_reg <= 1'b1;
+              state_reg   <= S_REPORT;
+            end
+          end
+        end
+
+        S_SETUP:  state_reg <= S_LAUNCH;
+        S_LAUNCH: state_reg <= S_ISSUE;
+
+        S_ISSUE: begin
+          if (!pass_busy) begin
+            state_reg  <= S_WAIT;
+            settle_reg <= SETTLE_CYCLES;
+          end
+        end
+
+        S_WAIT: begin
+          if (settle_reg != 2'd0) begin
+            settle_reg <= settle_reg - 2'd1;
+          end else if (pass_done) begin
+            state_reg <= S_PASS_END;
+          end
+        end
+
+        // Choose the next pass
+        S_PASS_END: begin
+          if (counted_kind) begin
+            count_reg             <= count_next;
+            passes_reg[here*8+:8] <= count_next;
+          end
+          case (kind_reg)
+            RTM_PASS_PYR: begin
+              if (seq_start_reg) begin
+                no_flow_reg <= 1'b1;
+                state_reg   <= S_REPORT;
+              end else begin
+                level_reg <= nlevels_reg;
+                count_reg <= 8'd0;
+                kind_reg  <= start_kind(caps_reg[(nlevels_reg-3'd1)*8+:8]);
+                state_reg <= S_PLAN;
+              end
+            end
+            RTM_PASS_SOLVE0: begin
+              if (cap_here == 8'd1) begin
+                kind_reg  <= RTM_PASS_PROP;
+                state_reg <= S_PLAN;
+              end else begin
+                state_reg <= S_ACC_WAIT;
+              end
+            end
+            RTM_PASS_SOLVE: state_reg <= S_ACC_WAIT;
+            default: begin
+              if (level_reg == 3'd1) begin
+                state_reg <= S_REPORT;
+              end else begin
+                level_reg <= level_reg - 3'd1;
+                count_reg <= 8'd0;
+                kind_reg <= writeout_reg ? RTM_PASS_ZERO : start_kind(
+                    caps_reg[(level_reg-3'd2)*8+:8]
+                );
+                state_reg <= S_PLAN;
+              end
+            end
+          endcase
+        end
+
+        S_ACC_WAIT: begin
+          if (iter_acc_valid) begin
+            state_reg <= S_ACC_CMP;
+          end
+        end
+
+        // Stop the level early or run its next iterating pass
+        S_ACC_CMP: begin
+          state_reg <= S_PLAN;
+          if (stop_hi_lt_reg || (stop_hi_eq_reg && stop_lo_lt_reg)) begin
+            kind_reg        <= RTM_PASS_PROP;
+            early_reg[here] <= 1'b1;
+          end else if (count_next == cap_here) begin
+            kind_reg <= RTM_PASS_FINAL;
+          end else begin
+            kind_reg <= RTM_PASS_SOLVE;
+          end
+        end
+
+        S_DRAIN: begin
+          if (settle_reg != 2'd0) begin
+            settle_reg <= settle_reg - 2'd1;
+          end else if (dma_drained) begin
+            state_reg    <= S_CLEAR;
+            aborting_reg <= 1'b0;
+          end
+        end
+
+        S_CLEAR: state_reg <= S_REPORT;
+
+        S_REPORT: begin
+          if (cmpl_sent) begin
+            state_reg <= S_IDLE;
+          end
+        end
+
+        default: state_reg <= S_IDLE;
+      endcase
+
+      // Leave for the drain on abort or AXI error
+      if (abort_job) begin
+        state_reg    <= S_DRAIN;
+        settle_reg   <= SETTLE_CYCLES;
+        aborting_reg <= 1'b1;
+        outcome_reg  <= RTM_OUT_ABORTED;
+        code_reg     <= RTM_ERR_NONE;
+      end else if (axi_fail) begin
+        state_reg   <= S_DRAIN;
+        settle_reg  <= SETTLE_CYCLES;
+        outcome_reg <= RTM_OUT_ERROR;
+        code_reg    <= (dma_err_channel < RTM_CH_WR0) ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE;
+      end
+    end
+  end
+
+  // Capture the job
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      attr_reg <= RTM_RST_AXI_ATTR[15:0];
+    end else if (take) begin
+      attr_reg <= s_desc_data[RTM_DESC_ATTR_LSB+:16];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      tag_reg         <= s_desc_data[RTM_DESC_TAG_LSB+:32];
+      flags_reg       <= s_desc_data[RTM_DESC_FLAGS_LSB+:2];
+      in_base_reg     <= s_desc_data[RTM_DESC_IN_BASE_LSB+:32];
+      in_stride_reg   <= s_desc_data[RTM_DESC_IN_STRIDE_LSB+:32];
+      pyr_base_reg    <= s_desc_data[RTM_DESC_PYR_BASE_LSB+:32];
+      prev_base_reg   <= s_desc_data[RTM_DESC_PREV_BASE_LSB+:32];
+      prev2_base_reg  <= s_desc_data[RTM_DESC_PREV2_BASE_LSB+:32];
+      work_base_reg   <= s_desc_data[RTM_DESC_WORK_BASE_LSB+:32];
+      flow_base_reg   <= s_desc_data[RTM_DESC_FLOW_BASE_LSB+:32];
+      flow_stride_reg <= s_desc_data[RTM_DESC_FLOW_STRIDE_LSB+:32];
+      conf_base_reg   <= s_desc_data[RTM_DESC_CONF_BASE_LSB+:32];
+      conf_stride_reg <= s_desc_data[RTM_DESC_CONF_STRIDE_LSB+:32];
+      width_reg       <= s_desc_data[RTM_DESC_WIDTH_LSB+:12];
+      height_reg      <= s_desc_data[RTM_DESC_HEIGHT_LSB+:12];
+      nlevels_reg     <= s_desc_data[RTM_DESC_LEVELS_LSB+:3];
+      tri_reg         <= s_desc_data[RTM_DESC_TRI_BIT];
+      caps_reg        <= s_desc_data[RTM_DESC_CAPS_LSB+:32];
+      thresh_reg      <= s_desc_data[RTM_DESC_THRESH_LSB+:16];
+      budget_reg      <= s_desc_data[RTM_DESC_BUDGET_LSB+:32];
+      alpha2_reg      <= s_desc_data[RTM_DESC_ALPHA2_LSB+:16];
+      k0_reg          <= s_desc_data[RTM_DESC_K0_LSB+:9];
+      k1_reg          <= s_desc_data[RTM_DESC_K1_LSB+:8];
+      k2_reg          <= s_desc_data[RTM_DESC_K2_LSB+:8];
+      p0_reg          <= s_desc_data[RTM_DESC_P0_LSB+:16];
+      p1_reg          <= s_desc_data[RTM_DESC_P1_LSB+:16];
+      d1_reg          <= s_desc_data[RTM_DESC_D1_LSB+:16];
+      gain_reg        <= s_desc_data[RTM_DESC_GAIN_LSB+:16];
+    end
+  end
+
+  // Evaluate every descriptor check once the layout is known
+  integer level;
+  reg any_level_small;
+  reg any_cap_high;
+  reg [4:0] used_bases;
+  reg [4:0] used_strides;
+  reg [10:0] kernel_sum;
+  reg [17:0] prefilter_sum;
+
+  always @(*) begin
+    any_level_small = 1'b0;
+    any_cap_high    = 1'b0;
+    for (level = 0; level < RTM_MAX_LEVELS; level = level + 1) begin
+      if (level < nlevels_reg &&
+          (level_width[level*12+:12] < MIN_DIM || level_height[level*12+:12] < MIN_DIM)) begin
+        any_level_small = 1'b1;
+      end
+      if (caps_reg[level*8+:8] > CAP_MAX[7:0]) begin
+        any_cap_high = 1'b1;
+      end
+    end
+    used_bases = in_base_reg[4:0] | pyr_base_reg[4:0] | prev_base_reg[4:0] | work_base_reg[4:0] |
+                 flow_base_reg[4:0] | (tri_reg ? prev2_base_reg[4:0] : 5'd0) |
+                 ((POST_EN != 0) ? conf_base_reg[4:0] : 5'd0);
+    used_strides = in_stride_reg[4:0] | flow_stride_reg[4:0] |
+                   ((POST_EN != 0) ? conf_stride_reg[4:0] : 5'd0);
+    kernel_sum = {2'd0, k0_reg} + {2'd0, k1_reg, 1'b0} + {2'd0, k2_reg, 1'b0};
+    prefilter_sum = {2'd0, p0_reg} + {1'b0, p1_reg, 1'b0};
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == S_CHECK) begin
+      bad_size_reg <= (width_reg == 12'd0) || (height_reg == 12'd0) ||
+                      ({20'd0, width_reg} > WIDTH_MAX);
+      bad_levels_reg <= (nlevels_reg == 3'd0) || (nlevels_reg > MAX_LEVELS);
+      bad_level_size_reg <= any_level_small;
+      bad_align_reg <= (used_bases[4:0] != 5'd0) || (used_strides[4:0] != 5'd0) ||
+                       (in_stride_reg < {19'd0, width_reg, 1'b0}) ||
+                       (flow_stride_reg < {18'd0, level_width[11:0], 2'b0}) ||
+                       ((POST_EN != 0) && (conf_stride_reg < {20'd0, level_width[11:0]}));
+      bad_cap_reg <= any_cap_high;
+      bad_mode_reg <= tri_reg && (TRI_EN == 0);
+      bad_kernel_reg <= (kernel_sum != RTM_KERNEL_SUM[10:0]) || (prefilter_sum != 18'd16384);
+      bad_alpha_reg <= (alpha2_reg == 16'd0);
+      prev_match_reg <= base_known(
+          prev_base_reg,
+          rec_valid_reg,
+          rec_base_reg[0],
+          rec_width_reg[0],
+          rec_height_reg[0],
+          rec_levels_reg[0],
+          rec_base_reg[1],
+          rec_width_reg[1],
+          rec_height_reg[1],
+          rec_levels_reg[1],
+          width_reg,
+          height_reg,
+          nlevels_reg
+      );
+      prev2_match_reg <= base_known(
+          prev2_base_reg,
+          rec_valid_reg,
+          rec_base_reg[0],
+          rec_width_reg[0],
+          rec_height_reg[0],
+          rec_levels_reg[0],
+          rec_base_reg[1],
+          rec_width_reg[1],
+          rec_height_reg[1],
+          rec_levels_reg[1],
+          width_reg,
+          height_reg,
+          nlevels_reg
+      );
+    end
+  end
+
+  // Keep the pyramid record, cleared by abort and every error
+  wire record_clear = abort_cmd || dma_err_valid || (state_reg == S_VERDICT && bad_any);
+  wire record_push = (state_reg == S_PASS_END) && (kind_reg == RTM_PASS_PYR);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_reg <= 2'b00;
+    end else if (record_clear) begin
+      rec_valid_reg <= 2'b00;
+    end else if (record_push) begin
+      rec_valid_reg <= {tri_reg & rec_valid_reg[0], 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record_push) begin
+      rec_base_reg[0]   <= pyr_base_reg;
+      rec_width_reg[0]  <= width_reg;
+      rec_height_reg[0] <= height_reg;
+      rec_levels_reg[0] <= nlevels_reg;
+      rec_base_reg[1]   <= rec_base_reg[0];
+      rec_width_reg[1]  <= rec_width_reg[0];
+      rec_height_reg[1] <= rec_height_reg[0];
+      rec_levels_reg[1] <= rec_levels_reg[0];
+    end
+  end
+
+  // Split the early-stop compare over two clocks
+  wire [52:0] acc_scaled = {iter_acc_sum, 5'd0};
+  wire [52:0] limit_wide = {5'd0, limit_here};
+
+  always @(posedge clk) begin
+    if (state_reg == S_ACC_WAIT) begin
+      stop_hi_lt_reg <= acc_scaled[52:26] < limit_wide[52:26];
+      stop_hi_eq_reg <= acc_scaled[52:26] == limit_wide[52:26];
+      stop_lo_lt_reg <= acc_scaled[25:0] < limit_wide[25:0];
+    end
+  end
+
+  // Add the deadline terms one per clock
+  always @(posedge clk) begin
+    case (state_reg)
+      S_DL_PICK: begin
+        dl_nominal_reg  <= is_iterating_kind ? iter_nominal[here*32+:32] :
+                           other_nominal[here*32+:32];
+        dl_measured_reg <= (kind_reg == RTM_PASS_SOLVE) ? solve_cycles_reg : 32'd0;
+        dl_rest_reg <= leaves_du ? other_nominal[here*32+:32] : 32'd0;
+        dl_zero_reg <= zero_below[here*32+:32];
+      end
+      S_DL_ADD1: begin
+        dl_sum_reg <= {{(SUM_W - 32) {1'b0}}, dl_rest_reg} +
+                      {{(SUM_W - 32) {1'b0}},
+                       (dl_measured_reg > dl_nominal_reg) ? dl_measured_reg : dl_nominal_reg};
+      end
+      S_DL_ADD2: dl_sum_reg <= dl_sum_reg + {{(SUM_W - 32) {1'b0}}, dl_zero_reg};
+      S_DL_ADD3: dl_sum_reg <= dl_sum_reg + {{(SUM_W - 32) {1'b0}}, cycles_reg};
+      default:   ;
+    endcase
+  end
+
+  // Measure pass lengths, SOLVE passes for the deadline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_cycles_reg  <= 32'd0;
+      solve_cycles_reg <= 32'd0;
+    end else begin
+      if (state_reg == S_LAUNCH) begin
+        pass_cycles_reg <= 32'd1;
+      end else if (pass_cycles_reg != 32'hFFFF_FFFF) begin
+        pass_cycles_reg <= pass_cycles_reg + 32'd1;
+      end
+      if (take || (state_reg == S_PASS_END && !counted_kind)) begin
+        solve_cycles_reg <= 32'd0;
+      end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE) begin
+        solve_cycles_reg <= pass_cycles_reg;
+      end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_FINAL) begin
+        solve_cycles_reg <= 32'd0;
+      end
+    end
+  end
+
+  // Count job cycles up to the last write response
+  wire last_pass = (kind_reg == RTM_PASS_PYR) ? seq_start_reg : (!leaves_du && (level_reg == 3'd1));
+  wire stop_count = (pass_finished && last_pass) ||
+                    (state_reg == S_VERDICT && bad_any) ||
+                    (state_reg == S_DL_CMP && dl_refused && count_reg == 8'd0 &&
+                     level_reg == nlevels_reg) ||
+                    (state_reg == S_CLEAR);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counting_reg <= 1'b0;
+      cycles_reg   <= 32'd0;
+    end else if (take) begin
+      counting_reg <= 1'b1;
+      cycles_reg   <= 32'd0;
+    end else if (counting_reg) begin
+      if (cycles_reg != 32'hFFFF_FFFF) begin
+        cycles_reg <= cycles_reg + 32'd1;
+      end
+      if (stop_count) begin
+        counting_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Sum clamped samples at the end of every SOLVE0 pass
+  always @(posedge clk) begin
+    if (take) begin
+      clamped_reg <= 32'd0;
+    end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE0) begin
+      clamped_reg <= clamped_reg + warp_clamped;
+    end
+  end
+
+  // Sample the traffic counters as the record is built
+  always @(posedge clk) begin
+    if (state_reg != S_REPORT) begin
+      rd_bytes_reg <= dma_rd_bytes;
+      wr_bytes_reg <= dma_wr_bytes;
+    end
+  end
+
+  // Hold the first error until software clears it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg   <= 1'b0;
+      err_code_reg    <= RTM_ERR_NONE;
+      err_channel_reg <= 4'd0;
+      err_resp_reg    <= 2'd0;
+      err_addr_reg    <= 32'd0;
+    end else if (capture_axi) begin
+      err_valid_reg   <= 1'b1;
+      err_code_reg    <= (dma_err_channel < RTM_CH_WR0) ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE;
+      err_channel_reg <= dma_err_channel;
+      err_resp_reg    <= dma_err_resp;
+      err_addr_reg    <= dma_err_addr;
+    end else if (state_reg == S_VERDICT && bad_any && !err_valid_reg) begin
+      err_valid_reg <= 1'b1;
+      err_code_reg    <= bad_size_reg ? RTM_ERR_SIZE :
+                         bad_levels_reg ? RTM_ERR_LEVELS :
+                         bad_level_size_reg ? RTM_ERR_SIZE :
+                         bad_align_reg ? RTM_ERR_ALIGN :
+                         bad_cap_reg ? RTM_ERR_CAP :
+                         bad_mode_reg ? RTM_ERR_MODE :
+                         bad_kernel_reg ? RTM_ERR_KERNEL : RTM_ERR_ALPHA;
+      err_channel_reg <= 4'd0;
+      err_resp_reg <= 2'd0;
+      err_addr_reg <= 32'd0;
+    end else if (err_clear_cmd) begin
+      err_valid_reg   <= 1'b0;
+      err_code_reg    <= RTM_ERR_NONE;
+      err_channel_reg <= 4'd0;
+      err_resp_reg    <= 2'd0;
+      err_addr_reg    <= 32'd0;
+    end
+  end
+
+  // Build the pass configuration ahead of pass_start
+  wire pcfg_load = (state_reg == S_SETUP);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pcfg_reg          <= {RTM_PCFG_W{1'b0}};
+      route_rd0_pyr_reg <= 1'b0;
+      route_g_mem_reg   <= 1'b0;
+    end else if (pcfg_load) begin
+      pcfg_reg                          <= {RTM_PCFG_W{1'b0}};
+      pcfg_reg[RTM_PCFG_KIND_LSB+:3]    <= kind_reg;
+      pcfg_reg[RTM_PCFG_LEVEL_LSB+:3]   <= level_reg;
+      pcfg_reg[RTM_PCFG_WIDTH_LSB+:12]  <= (kind_reg == RTM_PASS_PYR) ? width_reg : w_here;
+      pcfg_reg[RTM_PCFG_HEIGHT_LSB+:12] <= (kind_reg == RTM_PASS_PYR) ? height_reg : h_here;
+      pcfg_reg[RTM_PCFG_NLEVELS_LSB+:3] <= nlevels_reg;
+      pcfg_reg[RTM_PCFG_TRI_BIT]        <= tri_reg;
+      pcfg_reg[RTM_PCFG_COARSEST_BIT]   <= (kind_reg != RTM_PASS_PYR) && (level_reg == nlevels_reg);
+      pcfg_reg[RTM_PCFG_OUTPUT_BIT]     <= (level_reg == 3'd1);
+      pcfg_reg[RTM_PCFG_DU_ZERO_BIT]    <= (kind_reg == RTM_PASS_SOLVE0);
+      pcfg_reg[RTM_PCFG_G_READ_BIT]     <= (kind_reg == RTM_PASS_PROP) && (level_reg == 3'd1);
+      pcfg_reg[RTM_PCFG_K0_LSB+:9]      <= k0_reg;
+      pcfg_reg[RTM_PCFG_K1_LSB+:8]      <= k1_reg;
+      pcfg_reg[RTM_PCFG_K2_LSB+:8]      <= k2_reg;
+      pcfg_reg[RTM_PCFG_P0_LSB+:16]     <= p0_reg;
+      pcfg_reg[RTM_PCFG_P1_LSB+:16]     <= p1_reg;
+      pcfg_reg[RTM_PCFG_D1_LSB+:16]     <= d1_reg;
+      pcfg_reg[RTM_PCFG_ALPHA2_LSB+:16] <= alpha2_reg;
+      pcfg_reg[RTM_PCFG_GAIN_LSB+:16]   <= gain_reg;
+      route_rd0_pyr_reg                 <= (kind_reg == RTM_PASS_PYR);
+      route_g_mem_reg                   <= (kind_reg != RTM_PASS_SOLVE0);
+    end
+  end
+
+  // Register the control pulses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_start_reg      <= 1'b0;
+      dp_clear_reg        <= 1'b0;
+      dma_abort_reg       <= 1'b0;
+      dma_clear_reg       <= 1'b0;
+      dma_count_clear_reg <= 1'b0;
+    end else begin
+      pass_start_reg      <= (state_reg == S_LAUNCH) && !abort_job && !axi_fail;
+      dp_clear_reg        <= (state_reg == S_START) || (state_reg == S_CLEAR);
+      dma_abort_reg       <= abort_job || axi_fail;
+      dma_clear_reg       <= (state_reg == S_CLEAR);
+      dma_count_clear_reg <= (state_reg == S_START);
+    end
+  end
+
+  // Pack the completion record
+  wire [31:0] status_word;
+
+  assign status_word[RTM_CQS_OUTCOME_LSB+:2] = outcome_reg;
+  assign status_word[RTM_CQS_SEQ_START] = seq_start_reg;
+  assign status_word[RTM_CQS_NO_FLOW] = no_flow_reg;
+  assign status_word[RTM_CQS_DEADLINE] = deadline_reg;
+  assign status_word[RTM_CQS_DL_LEVEL_LSB+:3] = dl_level_reg;
+  assign status_word[RTM_CQS_EARLY_LSB+:8] = {4'd0, early_reg};
+  assign status_word[RTM_CQS_DL_PASS_LSB+:8] = dl_pass_reg;
+  assign status_word[RTM_CQS_ERR_CODE_LSB+:8] = code_reg;
+
+  assign m_cmpl_valid = (state_reg == S_REPORT);
+  assign m_cmpl_data = {
+    clamped_reg, wr_bytes_reg, rd_bytes_reg, cycles_reg, passes_reg, status_word, tag_reg
+  };
+
+  assign s_desc_ready = (state_reg == S_IDLE) && !err_valid_reg && !abort_cmd;
+  assign busy = (state_reg != S_IDLE);
+  assign halted = err_valid_reg;
+  assign aborting = aborting_reg;
+  assign err_valid = err_valid_reg;
+  assign err_code = err_code_reg;
+  assign err_channel = err_channel_reg;
+  assign err_resp = err_resp_reg;
+  assign err_addr = err_addr_reg;
+  assign dma_abort = dma_abort_reg;
+  assign dma_clear = dma_clear_reg;
+  assign dma_count_clear = dma_count_clear_reg;
+  assign dma_attr = attr_reg;
+  assign pcfg = pcfg_reg;
+  assign pass_start = pass_start_reg;
+  assign dp_clear = dp_clear_reg;
+  assign route_rd0_pyr = route_rd0_pyr_reg;
+  assign route_g_mem = route_g_mem_reg;
+
+endmodule

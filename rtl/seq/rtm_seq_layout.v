@@ -1,0 +1,267 @@
+// Job layout: level sizes, buffer offsets and pass lengths
+
+module rtm_seq_layout #(
+    parameter integer STAGES = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Job size and threshold, held from start to done
+    input  wire        start,
+    input  wire [11:0] width,
+    input  wire [11:0] height,
+    input  wire [15:0] thresh,
+    output wire        done,
+
+    // Per level l = 1 to 4 at slice l-1
+    output wire [4*12-1:0] level_width,
+    output wire [4*12-1:0] level_height,
+    output wire [4*16-1:0] luma_stride,
+    output wire [4*16-1:0] flow_stride,
+    output wire [4*16-1:0] grad_stride,
+    output wire [4*32-1:0] pyr_offset,
+    output wire [4*32-1:0] grad_offset,
+    output wire [4*32-1:0] du_offset,
+    output wire [4*48-1:0] stop_limit,
+    output wire [4*32-1:0] iter_nominal,
+    output wire [4*32-1:0] other_nominal,
+    output wire [4*32-1:0] zero_below
+);
+
+  localparam integer LEVELS = 4;
+  localparam [31:0] PASS_FIXED = 32'd1024;
+  localparam [11:0] FILL_EXTRA = 12'd17;
+
+  // Steps of one level
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_SIZE = 4'd1;
+  localparam [3:0] ST_PYR = 4'd2;
+  localparam [3:0] ST_GRAD = 4'd3;
+  localparam [3:0] ST_FLOW = 4'd4;
+  localparam [3:0] ST_PIX = 4'd5;
+  localparam [3:0] ST_LIMIT = 4'd6;
+  localparam [3:0] ST_FILL = 4'd7;
+  localparam [3:0] ST_NOM = 4'd8;
+  localparam [3:0] ST_SUM = 4'd9;
+  localparam [3:0] ST_DONE = 4'd10;
+
+  reg  [ 3:0] state_reg;
+  reg         issue_reg;
+  reg  [ 1:0] index_reg;
+
+  // Level values
+  reg  [11:0] width_reg        [0:LEVELS-1];
+  reg  [11:0] height_reg       [0:LEVELS-1];
+  reg  [15:0] luma_stride_reg  [0:LEVELS-1];
+  reg  [15:0] flow_stride_reg  [0:LEVELS-1];
+  reg  [15:0] grad_stride_reg  [0:LEVELS-1];
+  reg  [31:0] pyr_offset_reg   [0:LEVELS-1];
+  reg  [31:0] grad_offset_reg  [0:LEVELS-1];
+  reg  [31:0] du_offset_reg    [0:LEVELS-1];
+  reg  [47:0] stop_limit_reg   [0:LEVELS-1];
+  reg  [31:0] iter_nominal_reg [0:LEVELS-1];
+  reg  [31:0] other_nominal_reg[0:LEVELS-1];
+  reg  [31:0] zero_below_reg   [0:LEVELS-1];
+
+  // Running sums carried to the next level
+  reg  [31:0] next_pyr_reg;
+  reg  [31:0] next_grad_reg;
+  reg  [31:0] next_zero_reg;
+  reg  [31:0] pixels_reg;
+  reg  [31:0] fill_reg;
+  reg  [11:0] prev_width_reg;
+  reg  [11:0] prev_height_reg;
+
+  // Multiplier
+  reg  [15:0] mul_a;
+  reg  [31:0] mul_b;
+  wire        mul_busy;
+  wire [47:0] mul_product;
+
+  rtm_seq_mul #(
+      .A_W(16),
+      .B_W(32)
+  ) u_mul (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (issue_reg),
+      .a      (mul_a),
+      .b      (mul_b),
+      .busy   (mul_busy),
+      .product(mul_product)
+  );
+
+  // Halve with rounding up
+  wire [11:0] half_width = prev_width_reg[11:1] + {11'd0, prev_width_reg[0]};
+  wire [11:0] half_height = prev_height_reg[11:1] + {11'd0, prev_height_reg[0]};
+
+  // Round row bytes up to whole beats
+  wire [15:0] luma_row = {3'd0, half_width, 1'b0};
+  wire [15:0] flow_row = {2'd0, half_width, 2'b0};
+  wire [15:0] grad_row = {1'd0, half_width, 3'b0};
+  wire [15:0] luma_round = (luma_row + 16'd31) & 16'hFFE0;
+  wire [15:0] flow_round = (flow_row + 16'd31) & 16'hFFE0;
+  wire [15:0] grad_round = (grad_row + 16'd31) & 16'hFFE0;
+
+  // Select multiplier operands
+  always @(*) begin
+    mul_a = 16'd0;
+    mul_b = 32'd0;
+    case (state_reg)
+      ST_PYR: begin
+        mul_a = luma_stride_reg[index_reg];
+        mul_b = {20'd0, height_reg[index_reg]};
+      end
+      ST_GRAD: begin
+        mul_a = grad_stride_reg[index_reg];
+        mul_b = {20'd0, height_reg[index_reg]};
+      end
+      ST_FLOW: begin
+        mul_a = flow_stride_reg[index_reg];
+        mul_b = {20'd0, height_reg[index_reg]};
+      end
+      ST_PIX: begin
+        mul_a = {4'd0, width_reg[index_reg]};
+        mul_b = {20'd0, height_reg[index_reg]};
+      end
+      ST_LIMIT: begin
+        mul_a = thresh;
+        mul_b = pixels_reg;
+      end
+      ST_FILL: begin
+        mul_a = STAGES[15:0];
+        mul_b = {20'd0, width_reg[index_reg] + FILL_EXTRA};
+      end
+      default: ;
+    endcase
+  end
+
+  // Step through the levels, one multiply or add at a time
+  wire mul_ready = ~issue_reg & ~mul_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      issue_reg <= 1'b0;
+      index_reg <= 2'd0;
+    end else begin
+      issue_reg <= 1'b0;
+      case (state_reg)
+        ST_IDLE, ST_DONE: ;
+        ST_SIZE: begin
+          state_reg <= ST_PYR;
+          issue_reg <= 1'b1;
+        end
+        ST_PYR, ST_GRAD, ST_FLOW, ST_PIX, ST_LIMIT, ST_FILL: begin
+          if (mul_ready) begin
+            state_reg <= state_reg + 4'd1;
+            issue_reg <= (state_reg != ST_FILL);
+          end
+        end
+        ST_NOM: state_reg <= ST_SUM;
+        ST_SUM: begin
+          if (index_reg == LEVELS[1:0] - 2'd1) begin
+            state_reg <= ST_DONE;
+          end else begin
+            state_reg <= ST_SIZE;
+            index_reg <= index_reg + 2'd1;
+          end
+        end
+        default: state_reg <= ST_IDLE;
+      endcase
+
+      // Restart on every job, also over a run cut short by an abort
+      if (start) begin
+        state_reg <= ST_SIZE;
+        issue_reg <= 1'b0;
+        index_reg <= 2'd0;
+      end
+    end
+  end
+
+  // Commit each step
+  always @(posedge clk) begin
+    case (state_reg)
+      ST_SIZE: begin
+        width_reg[index_reg]       <= half_width;
+        height_reg[index_reg]      <= half_height;
+        luma_stride_reg[index_reg] <= luma_round;
+        flow_stride_reg[index_reg] <= flow_round;
+        grad_stride_reg[index_reg] <= grad_round;
+        pyr_offset_reg[index_reg]  <= next_pyr_reg;
+        grad_offset_reg[index_reg] <= next_grad_reg;
+        zero_below_reg[index_reg]  <= next_zero_reg;
+        prev_width_reg             <= half_width;
+        prev_height_reg            <= half_height;
+      end
+      ST_PYR: begin
+        if (mul_ready) begin
+          next_pyr_reg <= pyr_offset_reg[index_reg] + mul_product[31:0];
+        end
+      end
+      ST_GRAD: begin
+        if (mul_ready) begin
+          du_offset_reg[index_reg] <= grad_offset_reg[index_reg] + mul_product[31:0];
+        end
+      end
+      ST_FLOW: begin
+        if (mul_ready) begin
+          next_grad_reg <= du_offset_reg[index_reg] + {mul_product[30:0], 1'b0};
+        end
+      end
+      ST_PIX: begin
+        if (mul_ready) begin
+          pixels_reg <= mul_product[31:0];
+        end
+      end
+      ST_LIMIT: begin
+        if (mul_ready) begin
+          stop_limit_reg[index_reg] <= mul_product;
+        end
+      end
+      ST_FILL: begin
+        if (mul_ready) begin
+          fill_reg <= mul_product[31:0];
+        end
+      end
+      ST_NOM: begin
+        other_nominal_reg[index_reg] <= pixels_reg + PASS_FIXED;
+      end
+      ST_SUM: begin
+        iter_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
+        next_zero_reg               <= zero_below_reg[index_reg] + other_nominal_reg[index_reg];
+      end
+      default: ;
+    endcase
+
+    if (start) begin
+      prev_width_reg  <= width;
+      prev_height_reg <= height;
+      next_pyr_reg    <= 32'd0;
+      next_grad_reg   <= 32'd0;
+      next_zero_reg   <= 32'd0;
+    end
+  end
+
+  assign done = (state_reg == ST_DONE);
+
+  // Flatten the level arrays
+  genvar level;
+  generate
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+      assign level_width[level*12+:12]   = width_reg[level];
+      assign level_height[level*12+:12]  = height_reg[level];
+      assign luma_stride[level*16+:16]   = luma_stride_reg[level];
+      assign flow_stride[level*16+:16]   = flow_stride_reg[level];
+      assign grad_stride[level*16+:16]   = grad_stride_reg[level];
+      assign pyr_offset[level*32+:32]    = pyr_offset_reg[level];
+      assign grad_offset[level*32+:32]   = grad_offset_reg[level];
+      assign du_offset[level*32+:32]     = du_offset_reg[level];
+      assign stop_limit[level*48+:48]    = stop_limit_reg[level];
+      assign iter_nominal[level*32+:32]  = iter_nominal_reg[level];
+      assign other_nominal[level*32+:32] = other_nominal_reg[level];
+      assign zero_below[level*32+:32]    = zero_below_reg[level];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/seq/rtm_seq_sva.sv

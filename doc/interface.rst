@@ -1095,8 +1095,8 @@ in the record. Reset, abort and every error clear both entries.
 
 A job runs as a sequence start when ``DESC_FLAGS.SEQ_START`` is set, or, unless
 ``DESC_FLAGS.PREV_VALID`` is set, when its previous pyramids do not match the
-record. ``PREV_BASE``, and in three-frame mode also ``PREV2_BASE``, must
-each match an entry of the record. An entry matches when its base is equal,
+record. ``PREV_BASE`` must match the recent entry, and in three-frame mode
+``PREV2_BASE`` must also match the older entry. An entry matches when its base is equal,
 its W0 and H0 equal those of the job, and it has at least as many levels as
 the job. A sequence
 start runs PYR only and completes as done with ``SEQ_START`` and ``NO_FLOW``

@@ -19,6 +19,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard doc/regs.mk)
 include $(wildcard dv/pymodel/pymodel.mk)
 include $(wildcard formal/formal.mk)
+include $(wildcard syn/syn.mk)
 UNIT_TESTS := $(sort $(UNIT_TESTS))
 
 RTL_UNITS := csr seq dma pyr warp grad iter prop post

@@ -1,0 +1,62 @@
+# OpenROAD flow configuration of the layout build
+
+export PLATFORM = asap7
+
+# Whole design by default, one unit with DESIGN_NAME=rtm_<unit>
+export DESIGN_NAME ?= rtm_top
+RTM_UNIT = $(patsubst rtm_%,%,$(DESIGN_NAME))
+export DESIGN_NICKNAME ?= rotuma_$(RTM_UNIT)
+
+# Collect the sources from the design file lists
+RTM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+RTM_COMMON := $(shell grep -v -e '^[-+]' -e 'rtm_top.v' $(RTM_ROOT)/rtl/rtm.f)
+ifeq ($(DESIGN_NAME),rtm_top)
+  RTM_LISTS := $(shell sed -n 's/^-f //p' $(RTM_ROOT)/rtl/rtm.f)
+  RTM_SOURCES := $(RTM_COMMON) rtl/rtm_top.v
+else
+  RTM_LISTS := rtl/$(RTM_UNIT)/files.f
+  RTM_SOURCES := $(RTM_COMMON)
+endif
+RTM_MISSING := $(filter-out $(wildcard $(addprefix $(RTM_ROOT)/,$(RTM_LISTS))),$(addprefix $(RTM_ROOT)/,$(RTM_LISTS)))
+ifneq ($(strip $(RTM_MISSING)),)
+  $(error missing file lists: $(RTM_MISSING))
+endif
+export VERILOG_FILES = $(addprefix $(RTM_ROOT)/,$(RTM_SOURCES) \
+  $(foreach list,$(RTM_LISTS),$(shell cat $(RTM_ROOT)/$(list))))
+export VERILOG_INCLUDE_DIRS = $(RTM_ROOT)/rtl
+export SDC_FILE = $(RTM_ROOT)/syn/constraints.sdc
+
+# Layout size: 8 stages and 240-pixel lines in every unit
+export VERILOG_TOP_PARAMS = STAGES 8 LINE_W 240 CHAIN_W 240 SPAD_EN 1 POST_EN 1 TRI_EN 1
+
+# Map the RAM wrappers to the macros
+export VERILOG_DEFINES = -D RTM_ASAP7_MACROS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Leave the adders to abc rather than the platform adder cells
+export ADDER_MAP_FILE :=
+
+# Macros the wrappers may choose, make pnr-macros counts them per unit.
+# At the layout size the design holds 110 fakeregfile_128x64 (warp 64,
+# iter 40, grad 4, post 2), 40 fakeregfile_64x64 (dma) and
+# 13 fakeregfile_32x46 (csr). The one-port macros are kept for the
+# scratchpad, which no unit instantiates yet.
+RTM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, the macros have a single timing view
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2

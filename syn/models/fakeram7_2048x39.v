@@ -1,0 +1,25 @@
+// Behavioural model of the fakeram7_2048x39 one-port SRAM macro
+
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output reg  [38:0] rd_out
+);
+
+  reg [38:0] mem[0:2047];
+
+  // Write the whole word, or read it and hold the output until the next read
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

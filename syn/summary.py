@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Summarize the synthesis and timing reports of each synthesized top."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+MACRO_PREFIXES = ("fakeram", "fakeregfile")
+PATH_LIMIT = 20
+
+
+def strip_flop(name):
+    # Drop the cell type that Yosys appends to a register name
+    return re.sub(r"\$_[A-Z0-9_]+_$", "", name)
+
+
+def read_stat(path):
+    # Skip the messages Yosys logs while it reads the compressed libraries
+    text = path.read_text()
+    start = text.find("\n{")
+    design = json.loads(text[start + 1 :] if start >= 0 else text)["design"]
+    cells = design.get("num_cells_by_type", {})
+    macros = {k: v for k, v in cells.items() if k.startswith(MACRO_PREFIXES)}
+    flops = sum(v for k, v in cells.items() if k.startswith(("DFF", "DHL", "DLL", "SDF")))
+    return {
+        "cells": design["num_cells"],
+        "std_cells": design["num_cells"] - sum(macros.values()),
+        "flops": flops,
+        "macros": macros,
+        "area": design.get("area", 0.0),
+    }
+
+
+def read_timing(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        key, value = line.split()
+        values[key] = float(value)
+    for key in ("worst_setup_slack_ps", "total_negative_slack_ps", "worst_hold_slack_ps"):
+        if key not in values:
+            raise ValueError(f"{path} has no {key}")
+    return values
+
+
+def read_paths(path):
+    """Parse an OpenSTA path report into start, end, group, slack and depth."""
+    paths = []
+    for block in path.read_text().split("Startpoint: ")[1:]:
+        start_line, rest = block.split("\n", 1)
+        start = start_line.split(" (")[0]
+        end_match = re.search(r"^Endpoint: (\S+)", rest, re.M)
+        group_match = re.search(r"^Path Group: (\S+)", rest, re.M)
+        slack_match = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", rest, re.M)
+        if not (end_match and group_match and slack_match):
+            raise ValueError(f"{path}: cannot parse the path from {start}")
+        end = end_match.group(1)
+        arrival = rest.split("data arrival time")[0]
+        instances = []
+        for pin in re.findall(r"\s(\S+)/\S+ \(([A-Za-z0-9_]+)\)\s*$", arrival, re.M):
+            if pin[0] not in instances:
+                instances.append(pin[0])
+        # Logic depth counts the cells between the launch and the capture
+        inner = [i for i in instances if i not in (start, end.rsplit("/", 1)[0])]
+        paths.append(
+            {
+                "group": group_match.group(1),
+                "start": strip_flop(start),
+                "end": strip_flop(end),
+                "slack": float(slack_match.group(1)),
+                "depth": len(inner),
+            }
+        )
+    return paths
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: summary.py SYNTH_DIR UNIT...")
+        return 2
+    synth_dir = Path(sys.argv[1])
+    units = sys.argv[2:]
+    passed = failed = 0
+    lines = []
+    all_paths = []
+
+    for unit in units:
+        unit_dir = synth_dir / unit
+        print(f"summary: reading {unit_dir}")
+        try:
+            if not (unit_dir / "files.f").exists():
+                raise FileNotFoundError(f"rtl/{unit}/files.f is missing, not synthesized")
+            for name in ("settings.txt", "check.txt", "stat.json", "timing.txt", "setup_paths.txt"):
+                if not (unit_dir / name).exists():
+                    raise FileNotFoundError(f"{unit_dir / name} is missing, see the logs there")
+            problems = re.search(r"Found and reported (\d+) problems", (unit_dir / "check.txt").read_text())
+            if not problems:
+                raise ValueError(f"{unit_dir / 'check.txt'} has no result line")
+            if int(problems.group(1)) > 0:
+                raise ValueError(f"the netlist check found {problems.group(1)} problems, see check.txt")
+            stat = read_stat(unit_dir / "stat.json")
+            timing = read_timing(unit_dir / "timing.txt")
+            paths = read_paths(unit_dir / "setup_paths.txt")
+            if not paths:
+                raise ValueError(f"{unit_dir / 'setup_paths.txt'} holds no path")
+        except (OSError, ValueError, KeyError) as err:
+            print(f"summary: {unit} FAILED: {err}")
+            lines.append(f"{unit:6s} FAILED: {err}")
+            failed += 1
+            continue
+
+        paths.sort(key=lambda p: p["slack"])
+        worst = paths[0]
+        reg = [p for p in paths if p["group"] == "reg_to_reg"]
+        macros = ", ".join(f"{k} x{v}" for k, v in sorted(stat["macros"].items())) or "none"
+        wns = timing["worst_setup_slack_ps"]
+        met = wns >= 0.0
+        verdict = "met" if met else "VIOLATED"
+        lines.append(
+            f"{unit:6s} cells {stat['std_cells']:>8d}  flops {stat['flops']:>7d}  "
+            f"macros {sum(stat['macros'].values()):>5d}  area {stat['area']:>11.1f} um2  "
+            f"setup {wns:>8.1f} ps ({verdict})  hold {timing['worst_hold_slack_ps']:>7.1f} ps"
+        )
+        settings = (unit_dir / "settings.txt").read_text().splitlines()
+        lines.append("       " + ", ".join(settings[1:]))
+        lines.append(f"       macros: {macros}")
+        lines.append(
+            f"       worst: {worst['start']} -> {worst['end']} "
+            f"({worst['group']}, depth {worst['depth']}, {worst['slack']:.1f} ps)"
+        )
+        if reg:
+            lines.append(
+                f"       worst register path: {reg[0]['start']} -> {reg[0]['end']} "
+                f"(depth {reg[0]['depth']}, {reg[0]['slack']:.1f} ps)"
+            )
+        for p in paths:
+            all_paths.append((unit, p))
+        if met:
+            passed += 1
+        else:
+            failed += 1
+
+    report = ["Synthesis summary (slow corner, 1667 ps clock)", ""] + lines + [""]
+    report.append("Worst setup paths per unit")
+    report.append(f"{'unit':6s} {'group':10s} {'slack_ps':>9s} {'depth':>5s}  startpoint -> endpoint")
+    for unit in units:
+        unit_paths = sorted((p for u, p in all_paths if u == unit), key=lambda p: p["slack"])
+        for p in unit_paths[:PATH_LIMIT]:
+            report.append(
+                f"{unit:6s} {p['group']:10s} {p['slack']:>9.1f} {p['depth']:>5d}  "
+                f"{p['start']} -> {p['end']}"
+            )
+    report.append("")
+    report.append(f"{passed} passed, {failed} failed")
+    out = synth_dir / ("summary-" + "-".join(units) + ".txt" if len(units) < 4 else "summary.txt")
+    out.write_text("\n".join(report) + "\n")
+    print("\n".join(lines))
+    print(f"summary: written to {out}")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,163 @@
+# Synthesis and layout on ASAP7
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+PYTHON ?= python3
+FLOW_HOME ?=
+SYNTH_DIR := $(BUILD)/synth
+
+# Default build at full size, or one unit with SYNTH_TOP=rtm_<unit>
+SYNTH_TOP ?= rtm_top
+SYNTH_PARAMS ?= STAGES=32 LINE_W=960 CHAIN_W=960 SPAD_EN=1 POST_EN=1 TRI_EN=1
+SYNTH_UNITS ?= csr seq dma pyr warp grad iter prop post
+SYNTH_PERIOD := 1667
+
+# ABC script: speed is the layout flow script, fast the shorter built-in one
+SYNTH_ABC ?= speed
+
+# Slow-corner cells, with the same cells left out as in the layout flow
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB = $(ASAP7_DIR)/lib/NLDM
+SYNTH_DFF_LIB = $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYNTH_STD_LIBS = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_DFF_LIB) \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB)/$(macro).lib)
+SYNTH_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(SYNTH_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_ENV = TMPDIR=/tmp \
+  RTM_STD_LIBS="$(SYNTH_STD_LIBS)" \
+  RTM_DFF_LIB="$(SYNTH_DFF_LIB)" \
+  RTM_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+  RTM_LEFS="$(SYNTH_LEFS)" \
+  RTM_DONT_USE="$(SYNTH_DONT_USE)" \
+  RTM_PERIOD=$(SYNTH_PERIOD) \
+  RTM_ABC_SCRIPT=$(if $(filter speed,$(SYNTH_ABC)),$(FLOW_HOME)/scripts/abc_speed.script) \
+  RTM_ABC_DRIVER=BUFx2_ASAP7_75t_R \
+  RTM_ABC_LOAD=3.898 \
+  RTM_TIEHI="TIEHIx1_ASAP7_75t_R H" \
+  RTM_TIELO="TIELOx1_ASAP7_75t_R L" \
+  RTM_SDC=syn/constraints.sdc
+
+# Synthesize and time one top, $(1) is the module and $(2) the unit name
+define synth_one
+	@echo "synth: $(1) into $(SYNTH_DIR)/$(2)"
+	@mkdir -p $(SYNTH_DIR)/$(2)
+	@rm -rf $(SYNTH_DIR)/$(2)
+	@mkdir -p $(SYNTH_DIR)/$(2)
+	@if [ "$(1)" = rtm_top ]; then \
+	  echo "-f rtl/rtm.f" > $(SYNTH_DIR)/$(2)/files.f; \
+	else \
+	  grep -v -e '^-f' -e 'rtm_top.v' rtl/rtm.f > $(SYNTH_DIR)/$(2)/files.f; \
+	  echo "-f rtl/$(2)/files.f" >> $(SYNTH_DIR)/$(2)/files.f; \
+	fi
+	@$(SYNTH_ENV) RTM_TOP=$(1) RTM_FLIST=$(SYNTH_DIR)/$(2)/files.f RTM_OUT=$(SYNTH_DIR)/$(2) \
+	  RTM_PARAMS="$(SYNTH_PARAMS)" \
+	  yosys -q -l $(SYNTH_DIR)/$(2)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
+	  { echo "synth: $(1) synthesis FAILED, see $(SYNTH_DIR)/$(2)/yosys.log"; \
+	    grep -i -m 5 -e error $(SYNTH_DIR)/$(2)/yosys.log || true; }
+	$(call sta_one,$(1),$(2))
+endef
+
+# Time one synthesized top
+define sta_one
+	@rm -f $(SYNTH_DIR)/$(2)/timing.txt $(SYNTH_DIR)/$(2)/setup_paths.txt
+	@if [ -f $(SYNTH_DIR)/$(2)/$(1).v ] && [ -f $(SYNTH_DIR)/$(2)/stat.json ]; then \
+	  echo "synth: timing $(1)"; \
+	  $(SYNTH_ENV) RTM_TOP=$(1) RTM_UNIT=$(2) RTM_OUT=$(SYNTH_DIR)/$(2) \
+	    openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$(2)/sta.log 2>&1 || \
+	    echo "synth: $(1) timing FAILED, see $(SYNTH_DIR)/$(2)/sta.log"; \
+	fi
+endef
+
+.PHONY: synth synth-units synth-summary synth-ram-check pnr pnr-check
+
+synth-tools:
+	@[ -n "$(FLOW_HOME)" ] && [ -d "$(ASAP7_DIR)" ] || { echo "synth: FLOW_HOME does not point to the layout flow"; exit 1; }
+	@command -v yosys > /dev/null || { echo "synth: yosys not found"; exit 1; }
+	@command -v openroad > /dev/null || { echo "synth: openroad not found"; exit 1; }
+.PHONY: synth-tools
+
+synth: synth-tools
+	$(call synth_one,$(SYNTH_TOP),$(if $(filter rtm_top,$(SYNTH_TOP)),top,$(patsubst rtm_%,%,$(SYNTH_TOP))))
+	@$(PYTHON) syn/summary.py $(SYNTH_DIR) $(if $(filter rtm_top,$(SYNTH_TOP)),top,$(patsubst rtm_%,%,$(SYNTH_TOP)))
+
+synth-units: synth-tools
+	@for unit in $(SYNTH_UNITS); do \
+	  if [ -f rtl/$$unit/files.f ]; then \
+	    $(MAKE) --no-print-directory -f syn/syn.mk synth-unit-one BUILD=$(BUILD) SYNTH_UNIT=$$unit \
+	      SYNTH_PARAMS="$(SYNTH_PARAMS)" || true; \
+	  else \
+	    echo "synth: rtm_$$unit has no file list rtl/$$unit/files.f"; \
+	  fi; \
+	done
+	@$(PYTHON) syn/summary.py $(SYNTH_DIR) $(SYNTH_UNITS)
+
+synth-unit-one:
+	$(call synth_one,rtm_$(SYNTH_UNIT),$(SYNTH_UNIT))
+
+# Time an existing netlist again, SYNTH_UNIT=<unit>
+synth-sta: synth-tools
+	$(call sta_one,$(if $(filter top,$(SYNTH_UNIT)),rtm_top,rtm_$(SYNTH_UNIT)),$(SYNTH_UNIT))
+	@$(PYTHON) syn/summary.py $(SYNTH_DIR) $(SYNTH_UNIT)
+.PHONY: synth-unit-one synth-sta
+
+# Check the macro mapping of the RAM wrappers against a reference array
+RAM_CHECK_DIR := $(BUILD)/syn-ram-check
+RAM_CHECK_SRCS := rtl/common/rtm_ram_1p.v rtl/common/rtm_ram_1r1w.v $(wildcard syn/models/*.v) \
+  syn/tb/rtm_ram_map_check.sv syn/tb/rtm_ram_map_tb.sv
+
+synth-ram-check:
+	@echo "ram check: building the mapped wrappers in $(RAM_CHECK_DIR)"
+	@mkdir -p $(RAM_CHECK_DIR)
+	@verilator --binary --timing --assert -Wall -DRTM_ASAP7_MACROS --x-assign unique --x-initial unique \
+	  -j 2 --top-module rtm_ram_map_tb -Mdir $(RAM_CHECK_DIR)/obj $(RAM_CHECK_SRCS) \
+	  > $(RAM_CHECK_DIR)/build.log 2>&1 || \
+	  { tail -n 20 $(RAM_CHECK_DIR)/build.log; echo "ram check: build FAILED"; echo "0 passed, 1 failed"; exit 1; }
+	@$(RAM_CHECK_DIR)/obj/Vrtm_ram_map_tb +verilator+rand+reset+2 +verilator+seed+1
+
+# Count the macros of every unit at the layout sizes
+PNR_PARAMS ?= STAGES=8 LINE_W=240 CHAIN_W=240 SPAD_EN=1 POST_EN=1 TRI_EN=1
+PNR_MACRO_DIR := $(BUILD)/pnr-macros
+
+pnr-macros: synth-tools
+	@pass=0; fail=0; \
+	for unit in $(SYNTH_UNITS) top; do \
+	  dir=$(PNR_MACRO_DIR)/$$unit; mkdir -p $$dir; rm -f $$dir/macros.txt; \
+	  if [ $$unit = top ]; then top=rtm_top; echo "-f rtl/rtm.f" > $$dir/files.f; \
+	  else top=rtm_$$unit; grep -v -e '^-f' -e 'rtm_top.v' rtl/rtm.f > $$dir/files.f; \
+	    echo "-f rtl/$$unit/files.f" >> $$dir/files.f; fi; \
+	  if [ $$unit != top ] && [ ! -f rtl/$$unit/files.f ]; then \
+	    echo "pnr-macros: $$top FAILED, rtl/$$unit/files.f is missing"; fail=$$((fail + 1)); continue; fi; \
+	  if $(SYNTH_ENV) RTM_TOP=$$top RTM_OUT=$$dir RTM_FLIST=$$dir/files.f RTM_PARAMS="$(PNR_PARAMS)" \
+	    RTM_MACROS="$(SYNTH_MACROS)" yosys -q -l $$dir/yosys.log -c syn/macros.tcl > /dev/null 2>&1; then \
+	    echo "pnr-macros: $$top $$(awk '$$2 > 0 {printf "%s x%s ", $$1, $$2}' $$dir/macros.txt)"; pass=$$((pass + 1)); \
+	  else echo "pnr-macros: $$top FAILED, see $$dir/yosys.log"; fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+.PHONY: pnr-macros
+
+# Layout flow, whole design or one unit with PNR_TOP=rtm_<unit>
+PNR_TOP ?= rtm_top
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_CORES ?= $(shell nproc)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
+  WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+
+pnr: synth-tools
+	@echo "pnr: $(PNR_TOP) through the layout flow into $(PNR_DIR) on $(PNR_CORES) cores"
+	$(PNR_FLOW)
+
+# Check the flow configuration up to synthesis
+pnr-check: synth-tools
+	@echo "pnr-check: $(PNR_TOP) through flow synthesis into $(PNR_DIR)"
+	$(PNR_FLOW) synth

@@ -1,0 +1,63 @@
+# Synthesis and layout on ASAP7
+
+The design is synthesized with Yosys and timed with the OpenSTA engine of OpenROAD on the ASAP7 slow corner (SS, 0.63 V, 100 C) at the 600 MHz core clock (1667 ps). The same RAM wrappers, constraints and macro set feed the OpenROAD flow for the layout build. You need Yosys with `read_slang`, OpenROAD and OpenROAD-flow-scripts, with `FLOW_HOME` pointing at its `flow` directory.
+
+## RAM macros
+
+Every array over 4,096 bits goes through `rtm_ram_1p` or `rtm_ram_1r1w`. When `RTM_ASAP7_MACROS` is defined, which only synthesis does, the wrapper tiles the array onto the platform macros. Without the define, and for arrays of 4,096 bits or less, the wrapper keeps its behavioural array, which synthesis turns into flops.
+
+| Wrapper | Macros | Arrangement |
+|---|---|---|
+| `rtm_ram_1r1w` | `fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46` | Words narrower than half a macro word are folded, so that 2, 4 or more words share one macro word. The write mask selects the word, and the low address bits select it again on the read side. |
+| `rtm_ram_1p` | `fakeram7_256x256`, `fakeram7_2048x39`, `fakeram7_128x64`, `fakeram7_256x32` | Tiled in width and depth. These macros have no write mask, so words are never folded. |
+
+For each array the wrapper picks the macro with the least total macro area (Liberty area), and on a tie the one with fewer instances. Macros are placed side by side to cover the width and stacked to cover the depth. The upper address bits enable one row of macros, and they are registered on a read to select that row's output, so the read latency stays one cycle. The macros hold their output between reads, and so does the wrapper. The register file macros have separate read and write ports on the same clock, so the 1R1W wrapper keeps its behaviour exactly, including read-before-write on a colliding address.
+
+The ASAP7 macros come with LEF and Liberty views only. The models in `syn/models/` describe each macro used, one module per macro, for simulation of the mapped wrappers and for a gate-level run of the netlist. They assume that a read on a written address returns the old word and that the output holds while the macro is not read.
+
+## Running
+
+Run the targets from the repository root with `make -f syn/syn.mk`, or with plain `make` once the root makefile includes `syn/syn.mk`. Outputs go under `$(BUILD)`.
+
+| Target | What it does |
+|---|---|
+| `synth` | Synthesizes `SYNTH_TOP` (default `rtm_top`) with `SYNTH_PARAMS` (default 32 stages and 960-pixel lines), times it and prints the summary. |
+| `synth-units` | The same for every unit in `SYNTH_UNITS` that has a file list, one after the other. |
+| `synth-sta` | Times the netlist of `SYNTH_UNIT` again, for example after a change of the constraints. |
+| `synth-ram-check` | Simulates the mapped wrappers with the macro models against a reference array, for the array shapes of the design and one shape per macro. |
+| `pnr-macros` | Counts the macros of every unit and of the top at the layout size. |
+| `pnr-check` | Runs the OpenROAD flow with `syn/config.mk` up to synthesis. |
+| `pnr` | Runs the whole OpenROAD flow with `syn/config.mk`. |
+
+A unit is synthesized alone with, for example, `make -f syn/syn.mk synth SYNTH_TOP=rtm_iter`. Its parameters are taken from `SYNTH_PARAMS`, and a parameter the unit does not declare is ignored. The layout targets take `PNR_TOP=rtm_<unit>` the same way, and `PNR_CORES` sets the number of cores (all of them by default).
+
+The technology mapping uses the ABC script of the layout flow (`SYNTH_ABC=speed`). On `rtm_iter` at full size this takes more than half an hour, and `SYNTH_ABC=fast` selects the shorter built-in ABC script instead. The summary names the script used.
+
+The reports of each top are written to `$(BUILD)/synth/<unit>/`:
+
+| File | Contents |
+|---|---|
+| `stat.txt`, `stat.json` | Cells by type, macros and area |
+| `memories.txt` | Arrays left to Yosys, all of 4,096 bits or less |
+| `setup_paths.txt` | The 20 worst setup paths of each path group, in full |
+| `hold_paths.txt`, `drv.txt` | Worst hold paths and slew, capacitance and fanout violations |
+| `timing.txt` | Worst setup slack, total negative slack and worst hold slack |
+| `<top>.v` | The netlist |
+
+The summary lists, per unit, the standard cell and flop counts, the macros by type, the area, the worst setup and hold slack, and the 20 worst setup paths with start point, end point, path group and logic depth. Logic depth counts the cells between the launching and the capturing element. A unit counts as failed if its synthesis or timing could not run or if its setup slack is negative, and the summary ends with the passed and failed count.
+
+## Timing constraints
+
+`constraints.sdc` holds the clock and the port delays used by both flows. Every port except `clk` has an input or output delay of a quarter of the period as its maximum. The minimum input delay is 50 ps, and the minimum output delay is -20 ps, which models a 20 ps hold requirement outside the block.
+
+Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, in memory only, and the cell counts and area in the summary are those before this buffering. The reset is left out of this estimate (a false path from `rst_n` in `syn/sta.tcl`), because it is buffered only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
+
+## Layout configuration
+
+`config.mk` builds the whole design at 8 stages and 240-pixel lines in every unit, with the scratchpad, post stage and three-frame mode built in. It uses the slang front end, the macro define, the slow and fast corners with the macros added to both, a 2 um macro halo and an empty adder map. A unit is built alone with `DESIGN_NAME=rtm_<unit>` through `PNR_TOP`.
+
+## Limits
+
+- The macros have a single Liberty view, so the slow-corner timing of their pins is the typical timing. The fast corner uses the same view.
+- The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
+- The whole design needs the file list of every unit. A missing list makes `synth` and `pnr` fail.

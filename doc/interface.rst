@@ -1288,7 +1288,9 @@ outstanding, the interconnect and the memory behind it must be reset together
 with the block. To reset the block alone, write ``CMD.ABORT`` first and wait
 until ``STATUS.ABORTING`` is clear and ``STATUS.DRAINED`` is set. As a guard,
 the engine accepts and discards any R beat or B response whose ID has nothing
-outstanding, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY``. A stray response
+outstanding, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY``. A burst counts
+as outstanding from the cycle after its AR or AW handshake, so a response in
+the same cycle as the only handshake of its ID is a stray. A stray response
 never reaches a data buffer or a counter.
 
 Concurrent requests

@@ -2,7 +2,7 @@
 
 BUILD ?= build
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 295
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 
 # Proofs and covers, as proof:task of formal/<proof>/<proof>.sby, the

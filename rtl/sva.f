@@ -8,3 +8,8 @@ rtl/common/rtm_stream_sva.sv
 -f rtl/iter/sva.f
 -f rtl/prop/sva.f
 -f rtl/post/sva.f
+formal/fifo/rtm_fifo_sva.sv
+formal/pack/rtm_pack_sva.sv
+formal/pack/rtm_unpack_sva.sv
+formal/iter_stage/rtm_iter_stage_order_sva.sv
+formal/dma/rtm_dma_resp_sva.sv

@@ -21,7 +21,8 @@ write_legal: depth 14
 stray: mode bmc
 stray: depth 14
 cover: mode cover
-cover: depth 10
+# A beat reaches a read stream only after its AR handshake, c_delivered at step 10
+cover: depth 12
 
 [engines]
 ready: smtbmc boolector

@@ -69,6 +69,7 @@ module rtm_csr #(
   localparam [31:0] MASK_KERNEL = 32'hFFFF_01FF;
   localparam [31:0] MASK_IRQ = {{(32 - RTM_IRQ_W) {1'b0}}, {RTM_IRQ_W{1'b1}}};
   localparam [31:0] MASK_STICKY = 32'h0000_0003;
+  localparam [31:0] MASK_ATTR = 32'h0000_7F7F;
 
   // Build identification
   localparam [31:0] BUILD_STAGES_VALUE = {CHAIN_W[15:0], 8'd0, STAGES[7:0]};
@@ -315,7 +316,7 @@ module rtm_csr #(
         RTM_REG_CONF_MAP:
         conf_map_reg <= merge_bytes(conf_map_reg, s_apb_pwdata, s_apb_pstrb, MASK_HALF);
         RTM_REG_AXI_ATTR:
-        axi_attr_reg <= merge_bytes(axi_attr_reg, s_apb_pwdata, s_apb_pstrb, MASK_HALF);
+        axi_attr_reg <= merge_bytes(axi_attr_reg, s_apb_pwdata, s_apb_pstrb, MASK_ATTR);
         RTM_REG_IRQ_EN: irq_en_reg <= merge_bytes(irq_en_reg, s_apb_pwdata, s_apb_pstrb, MASK_IRQ);
         default: ;
       endcase

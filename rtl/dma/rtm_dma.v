@@ -147,9 +147,13 @@ module rtm_dma #(
 
   // Outstanding bursts
   reg     [      RD_OUT_W-1:0] rd_out_reg;
-  reg     [      RD_OUT_W-1:0] rd_cnt_reg                        [0:NUM_RD-1];
+  reg     [      RD_OUT_W-1:0] rd_cnt_reg                              [0:NUM_RD-1];
   reg     [      WR_OUT_W-1:0] wr_out_reg;
-  reg     [      WR_OUT_W-1:0] wr_cnt_reg                        [0:NUM_WR-1];
+  reg     [      WR_OUT_W-1:0] wr_cnt_reg                              [0:NUM_WR-1];
+  reg                          ar_fire_reg;
+  reg     [          ID_W-1:0] ar_id_reg;
+  reg                          aw_fire_reg;
+  reg     [          ID_W-1:0] aw_id_reg;
 
   // Registered R and B inputs
   reg                          r_valid_reg;
@@ -173,9 +177,11 @@ module rtm_dma #(
   wire    [        NUM_RD-1:0] rd_push;
   wire    [        NUM_RD-1:0] rd_busy;
   wire    [        NUM_RD-1:0] rd_has_out;
-  wire    [        ADDR_W-1:0] rd_issue_addr                     [0:NUM_RD-1];
-  wire    [         LEN_W-1:0] rd_issue_len                      [0:NUM_RD-1];
-  wire    [        ADDR_W-1:0] rd_ret_addr                       [0:NUM_RD-1];
+  wire    [        ADDR_W-1:0] rd_issue_addr                           [0:NUM_RD-1];
+  wire    [         LEN_W-1:0] rd_issue_len                            [0:NUM_RD-1];
+  wire    [        ADDR_W-1:0] rd_ret_addr                             [0:NUM_RD-1];
+  wire    [        NUM_RD-1:0] rd_ar_fire;
+  wire    [        NUM_RD-1:0] rd_ar_last;
 
   // Write channel wiring
   wire    [        NUM_WR-1:0] wr_start;
@@ -187,12 +193,14 @@ module rtm_dma #(
   wire    [        NUM_WR-1:0] wr_w_pop;
   wire    [        NUM_WR-1:0] wr_busy;
   wire    [        NUM_WR-1:0] wr_has_out;
-  wire    [        ADDR_W-1:0] wr_issue_addr                     [0:NUM_WR-1];
-  wire    [         LEN_W-1:0] wr_issue_len                      [0:NUM_WR-1];
-  wire    [        ADDR_W-1:0] wr_ret_addr                       [0:NUM_WR-1];
-  wire    [        DATA_W-1:0] wr_w_data                         [0:NUM_WR-1];
-  wire    [        STRB_W-1:0] wr_tail_strb                      [0:NUM_WR-1];
-  wire    [       BYTES_W-1:0] wr_tail_bytes                     [0:NUM_WR-1];
+  wire    [        ADDR_W-1:0] wr_issue_addr                           [0:NUM_WR-1];
+  wire    [         LEN_W-1:0] wr_issue_len                            [0:NUM_WR-1];
+  wire    [        ADDR_W-1:0] wr_ret_addr                             [0:NUM_WR-1];
+  wire    [        NUM_WR-1:0] wr_aw_fire;
+  wire    [        NUM_WR-1:0] wr_aw_last;
+  wire    [        DATA_W-1:0] wr_w_data                               [0:NUM_WR-1];
+  wire    [        STRB_W-1:0] wr_tail_strb                            [0:NUM_WR-1];
+  wire    [       BYTES_W-1:0] wr_tail_bytes                           [0:NUM_WR-1];
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -211,12 +219,19 @@ module rtm_dma #(
   // Decode commands. A scratchpad command (target 1) is dropped and flagged by the checker,
   // because this build has no scratchpad port.
   wire                         cmd_axi = cmd_valid & ~cmd_target;
+  wire                         ar_fire = m_axi_arvalid & m_axi_arready;
+  wire                         aw_fire = m_axi_awvalid & m_axi_awready;
 
+  // Count a burst as outstanding from the cycle after its AR or AW handshake. The R and B
+  // inputs are registered, so the handshake of the capture cycle is taken off again, and a
+  // response in the same cycle as the only handshake of its ID is treated as stray.
   genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
       assign rd_start[c]   = cmd_axi && (cmd_channel == c) && !rd_busy[c];
-      assign rd_has_out[c] = (rd_cnt_reg[c] != {RD_OUT_W{1'b0}});
+      assign rd_ar_fire[c] = ar_fire && (m_axi_arid == c);
+      assign rd_ar_last[c] = ar_fire_reg && (ar_id_reg == c);
+      assign rd_has_out[c] = (rd_cnt_reg[c] > {{(RD_OUT_W - 1) {1'b0}}, rd_ar_last[c]});
 
       rtm_dma_rd_chan #(
           .FIFO_DEPTH(RD_FIFO_DEPTH)
@@ -252,7 +267,9 @@ module rtm_dma #(
 
     for (c = 0; c < NUM_WR; c = c + 1) begin : g_wr
       assign wr_start[c]   = cmd_axi && (cmd_channel == RTM_CH_WR0 + c) && !wr_busy[c];
-      assign wr_has_out[c] = (wr_cnt_reg[c] != {WR_OUT_W{1'b0}});
+      assign wr_aw_fire[c] = aw_fire && (m_axi_awid == RTM_CH_WR0 + c);
+      assign wr_aw_last[c] = aw_fire_reg && (aw_id_reg == RTM_CH_WR0 + c);
+      assign wr_has_out[c] = (wr_cnt_reg[c] > {{(WR_OUT_W - 1) {1'b0}}, wr_aw_last[c]});
 
       rtm_dma_wr_chan #(
           .FIFO_DEPTH(WR_FIFO_DEPTH)
@@ -415,7 +432,6 @@ module rtm_dma #(
   wire w_tail = w_last & wq_row_end;
   wire w_go = wq_valid && (w_granted_reg != {WR_OUT_W{1'b0}}) && wr_w_valid[wq_idx] && w_skid_ready;
   wire wq_pop = w_go & w_last;
-  wire aw_fire = m_axi_awvalid & m_axi_awready;
   wire [BYTES_W-1:0] w_bytes;
   wire [BYTES_W-1:0] w_out_bytes;
   wire w_fire = m_axi_wvalid & m_axi_wready;
@@ -523,11 +539,15 @@ module rtm_dma #(
     end
   endgenerate
 
-  // Count outstanding bursts
+  // Count outstanding bursts, the totals from arbitration and per ID from the handshake
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_out_reg <= {RD_OUT_W{1'b0}};
-      wr_out_reg <= {WR_OUT_W{1'b0}};
+      ar_fire_reg <= 1'b0;
+      ar_id_reg   <= {ID_W{1'b0}};
+      aw_fire_reg <= 1'b0;
+      aw_id_reg   <= {ID_W{1'b0}};
+      rd_out_reg  <= {RD_OUT_W{1'b0}};
+      wr_out_reg  <= {WR_OUT_W{1'b0}};
       for (k = 0; k < NUM_RD; k = k + 1) begin
         rd_cnt_reg[k] <= {RD_OUT_W{1'b0}};
       end
@@ -535,16 +555,21 @@ module rtm_dma #(
         wr_cnt_reg[k] <= {WR_OUT_W{1'b0}};
       end
     end else begin
+      ar_fire_reg <= ar_fire;
+      ar_id_reg <= m_axi_arid;
+      aw_fire_reg <= aw_fire;
+      aw_id_reg <= m_axi_awid;
       rd_out_reg <= rd_out_reg + {{(RD_OUT_W - 1) {1'b0}}, ar_push} -
           {{(RD_OUT_W - 1) {1'b0}}, r_done};
       wr_out_reg <= wr_out_reg + {{(WR_OUT_W - 1) {1'b0}}, aw_push} -
           {{(WR_OUT_W - 1) {1'b0}}, b_ok};
       for (k = 0; k < NUM_RD; k = k + 1) begin
-        rd_cnt_reg[k] <= rd_cnt_reg[k] + {{(RD_OUT_W - 1) {1'b0}}, rd_issue_take[k]} -
+        rd_cnt_reg[k] <= rd_cnt_reg[k] + {{(RD_OUT_W - 1) {1'b0}}, rd_ar_fire[k]} -
             {{(RD_OUT_W - 1) {1'b0}}, rd_ret_take[k]};
       end
       for (k = 0; k < NUM_WR; k = k + 1) begin
-        wr_cnt_reg[k] <= wr_cnt_reg[k] + {{(WR_OUT_W - 1) {1'b0}}, wr_issue_take[k]} -
+        wr_cnt_reg[k] <= wr_cnt_reg[k] +
+            {{(WR_OUT_W - 1) {1'b0}}, wr_aw_fire[k]} -
             {{(WR_OUT_W - 1) {1'b0}}, wr_ret_take[k]};
       end
     end

@@ -166,7 +166,8 @@ module tb_csr #(
       12'h044: return 32'h0000_0003;
       12'h080: return 32'h0FFF_0FFF;
       12'h084: return 32'h0000_0017;
-      12'h08C, 12'h094, 12'h0A0, 12'h0A4, 12'h0A8: return 32'h0000_FFFF;
+      12'h08C, 12'h094, 12'h0A0, 12'h0A4: return 32'h0000_FFFF;
+      12'h0A8: return 32'h0000_7F7F;
       12'h098: return 32'hFFFF_01FF;
       12'h024: return 32'h0000_001F;
       default: return 32'hFFFF_FFFF;

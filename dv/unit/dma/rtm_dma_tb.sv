@@ -721,6 +721,138 @@ module rtm_dma_tb;
     end_case();
   endtask
 
+  // Stray R beats of a channel's own ID after its command and before its AR handshake
+  task automatic case_stray_r_before_ar();
+    int channel = 2;
+    int before_arvalid = 0;
+    int while_arvalid = 0;
+    longint stray_last;
+    logic [4:0] out_last;
+    begin_case("stray_r_before_ar");
+    set_traffic(0, 4, 100);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    run_cycles(4);
+
+    // Hold AR and send stray bursts of the ID, one ending in RLAST per burst
+    mem.ar_stall = 100;
+    cmd_q.push_back(fixed_desc(channel, 1024, 2));
+    mem.inject_stray_r(channel, 4);
+    stray_last = mem.stray_fired;
+    out_last   = u_dut.rd_out_reg;
+    for (int i = 0; i < 40; i++) begin
+      if (i == 20) mem.inject_stray_r(channel, 1);
+      if (i == 28) mem.inject_stray_r(channel, 2);
+      cycle();
+
+      // Note where each stray beat met the AR channel
+      if (mem.stray_fired != stray_last) begin
+        if (m_axi_arvalid === 1'b1) while_arvalid++;
+        else before_arvalid++;
+        stray_last = mem.stray_fired;
+      end
+
+      // Check that nothing but the stray flag moves
+      if (m_rd_valid !== 6'd0) fail($sformatf("m_rd_valid %b with no AR accepted", m_rd_valid));
+      if (rd_bytes !== 32'd0) fail($sformatf("rd_bytes %0d with no AR accepted", rd_bytes));
+      if (err_valid !== 1'b0) fail("err_valid after stray beats");
+      if (u_dut.rd_cnt_reg[channel] !== 5'd0)
+        fail($sformatf(
+             "ID %0d counted %0d bursts with no AR accepted", channel, u_dut.rd_cnt_reg[channel]));
+      if (u_dut.rd_out_reg < out_last)
+        fail($sformatf(
+             "outstanding reads fell from %0d to %0d on a stray beat", out_last, u_dut.rd_out_reg));
+      out_last = u_dut.rd_out_reg;
+    end
+    if (mem.ar_fires != 0) fail("AR accepted while held");
+    $display("  %0d stray beats before ARVALID, %0d while ARVALID waited", before_arvalid,
+             while_arvalid);
+    if (before_arvalid == 0 || while_arvalid == 0)
+      fail("stray beats did not cover both windows before the AR handshake");
+
+    // Release AR and check the real transfer
+    mem.ar_stall = 0;
+    wait_channels(10'(1 << channel), CASE_CYCLES);
+    check_counters();
+    end_case();
+  endtask
+
+  // Stray B of a channel's own ID in the cycle of the AW handshake of its only burst
+  task automatic case_stray_b_on_aw(string name, bit [NUM_WR-1:0] channels, int row_bytes);
+    logic [4:0] out_last;
+    longint start;
+    bit sent;
+    int accepted = 0;
+    int count = 0;
+    rtm_dma_desc d[NUM_WR];
+    begin_case(name);
+    set_traffic(0, 4, 100);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    run_cycles(4);
+
+    // Hold real B responses so that only the strays can reach the DUT
+    mem.b_stall = 100;
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (channels[w]) begin
+        d[w] = fixed_desc(FIRST_WR + w, row_bytes, 1);
+        cmd_q.push_back(d[w]);
+        mem.stray_b_on_aw[FIRST_WR+w] = 1;
+        count++;
+      end
+    end
+    out_last = u_dut.wr_out_reg;
+    start = cycle_count;
+
+    // Run until every AW is accepted and every W beat is taken
+    do begin
+      cycle();
+      if (u_dut.wr_out_reg < out_last)
+        fail($sformatf(
+             "outstanding writes fell from %0d to %0d on a stray B", out_last, u_dut.wr_out_reg));
+      out_last = u_dut.wr_out_reg;
+      if (err_valid !== 1'b0) fail("err_valid after a stray B");
+      sent = (cmd_q.size() == 0) && (mem.aw_q.size() == 0);
+      for (int w = 0; w < NUM_WR; w++)
+      if (channels[w] && (mem.desc[FIRST_WR+w] != d[w] || mem.cursor_row[FIRST_WR+w] < 1)) sent = 0;
+      if (cycle_count - start > 2000) begin
+        fail("watchdog: write bursts not sent");
+        break;
+      end
+    end while (!sent);
+    mem.stray_b_on_aw = '0;
+    run_cycles(6);
+
+    // Every burst stays outstanding, the strays only pulse
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (channels[w]) begin
+        int id = FIRST_WR + w;
+        accepted += mem.bursts_seen[id];
+        if (u_dut.wr_cnt_reg[w] !== 5'(mem.bursts_seen[id]))
+          fail($sformatf(
+               "ID %0d counts %0d bursts, %0d AW accepted with no real B",
+               id,
+               u_dut.wr_cnt_reg[w],
+               mem.bursts_seen[id]
+               ));
+        if (ch_busy[id] !== 1'b1) fail($sformatf("channel %0d idle with its B outstanding", id));
+      end
+    end
+    $display("  %0d AW handshakes, %0d stray B placed, %0d delivered, %0d stray pulses", accepted,
+             mem.stray_b_placed, mem.stray_cycles, stray_seen);
+    if (mem.stray_b_placed != count) fail("a stray B did not meet the AW of its only burst");
+    if (u_dut.wr_out_reg !== 5'(accepted))
+      fail($sformatf(
+           "outstanding writes %0d, %0d AW accepted with no real B", u_dut.wr_out_reg, accepted));
+
+    // Release the real responses and finish
+    mem.b_stall = 0;
+    wait_channels({channels, 6'd0}, CASE_CYCLES);
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
   // Reset in mid-traffic with the memory model, then a command in the first cycle
   task automatic case_reset();
     rtm_dma_desc d;
@@ -852,6 +984,9 @@ module rtm_dma_tb;
     case_error("r_error_then_more_errors", 1, 1, 4, 0, 0, 2'd2, 10'b01_0000_1000);
     case_abort();
     case_stray();
+    case_stray_r_before_ar();
+    case_stray_b_on_aw("stray_b_on_aw", 4'b0010, 32);
+    case_stray_b_on_aw("stray_b_on_aw_all_channels", 4'b1111, 512);
     case_reset();
     case_throughput();
     case_long_latency();

@@ -177,6 +177,11 @@ package rtm_dma_tb_pkg;
     rtm_dma_burst b_cur;
     int w_beat;
 
+    // Stray B presented in the cycle of an AW handshake that leaves one burst of its ID open
+    bit [NUM_CH-1:0] stray_b_on_aw = '0;
+    int stray_b_placed;
+    rtm_dma_burst b_next;
+
     // Error injection: the first burst of an ID at or after index nth
     int inject_rd_id = -1;
     int inject_rd_nth;
@@ -280,6 +285,9 @@ package rtm_dma_tb_pkg;
       end
       inject_rd_id = -1;
       inject_wr_id = -1;
+      stray_b_on_aw = '0;
+      stray_b_placed = 0;
+      b_next = null;
       inject_rd_hit = 0;
       inject_wr_hit = 0;
       later_errors = '0;
@@ -514,6 +522,22 @@ package rtm_dma_tb_pkg;
         end
         if (aw_id < NUM_CH) bursts_seen[aw_id]++;
         aw_q.push_back(b);
+        if (aw_id >= FIRST_WR && aw_id < NUM_CH && stray_b_on_aw[aw_id] &&
+            write_open[aw_id-FIRST_WR] == 1) begin
+          rtm_dma_burst sb = new;
+          sb.id = aw_id;
+          sb.due = now;
+          sb.err_beat = -1;
+          sb.err_resp = 0;
+          sb.stray = 1;
+          sb.held = 0;
+          if (b_cur != null || b_next != null)
+            fail($sformatf("stray B for AW id %0d not placed, a response is already held", aw_id));
+          else begin
+            b_next = sb;
+            stray_b_placed++;
+          end
+        end
       end
 
       // Write data, accepted only behind an address
@@ -594,7 +618,10 @@ package rtm_dma_tb_pkg;
       end
 
       // Write responses, out of order across IDs
-      if (b_cur == null && !rng.chance(b_stall)) begin
+      if (b_next != null) begin
+        b_cur  = b_next;
+        b_next = null;
+      end else if (b_cur == null && !rng.chance(b_stall)) begin
         index = pick(b_q, err_fired_cycle < 0);
         if (index >= 0) b_cur = b_q[index];
       end

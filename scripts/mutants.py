@@ -292,15 +292,22 @@ def run(args):
     # Every target must pass on the unmutated tree first
     baseline = os.path.join(build, "baseline")
     copy_tree(baseline)
-    for target in sorted({r["target"] for r in rows}):
+    # Run the baselines side by side, each in its own build folder
+    def run_baseline(target):
         print("mutants: baseline %s" % target, flush=True)
-        code, timed_out, output, seconds = run_target(
-            baseline, target, args.timeout, os.path.join(build, "baseline-%s.log" % target),
-            args.make_args)
-        if code != 0 or timed_out:
-            print("mutants: baseline %s FAILED, its mutants cannot be judged" % target)
-            failed += 1
-            rows = [r for r in rows if r["target"] != target]
+        return target, run_target(baseline, target, args.timeout,
+                                  os.path.join(build, "baseline-%s.log" % target),
+                                  list(args.make_args) + ["BUILD=build/" + target])
+
+    targets = sorted({r["target"] for r in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for target, (code, timed_out, output, seconds) in pool.map(run_baseline, targets):
+            if code != 0 or timed_out:
+                print("mutants: baseline %s FAILED, its mutants cannot be judged" % target)
+                failed += 1
+                rows = [r for r in rows if r["target"] != target]
+            else:
+                print("mutants: baseline %s passed in %.0f s" % (target, seconds), flush=True)
 
     # Apply each mutant to its own copy
     waivers = 0

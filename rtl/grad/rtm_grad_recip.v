@@ -18,7 +18,7 @@ module rtm_grad_recip (
     output wire        m_eof
 );
 
-  localparam integer STAGES = 14;
+  localparam integer STAGES = 15;
   localparam integer GW = 16;
   localparam integer TAG_W = 3 * GW + 2;
   localparam integer D_W = 32;
@@ -28,6 +28,9 @@ module rtm_grad_recip (
   localparam integer M_W = 13;
   localparam integer CHECK_W = X_W + M_W + 1;
   localparam integer ALPHA_SHIFT = 10;
+  localparam integer SQ_LO_W = 8;
+  localparam integer SQ_HI_W = GW - SQ_LO_W;
+  localparam integer SQ_PART_W = GW + SQ_LO_W;
 
   localparam [D_W:0] E_BIAS = 33'h1_0000_4000;
   localparam [E_W+15:0] Y_HALF = 34'h0_0000_8000;
@@ -42,6 +45,10 @@ module rtm_grad_recip (
   reg [STAGES-1:0] valid_reg;
 
   // Denominator
+  reg [SQ_PART_W-1:0] sq_x_lo_reg;
+  reg [SQ_PART_W-1:0] sq_x_hi_reg;
+  reg [SQ_PART_W-1:0] sq_y_lo_reg;
+  reg [SQ_PART_W-1:0] sq_y_hi_reg;
   reg [D_W-1:0] sq_x_reg;
   reg [D_W-1:0] sq_y_reg;
   reg [D_W-1:0] sum_reg;
@@ -99,6 +106,16 @@ module rtm_grad_recip (
 
   wire signed [GW-1:0] ix = s_ix;
   wire signed [GW-1:0] iy = s_iy;
+  wire signed [SQ_HI_W-1:0] ix_hi = s_ix[GW-1:SQ_LO_W];
+  wire signed [SQ_HI_W-1:0] iy_hi = s_iy[GW-1:SQ_LO_W];
+  wire signed [SQ_LO_W:0] ix_lo = {1'b0, s_ix[SQ_LO_W-1:0]};
+  wire signed [SQ_LO_W:0] iy_lo = {1'b0, s_iy[SQ_LO_W-1:0]};
+  wire signed [SQ_PART_W-1:0] sq_x_lo = ix * ix_lo;
+  wire signed [SQ_PART_W-1:0] sq_x_hi = ix * ix_hi;
+  wire signed [SQ_PART_W-1:0] sq_y_lo = iy * iy_lo;
+  wire signed [SQ_PART_W-1:0] sq_y_hi = iy * iy_hi;
+  wire [D_W-1:0] sq_x = {sq_x_hi_reg, {SQ_LO_W{1'b0}}} + {{SQ_LO_W{sq_x_lo_reg[SQ_PART_W-1]}}, sq_x_lo_reg};
+  wire [D_W-1:0] sq_y = {sq_y_hi_reg, {SQ_LO_W{1'b0}}} + {{SQ_LO_W{sq_y_lo_reg[SQ_PART_W-1]}}, sq_y_lo_reg};
   wire [15:0] seed;
   wire [E_W+15:0] y_product;
   // Rounding shifts drop the low bits
@@ -169,11 +186,21 @@ module rtm_grad_recip (
     end
   end
 
-  // Square, add and find the leading one
+  // Square each gradient in two halves of the second factor
   always @(posedge clk) begin
     if (en) begin
-      sq_x_reg   <= ix * ix;
-      sq_y_reg   <= iy * iy;
+      sq_x_lo_reg <= sq_x_lo;
+      sq_x_hi_reg <= sq_x_hi;
+      sq_y_lo_reg <= sq_y_lo;
+      sq_y_hi_reg <= sq_y_hi;
+    end
+  end
+
+  // Combine the halves, add and find the leading one
+  always @(posedge clk) begin
+    if (en) begin
+      sq_x_reg   <= sq_x;
+      sq_y_reg   <= sq_y;
       sum_reg    <= sq_x_reg + sq_y_reg;
       den_reg    <= sum_reg + {6'd0, alpha2, {ALPHA_SHIFT{1'b0}}};
       den2_reg   <= den_reg;

@@ -40,6 +40,16 @@ module rtm_post_conf (
   localparam [SUM_W-1:0] GAIN_HALF = 28'h000_1000;
   localparam [7:0] CONF_MAX = 8'd255;
 
+  // Stage 0: registered inputs
+  reg c0_valid_reg;
+  reg signed [CW-1:0] c0_ix_reg;
+  reg signed [CW-1:0] c0_iy_reg;
+  reg signed [CW-1:0] c0_it_reg;
+  reg signed [CW-1:0] c0_du_reg;
+  reg signed [CW-1:0] c0_dv_reg;
+  reg c0_eol_reg;
+  reg c0_eof_reg;
+
   // Stage 1: products
   reg c1_valid_reg;
   reg signed [PROD_W-1:0] c1_pu_reg;
@@ -122,6 +132,7 @@ module rtm_post_conf (
   // Valid bits, all stages advance together
   always @(posedge clk) begin
     if (!rst_n || clear) begin
+      c0_valid_reg <= 1'b0;
       c1_valid_reg <= 1'b0;
       c2_valid_reg <= 1'b0;
       c3_valid_reg <= 1'b0;
@@ -130,7 +141,8 @@ module rtm_post_conf (
       c6_valid_reg <= 1'b0;
       c7_valid_reg <= 1'b0;
     end else if (advance) begin
-      c1_valid_reg <= accept;
+      c0_valid_reg <= accept;
+      c1_valid_reg <= c0_valid_reg;
       c2_valid_reg <= c1_valid_reg;
       c3_valid_reg <= c2_valid_reg;
       c4_valid_reg <= c3_valid_reg;
@@ -140,14 +152,28 @@ module rtm_post_conf (
     end
   end
 
+  // Register the record fields. The record arrives late from the port, so
+  // it must not feed the multipliers directly.
+  always @(posedge clk) begin
+    if (advance) begin
+      c0_ix_reg  <= in_ix;
+      c0_iy_reg  <= in_iy;
+      c0_it_reg  <= in_it;
+      c0_du_reg  <= in_du;
+      c0_dv_reg  <= in_dv;
+      c0_eol_reg <= s_eol;
+      c0_eof_reg <= s_eof;
+    end
+  end
+
   // Multiply gradients by the residual flow
   always @(posedge clk) begin
     if (advance) begin
-      c1_pu_reg  <= in_ix * in_du;
-      c1_pv_reg  <= in_iy * in_dv;
-      c1_it_reg  <= in_it;
-      c1_eol_reg <= s_eol;
-      c1_eof_reg <= s_eof;
+      c1_pu_reg  <= c0_ix_reg * c0_du_reg;
+      c1_pv_reg  <= c0_iy_reg * c0_dv_reg;
+      c1_it_reg  <= c0_it_reg;
+      c1_eol_reg <= c0_eol_reg;
+      c1_eof_reg <= c0_eof_reg;
     end
   end
 

@@ -426,14 +426,15 @@ module tb_grad #(
         iy = (i % 5 == 0) ? 16'($signed($urandom_range(64)) - 32) : 16'($urandom);
       end
       recip_exp_q.push_back(grad_model_recip(int'(alpha2), int'($signed(ix)), int'($signed(iy))));
-      // alpha2 is a pass setting, so it is held while the input walks to the adder
+      // alpha2 is a pass setting, so it is held for the four cycles the input
+      // takes to reach the denominator adder
       recip_alpha2 = alpha2;
       recip_ix = ix;
       recip_iy = iy;
       recip_in_valid = 1'b1;
       @(negedge clk);
       recip_in_valid = 1'b0;
-      repeat (2) @(negedge clk);
+      repeat (3) @(negedge clk);
     end
     recip_in_valid = 1'b0;
     repeat (20) @(negedge clk);

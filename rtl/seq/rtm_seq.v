@@ -72,12 +72,6 @@ module rtm_seq #(
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CAP_MAX = 512 / STAGES;
-  localparam integer WIDTH_MAX = 2 * LINE_W;
-  localparam integer SUM_W = 34;
-  localparam [2:0] MAX_LEVELS = RTM_MAX_LEVELS[2:0];
-  localparam [11:0] MIN_DIM = RTM_MIN_LEVEL_DIM[11:0];
-
   // Job states
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_START = 5'd1;
@@ -168,36 +162,10 @@ module rtm_seq #(
   reg [31:0] err_addr_reg;
   reg aborting_reg;
 
-  // Pyramid record, entry 0 the newest
-  reg [1:0] rec_valid_reg;
-  reg [31:0] rec_base_reg[0:1];
-  reg [11:0] rec_width_reg[0:1];
-  reg [11:0] rec_height_reg[0:1];
-  reg [2:0] rec_levels_reg[0:1];
-
-  // Validation results
-  reg bad_size_reg;
-  reg bad_levels_reg;
-  reg bad_level_size_reg;
-  reg bad_align_reg;
-  reg bad_cap_reg;
-  reg bad_mode_reg;
-  reg bad_kernel_reg;
-  reg bad_alpha_reg;
-  reg prev_match_reg;
-  reg prev2_match_reg;
-
   // Early stop compare halves
   reg stop_hi_lt_reg;
   reg stop_hi_eq_reg;
   reg stop_lo_lt_reg;
-
-  // Deadline terms
-  reg [31:0] dl_nominal_reg;
-  reg [31:0] dl_measured_reg;
-  reg [31:0] dl_rest_reg;
-  reg [31:0] dl_zero_reg;
-  reg [SUM_W-1:0] dl_sum_reg;
 
   // Outputs held in registers
   reg [RTM_PCFG_W-1:0] pcfg_reg;
@@ -324,35 +292,81 @@ module rtm_seq #(
     end
   endfunction
 
-  // Match a previous pyramid base against the record
-  function automatic base_known;
-    input [31:0] base;
-    input [1:0] valid;
-    input [31:0] base0;
-    input [11:0] width0;
-    input [11:0] height0;
-    input [2:0] levels0;
-    input [31:0] base1;
-    input [11:0] width1;
-    input [11:0] height1;
-    input [2:0] levels1;
-    input [11:0] width;
-    input [11:0] height;
-    input [2:0] levels;
-    begin
-      base_known = (valid[0] && base0 == base && width0 == width && height0 == height &&
-                    levels0 >= levels) ||
-                   (valid[1] && base1 == base && width1 == width && height1 == height &&
-                    levels1 >= levels);
-    end
-  endfunction
+  // Check the descriptor once the layout is known
+  wire bad_any;
+  wire [7:0] bad_code;
 
-  wire bad_any = bad_size_reg || bad_levels_reg || bad_level_size_reg || bad_align_reg ||
-                 bad_cap_reg || bad_mode_reg || bad_kernel_reg || bad_alpha_reg;
+  rtm_seq_check #(
+      .STAGES (STAGES),
+      .LINE_W (LINE_W),
+      .POST_EN(POST_EN),
+      .TRI_EN (TRI_EN)
+  ) u_check (
+      .clk           (clk),
+      .evaluate      (state_reg == S_CHECK),
+      .in_base_low   (in_base_reg[4:0]),
+      .in_stride     (in_stride_reg),
+      .pyr_base_low  (pyr_base_reg[4:0]),
+      .prev_base_low (prev_base_reg[4:0]),
+      .prev2_base_low(prev2_base_reg[4:0]),
+      .work_base_low (work_base_reg[4:0]),
+      .flow_base_low (flow_base_reg[4:0]),
+      .flow_stride   (flow_stride_reg),
+      .conf_base_low (conf_base_reg[4:0]),
+      .conf_stride   (conf_stride_reg),
+      .width         (width_reg),
+      .height        (height_reg),
+      .nlevels       (nlevels_reg),
+      .tri_mode      (tri_reg),
+      .caps          (caps_reg),
+      .alpha2        (alpha2_reg),
+      .k0            (k0_reg),
+      .k1            (k1_reg),
+      .k2            (k2_reg),
+      .p0            (p0_reg),
+      .p1            (p1_reg),
+      .level_width   (level_width),
+      .level_height  (level_height),
+      .bad           (bad_any),
+      .code          (bad_code)
+  );
 
-  // Check sums for the deadline
-  wire [SUM_W-1:0] budget_wide = {{(SUM_W - 32) {1'b0}}, budget_reg};
-  wire dl_refused = (dl_sum_reg > budget_wide);
+  // Keep the pyramid record, cleared by abort and every error
+  wire prev_known;
+
+  rtm_seq_record u_record (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (abort_cmd || dma_err_valid || (state_reg == S_VERDICT && bad_any)),
+      .push      ((state_reg == S_PASS_END) && (kind_reg == RTM_PASS_PYR)),
+      .pyr_base  (pyr_base_reg),
+      .width     (width_reg),
+      .height    (height_reg),
+      .nlevels   (nlevels_reg),
+      .tri_mode  (tri_reg),
+      .evaluate  (state_reg == S_CHECK),
+      .prev_base (prev_base_reg),
+      .prev2_base(prev2_base_reg),
+      .prev_known(prev_known)
+  );
+
+  // Sum the deadline terms of the planned pass
+  wire dl_refused;
+
+  rtm_seq_deadline u_deadline (
+      .clk        (clk),
+      .pick       (state_reg == S_DL_PICK),
+      .add_first  (state_reg == S_DL_ADD1),
+      .add_zero   (state_reg == S_DL_ADD2),
+      .add_elapsed(state_reg == S_DL_ADD3),
+      .nominal    (is_iterating_kind ? iter_nominal[here*32+:32] : other_nominal[here*32+:32]),
+      .measured   ((kind_reg == RTM_PASS_SOLVE) ? solve_cycles_reg : 32'd0),
+      .rest       (leaves_du ? other_nominal[here*32+:32] : 32'd0),
+      .zero_below (zero_below[here*32+:32]),
+      .elapsed    (cycles_reg),
+      .budget     (budget_reg),
+      .refused    (dl_refused)
+  );
 
   // Sequence the job
   always @(posedge clk) begin
@@ -409,19 +423,11 @@ module rtm_seq #(
           if (bad_any) begin
             state_reg   <= S_REPORT;
             outcome_reg <= RTM_OUT_ERROR;
-            if (bad_size_reg) code_reg <= RTM_ERR_SIZE;
-            else if (bad_levels_reg) code_reg <= RTM_ERR_LEVELS;
-            else if (bad_level_size_reg) code_reg <= RTM_ERR_SIZE;
-            else if (bad_align_reg) code_reg <= RTM_ERR_ALIGN;
-            else if (bad_cap_reg) code_reg <= RTM_ERR_CAP;
-            else if (bad_mode_reg) code_reg <= RTM_ERR_MODE;
-            else if (bad_kernel_reg) code_reg <= RTM_ERR_KERNEL;
-            else code_reg <= RTM_ERR_ALPHA;
+            code_reg    <= bad_code;
           end else begin
             state_reg <= S_SETUP;
             seq_start_reg <= flags_reg[RTM_FLAG_SEQ_START] ||
-                             (!flags_reg[RTM_FLAG_PREV_VALID] &&
-                              (!prev_match_reg || (tri_reg && !prev2_match_reg)));
+                             (!flags_reg[RTM_FLAG_PREV_VALID] && !prev_known);
           end
         end
 
@@ -495,15 +501,8 @@ module rtm_seq #(
                 state_reg <= S_PLAN;
               end
             end
-            RTM_PASS_SOLVE0: begin
-              if (cap_here == 8'd1) begin
-                kind_reg  <= RTM_PASS_PROP;
-                state_reg <= S_PLAN;
-              end else begin
-                state_reg <= S_ACC_WAIT;
-              end
-            end
-            RTM_PASS_SOLVE: state_reg <= S_ACC_WAIT;
+            RTM_PASS_SOLVE0: state_reg <= S_ACC_WAIT;
+            RTM_PASS_SOLVE:  state_reg <= S_ACC_WAIT;
             default: begin
               if (level_reg == 3'd1) begin
                 state_reg <= S_REPORT;
@@ -525,12 +524,14 @@ module rtm_seq #(
           end
         end
 
-        // Stop the level early or run its next iterating pass
+        // Stop the level early, close it at a cap of 1 or run the next pass
         S_ACC_CMP: begin
           state_reg <= S_PLAN;
           if (stop_hi_lt_reg || (stop_hi_eq_reg && stop_lo_lt_reg)) begin
             kind_reg        <= RTM_PASS_PROP;
             early_reg[here] <= 1'b1;
+          end else if (count_reg == cap_here) begin
+            kind_reg <= RTM_PASS_PROP;
           end else if (count_next == cap_here) begin
             kind_reg <= RTM_PASS_FINAL;
           end else begin
@@ -615,110 +616,6 @@ module rtm_seq #(
     end
   end
 
-  // Evaluate every descriptor check once the layout is known
-  integer level;
-  reg any_level_small;
-  reg any_cap_high;
-  reg [4:0] used_bases;
-  reg [4:0] used_strides;
-  reg [10:0] kernel_sum;
-  reg [17:0] prefilter_sum;
-
-  always @(*) begin
-    any_level_small = 1'b0;
-    any_cap_high    = 1'b0;
-    for (level = 0; level < RTM_MAX_LEVELS; level = level + 1) begin
-      if (level < nlevels_reg &&
-          (level_width[level*12+:12] < MIN_DIM || level_height[level*12+:12] < MIN_DIM)) begin
-        any_level_small = 1'b1;
-      end
-      if (caps_reg[level*8+:8] > CAP_MAX[7:0]) begin
-        any_cap_high = 1'b1;
-      end
-    end
-    used_bases = in_base_reg[4:0] | pyr_base_reg[4:0] | prev_base_reg[4:0] | work_base_reg[4:0] |
-                 flow_base_reg[4:0] | (tri_reg ? prev2_base_reg[4:0] : 5'd0) |
-                 ((POST_EN != 0) ? conf_base_reg[4:0] : 5'd0);
-    used_strides = in_stride_reg[4:0] | flow_stride_reg[4:0] |
-                   ((POST_EN != 0) ? conf_stride_reg[4:0] : 5'd0);
-    kernel_sum = {2'd0, k0_reg} + {2'd0, k1_reg, 1'b0} + {2'd0, k2_reg, 1'b0};
-    prefilter_sum = {2'd0, p0_reg} + {1'b0, p1_reg, 1'b0};
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == S_CHECK) begin
-      bad_size_reg <= (width_reg == 12'd0) || (height_reg == 12'd0) ||
-                      ({20'd0, width_reg} > WIDTH_MAX);
-      bad_levels_reg <= (nlevels_reg == 3'd0) || (nlevels_reg > MAX_LEVELS);
-      bad_level_size_reg <= any_level_small;
-      bad_align_reg <= (used_bases[4:0] != 5'd0) || (used_strides[4:0] != 5'd0) ||
-                       (in_stride_reg < {19'd0, width_reg, 1'b0}) ||
-                       (flow_stride_reg < {18'd0, level_width[11:0], 2'b0}) ||
-                       ((POST_EN != 0) && (conf_stride_reg < {20'd0, level_width[11:0]}));
-      bad_cap_reg <= any_cap_high;
-      bad_mode_reg <= tri_reg && (TRI_EN == 0);
-      bad_kernel_reg <= (kernel_sum != RTM_KERNEL_SUM[10:0]) || (prefilter_sum != 18'd16384);
-      bad_alpha_reg <= (alpha2_reg == 16'd0);
-      prev_match_reg <= base_known(
-          prev_base_reg,
-          rec_valid_reg,
-          rec_base_reg[0],
-          rec_width_reg[0],
-          rec_height_reg[0],
-          rec_levels_reg[0],
-          rec_base_reg[1],
-          rec_width_reg[1],
-          rec_height_reg[1],
-          rec_levels_reg[1],
-          width_reg,
-          height_reg,
-          nlevels_reg
-      );
-      prev2_match_reg <= base_known(
-          prev2_base_reg,
-          rec_valid_reg,
-          rec_base_reg[0],
-          rec_width_reg[0],
-          rec_height_reg[0],
-          rec_levels_reg[0],
-          rec_base_reg[1],
-          rec_width_reg[1],
-          rec_height_reg[1],
-          rec_levels_reg[1],
-          width_reg,
-          height_reg,
-          nlevels_reg
-      );
-    end
-  end
-
-  // Keep the pyramid record, cleared by abort and every error
-  wire record_clear = abort_cmd || dma_err_valid || (state_reg == S_VERDICT && bad_any);
-  wire record_push = (state_reg == S_PASS_END) && (kind_reg == RTM_PASS_PYR);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rec_valid_reg <= 2'b00;
-    end else if (record_clear) begin
-      rec_valid_reg <= 2'b00;
-    end else if (record_push) begin
-      rec_valid_reg <= {tri_reg & rec_valid_reg[0], 1'b1};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (record_push) begin
-      rec_base_reg[0]   <= pyr_base_reg;
-      rec_width_reg[0]  <= width_reg;
-      rec_height_reg[0] <= height_reg;
-      rec_levels_reg[0] <= nlevels_reg;
-      rec_base_reg[1]   <= rec_base_reg[0];
-      rec_width_reg[1]  <= rec_width_reg[0];
-      rec_height_reg[1] <= rec_height_reg[0];
-      rec_levels_reg[1] <= rec_levels_reg[0];
-    end
-  end
-
   // Split the early-stop compare over two clocks
   wire [52:0] acc_scaled = {iter_acc_sum, 5'd0};
   wire [52:0] limit_wide = {5'd0, limit_here};
@@ -729,27 +626,6 @@ module rtm_seq #(
       stop_hi_eq_reg <= acc_scaled[52:26] == limit_wide[52:26];
       stop_lo_lt_reg <= acc_scaled[25:0] < limit_wide[25:0];
     end
-  end
-
-  // Add the deadline terms one per clock
-  always @(posedge clk) begin
-    case (state_reg)
-      S_DL_PICK: begin
-        dl_nominal_reg  <= is_iterating_kind ? iter_nominal[here*32+:32] :
-                           other_nominal[here*32+:32];
-        dl_measured_reg <= (kind_reg == RTM_PASS_SOLVE) ? solve_cycles_reg : 32'd0;
-        dl_rest_reg <= leaves_du ? other_nominal[here*32+:32] : 32'd0;
-        dl_zero_reg <= zero_below[here*32+:32];
-      end
-      S_DL_ADD1: begin
-        dl_sum_reg <= {{(SUM_W - 32) {1'b0}}, dl_rest_reg} +
-                      {{(SUM_W - 32) {1'b0}},
-                       (dl_measured_reg > dl_nominal_reg) ? dl_measured_reg : dl_nominal_reg};
-      end
-      S_DL_ADD2: dl_sum_reg <= dl_sum_reg + {{(SUM_W - 32) {1'b0}}, dl_zero_reg};
-      S_DL_ADD3: dl_sum_reg <= dl_sum_reg + {{(SUM_W - 32) {1'b0}}, cycles_reg};
-      default:   ;
-    endcase
   end
 
   // Measure pass lengths, SOLVE passes for the deadline
@@ -830,17 +706,11 @@ module rtm_seq #(
       err_resp_reg    <= dma_err_resp;
       err_addr_reg    <= dma_err_addr;
     end else if (state_reg == S_VERDICT && bad_any && !err_valid_reg) begin
-      err_valid_reg <= 1'b1;
-      err_code_reg    <= bad_size_reg ? RTM_ERR_SIZE :
-                         bad_levels_reg ? RTM_ERR_LEVELS :
-                         bad_level_size_reg ? RTM_ERR_SIZE :
-                         bad_align_reg ? RTM_ERR_ALIGN :
-                         bad_cap_reg ? RTM_ERR_CAP :
-                         bad_mode_reg ? RTM_ERR_MODE :
-                         bad_kernel_reg ? RTM_ERR_KERNEL : RTM_ERR_ALPHA;
+      err_valid_reg   <= 1'b1;
+      err_code_reg    <= bad_code;
       err_channel_reg <= 4'd0;
-      err_resp_reg <= 2'd0;
-      err_addr_reg <= 32'd0;
+      err_resp_reg    <= 2'd0;
+      err_addr_reg    <= 32'd0;
     end else if (err_clear_cmd) begin
       err_valid_reg   <= 1'b0;
       err_code_reg    <= RTM_ERR_NONE;

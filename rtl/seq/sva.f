@@ -1,1 +1,2 @@
 rtl/seq/rtm_seq_sva.sv
+rtl/seq/rtm_seq_record_sva.sv

@@ -200,6 +200,8 @@ module tb_seq #(
   int seen_axi_in_abort;
   int seen_codes;
   int seen_cap_one;
+  int seen_cap_one_early;
+  int seen_swapped;
   int seen_zero;
   int seen_measured;
   longint cycle;
@@ -473,21 +475,17 @@ module tb_seq #(
     rec_valid[1] = 1'b0;
   endfunction
 
-  function automatic bit record_knows(input bit [31:0] base, input job_t job);
-    for (int i = 0; i < 2; i++) begin
-      if (rec_valid[i] && rec_base[i] == base && rec_width[i] == job.width &&
-          rec_height[i] == job.height && rec_levels[i] >= job.levels) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
+  // Entry 0 is the recent one, entry 1 the older one
+  function automatic bit record_knows(input bit entry, input bit [31:0] base, input job_t job);
+    return rec_valid[entry] && rec_base[entry] == base && rec_width[entry] == job.width &&
+        rec_height[entry] == job.height && rec_levels[entry] >= job.levels;
   endfunction
 
   function automatic bit expected_seq_start(input job_t job);
     if (job.flags[0]) return 1'b1;
     if (job.flags[1]) return 1'b0;
-    if (!record_knows(job.prev_base, job)) return 1'b1;
-    if (job.tri_mode && !record_knows(job.prev2_base, job)) return 1'b1;
+    if (!record_knows(1'b0, job.prev_base, job)) return 1'b1;
+    if (job.tri_mode && !record_knows(1'b1, job.prev2_base, job)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -819,15 +817,15 @@ module tb_seq #(
     end
     if (p.kind == K_SOLVE0) st.clamped += p.clamped;
     if (p.kind == K_SOLVE) st.measured = p.t_end - p.t_start;
-    if (p.kind == K_SOLVE0 && cap == 1) begin
-      st.next_kind = K_PROP;
-    end else if ((p.kind == K_SOLVE0 || p.kind == K_SOLVE) && !p.acc_given) begin
+    if ((p.kind == K_SOLVE0 || p.kind == K_SOLVE) && !p.acc_given) begin
       st.next_kind = -2;
     end else if (p.kind == K_SOLVE0 || p.kind == K_SOLVE) begin
       longint limit;
       limit = longint'(job.thresh) * level_w(job, st.level) * level_h(job, st.level);
       if (p.acc_sum * 32 < limit) begin
         st.early |= 1 << (st.level - 1);
+        st.next_kind = K_PROP;
+      end else if (st.count == cap) begin
         st.next_kind = K_PROP;
       end else if (st.count + 1 == cap) begin
         st.next_kind = K_FINAL;
@@ -1210,6 +1208,11 @@ module tb_seq #(
       end
       if (passes[i].kind == K_ZERO) seen_zero++;
     end
+    if (!truncated && outcome == RTM_OUT_DONE) begin
+      for (int l = 0; l < 4; l++) begin
+        if (l < job.levels && job.caps[l] == 1 && record[40+l]) seen_cap_one_early++;
+      end
+    end
     @(negedge clk);
     check(!busy && !aborting, "idle after the record");
   endtask
@@ -1429,6 +1432,24 @@ module tb_seq #(
         c.pyr_base = aligned_address();
         run_job(c, FAULT_NONE, 0);
       end
+      // Swapped previous bases need a new start
+      d = c;
+      d.tag = $urandom;
+      d.prev_base = c.prev_base;
+      d.prev2_base = c.pyr_base;
+      d.pyr_base = aligned_address();
+      check(expected_seq_start(d), "swapped bases are a sequence start in the record model");
+      run_job(d, FAULT_NONE, 0);
+      seen_swapped++;
+      // In two-frame mode the older entry alone does not match
+      a = d;
+      a.tri_mode = 1'b0;
+      a.tag = $urandom;
+      a.prev_base = c.pyr_base;
+      a.pyr_base = aligned_address();
+      check(rec_valid[1] && rec_base[1] == c.pyr_base && expected_seq_start(a),
+            "older entry only is a sequence start in the record model");
+      run_job(a, FAULT_NONE, 0);
     end
     // Abort while idle clears the record
     c = b;
@@ -1561,10 +1582,12 @@ module tb_seq #(
         "scenarios: seq_start %0d early %0d deadline %0d (no flow %0d) abort %0d axi %0d axi_in_abort %0d cap_one %0d zero %0d measured %0d codes %b",
         seen_seq_start, seen_early, seen_deadline, seen_deadline_no_flow, seen_abort, seen_axi,
         seen_axi_in_abort, seen_cap_one, seen_zero, seen_measured, seen_codes);
+    $display("scenarios: cap_one_early %0d swapped %0d", seen_cap_one_early, seen_swapped);
     check(
         seen_seq_start > 0 && seen_early > 0 && seen_deadline > 0 &&
           seen_deadline_no_flow > 0 && seen_abort > 0 && seen_axi > 0 && seen_axi_in_abort > 0 &&
-          seen_cap_one > 0 && seen_zero > 0 && seen_measured > 0,
+          seen_cap_one > 0 && seen_zero > 0 && seen_measured > 0 && seen_cap_one_early > 0 &&
+          (TRI_EN == 0 || seen_swapped > 0),
         "every scenario was exercised");
     check(seen_codes[7:1] == ((TRI_EN != 0) ? 7'b1101111 : 7'b1111111),
           "every check code was raised");

@@ -52,7 +52,7 @@ TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh) $(w
 # Mutants
 MUTANT_TABLE := dv/mutants/table.csv
 # Units whose mutants run in CI, added as each unit's own tests pass
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= csr seq dma pyr warp grad iter prop post
 MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 
@@ -146,9 +146,8 @@ $(TOP_DIR)/%.run: $(CASE_DIR)/.done
 # and are reported, but do not fail the target. One that passes is reported
 # so that its line can leave the list.
 # four_levels fails in builds with the scratchpad option, which is not built
-# yet. early_stop_first_pass fails in the design, which does not flag early
-# stop after the single pass of a level with a cap of 1.
-TOP_KNOWN_FAIL ?= default/four_levels default/early_stop_first_pass
+# yet: levels 3 and 4 go to the work buffer over AXI.
+TOP_KNOWN_FAIL ?= default/four_levels
 
 test-top: tb-build $(CASE_DIR)/.done
 	@$(MAKE) --no-print-directory -k $(addprefix $(TOP_DIR)/,$(addsuffix .run,$(TOP_RUNS))) || true

@@ -14,8 +14,7 @@ about 6 read bursts in flight against 16, and 486,720 of 524,288 scratchpad
 bytes.
 
 The test or run column names the make target that runs the covering test. A
-status of planned means that the test is not yet in the repository or has not
-yet passed there.
+status of planned means that the test is not yet in the repository.
 
 .. list-table::
    :header-rows: 1
@@ -35,10 +34,10 @@ yet passed there.
      - High
      - A push captures every descriptor and job configuration register into
        the queue entry.
-     - ``test-csr`` (push capture), ``test-top`` (settings rewritten between
-       pushes while a job runs, every write checked against its own job's
-       buffers)
-     - planned
+     - ``test-csr`` (push capture), ``test-top`` ``rewrite_between_pushes``
+       (settings rewritten between pushes while a job runs, every write checked
+       against its own job's buffers)
+     - passing
    * - R2
      - Early stop summed the data-term correction, which stays near 0.04
        pixel per pixel on a noisy 120 x 68 level even after 1,024 iterations.
@@ -46,9 +45,9 @@ yet passed there.
      - High
      - The sum is the change of du and dv since the previous iteration at the
        same pixel, taken at the last stage.
-     - ``test-seq``, ``test-top`` (a level stops when the change falls below
-       the threshold, also on the first pass)
-     - planned
+     - ``test-iter`` (change sum against the model), ``test-seq`` (threshold
+       boundary), ``test-top`` ``early_stop_first_pass`` and ``four_levels``
+     - passing
    * - R3
      - With a budget of 100,000 cycles the plan skipped PYR and ran four ZERO
        passes, 688,560 cycles against the 649,664 allowed.
@@ -56,10 +55,10 @@ yet passed there.
      - PYR always runs. Before any flow exists the write-out is empty and the
        record says so. The "one pass" of the bound is the longest level-1
        pass.
-     - ``bound`` (budgets of 1, below PYR, between passes, mid-level, just
-       before a fused FINAL, at level 1, checking job cycles and the written
-       flow)
-     - planned
+     - ``test-seq`` (deadline scenarios), ``test-top`` ``four_levels`` (budget
+       sweep at 128 x 96 checking job cycles against budget plus one level-1
+       pass and the written flow against the model)
+     - passing on the build without the scratchpad, full-size point not run
    * - R4
      - A PYR pass that was skipped or cut short left the next queued job
        reading a pyramid that was never built, with no flag.
@@ -67,10 +66,10 @@ yet passed there.
      - The engine records the last completed pyramids, reset, abort and
        errors clear the record, and a job that does not match runs as a
        flagged sequence start. ``DESC_FLAGS.PREV_VALID`` overrides the record.
-     - ``test-seq``, ``test-top`` (first job after reset, abort during PYR,
-       AXI error during PYR, mismatched base, three-frame mode, preloaded
-       pyramids with the flag)
-     - planned
+     - ``test-seq``, ``test-top`` ``seq_start`` (first job after reset, abort
+       and AXI error during PYR, mismatched base, flags, reset),
+       ``three_frame``
+     - passing
    * - R5
      - At a striped level SOLVE0 iterated nothing but counted as a pass. Its
        zero change triggered early stop, and a cap of P gave P - 1 passes.
@@ -80,7 +79,7 @@ yet passed there.
        pass that iterated.
      - ``test-top`` (striped build against the unstriped result, bit for bit,
        with caps and early stop)
-     - planned
+     - planned, stripes not built
    * - R6
      - After a reset of the block alone with reads in flight, late R beats
        and B responses arrived, underflowed counters or entered FIFOs as data.
@@ -88,11 +87,10 @@ yet passed there.
      - The interconnect must be reset with the block, or software aborts and
        waits for ``STATUS.DRAINED`` first. The DMA discards responses for IDs
        with nothing outstanding and sets ``STICKY.STRAY``.
-     - ``test-dma`` (injected stray responses, reset in mid-traffic),
-       ``test-top`` (reset mid-pass with the memory model reset too, then an
-       access in the first cycle after reset, and abort, drain, lone reset and
-       a new job)
-     - planned
+     - ``test-dma`` (stray responses, also in the cycle of the handshake, reset
+       in mid-traffic), ``formal`` (``dma:stray``, bounded), ``test-top``
+       ``reset_mid_pass``, ``abort``, ``stray``
+     - passing
    * - R7
      - ``make pnr`` and ``make synth`` could not run. Only the chain shrank in
        the pnr build, which left about 7 Mbit of arrays as cells, and no macro
@@ -101,8 +99,8 @@ yet passed there.
      - The pnr build uses 240-pixel lines in every unit and a scaled
        scratchpad. Every array over 4,096 bits goes through the RAM wrappers
        to ASAP7 macros listed in the flow configuration.
-     - ``synth`` at full size and ``pnr``, with cell and macro counts
-     - planned
+     - ``synth`` per unit at full size with macro counts, ``pnr``
+     - units synthesized and timed, whole top and layout not run
    * - R8
      - The full-size target runs, about 17 M simulated cycles, had no time
        budget against the CI aim.
@@ -110,17 +108,17 @@ yet passed there.
      - Previous pyramids are preloaded, one default job measures latency and
        traffic, the model runs in C++ through DPI-C, and the bound is swept at
        a small size with one full-size point.
-     - ``targets`` (wall time reported), simulation speed measured with the
-       first ``test-top`` run
-     - planned
+     - ``target-default`` (wall time and simulation speed reported in the
+       README)
+     - measured
    * - R9
      - Without the scratchpad a job moves about 67.6 MB, over the 60 MB
        target.
      - Low
      - The traffic target applies to builds with the scratchpad. The figure
        without it is reported.
-     - ``targets`` (traffic counters in the default and no-scratchpad builds)
-     - planned
+     - ``target-default`` (traffic counters)
+     - no-scratchpad figure measured, scratchpad not built
    * - R10
      - The gradient delay buffer was listed at 973 words while the stage lag
        at a pipeline depth of 16 is 977, so every stage would read another
@@ -130,7 +128,7 @@ yet passed there.
        pipeline depth.
      - ``test-iter`` (full line length and small widths, stage k against k
        iterations)
-     - planned
+     - passing
    * - R11
      - With memory slower than nominal, passes launched on their nominal
        lengths overran the budget by more than one pass.
@@ -138,32 +136,35 @@ yet passed there.
      - N(P) is the larger of the nominal length and the last measured length
        of the same kind at the same level, and the interface states the
        memory rate the bound assumes.
-     - ``bound`` (required memory model), plus one run with slower memory
-       reported as characterization
-     - planned
+     - ``test-top`` ``four_levels`` (required memory model), plus one run with
+       slower memory reported as characterization
+     - sweep passing on the build without the scratchpad, slower-memory run not
+       done
    * - R12
      - The previous-pyramid record held only a base. A job at the same base
        with more levels or another size used levels that were never built.
      - High
      - Each record entry holds the base, W0, H0 and the levels built, and a
        match needs the same size and at least the job's levels.
-     - ``test-seq``, ``test-top`` (same base with more levels, same base with
-       another size)
-     - planned
+     - ``test-seq``, ``test-top`` ``pyramid_record`` (same base with more
+       levels, another width or height)
+     - passing
    * - R13
      - A pass length measured in an earlier job, for example under a memory
        stall, stayed in N(P) and could refuse level 1 in every later job.
      - High
      - Measurements are cleared at job start.
-     - ``test-seq``, ``bound`` (a slow job followed by a normal one)
-     - planned
+     - ``test-seq``, ``test-top`` ``deadline_reset`` (a slow large job followed
+       by a small one)
+     - passing
    * - R14
      - A 66-row warp line cache had no free row to load the next row without
        overwriting a row still inside the window of plus or minus 32 rows.
      - High
      - The cache has 68 rows and loads only rows outside the current window.
-     - ``test-warp`` (vertical flow beyond 32 rows while the next row loads)
-     - planned
+     - ``test-warp`` (vertical flow beyond 32 rows, u = -200 and v = -32 while
+       the next row loads)
+     - passing
    * - R15
      - Striping level 3 with a short chain line needs a second du plane,
        which overflows the scratchpad.
@@ -171,4 +172,4 @@ yet passed there.
      - The second du plane of a striped level always lives in the work buffer
        in external memory.
      - ``test-top`` (striped build with the scratchpad)
-     - planned
+     - planned, stripes and scratchpad not built

@@ -11,3 +11,4 @@ specify the block for its users, designers and verifiers.
    datapath
    microarchitecture
    design_review
+   verification

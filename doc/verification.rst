@@ -1,0 +1,90 @@
+Verification
+============
+
+Every expected value comes from the bit-exact fixed-point model in
+``dv/model``, written from the specification, or from a testbench's own model
+of a unit's function. The model is held to the double-precision model in
+``dv/pymodel`` by the accuracy runs. ``make ci`` runs everything below except
+the full-size target run.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the default, no-scratchpad, no-post,
+       no-three-frame and layout builds
+   * - ``elab``
+     - Yosys ``read_slang`` on the same builds, failing on latches,
+       combinational loops, undriven and multiply driven nets
+   * - ``model-test``
+     - the model against exact, brute-force and double-precision results,
+       including the reciprocal over all 32,768 normalized denominators
+   * - ``check-regs``
+     - the C register header against the shared definitions
+   * - ``test-<unit>``
+     - one testbench for each of csr, seq, dma, pyr, warp, grad, iter and
+       post (prop is tested with post), constrained random on fixed seeds,
+       with backpressure and assertions on
+   * - ``test-top``
+     - the class-based top-level testbench: one simulation a test, the
+       scoreboard comparing every AXI write and every completion field with
+       the model through DPI-C
+   * - ``coefficients``, ``accuracy``
+     - the default coefficients against their derivation, and the
+       fixed-point model against the double model on 256 x 192 sequences
+   * - ``formal``
+     - SymbiYosys proofs, listed below
+   * - ``mutants``
+     - the mutant table, each mutant on its own copy of the tree
+
+Every simulation starts from random state (``+verilator+rand+reset+2`` with
+``--x-assign unique --x-initial unique``), has a cycle watchdog and ends with
+a line ``N passed, N failed``. A top-level test that fails for a listed known
+issue is named in ``TOP_KNOWN_FAIL`` of the Makefile and in the README. It
+still runs and is reported, but it does not fail the target.
+
+Formal proofs
+-------------
+
+Properties are written as immediate assertions for Yosys and again as
+concurrent checkers that the simulations bind (``rtl/sva.f``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``fifo:flop``, ``fifo:ram``
+     - nothing lost, duplicated or reordered, count, full and empty
+     - unbounded (PDR)
+   * - ``pack:prove``
+     - unpack then pack is the identity on rows of 1 to 12 pixels
+     - unbounded (PDR), 8-bit pixels
+   * - ``pack:bmc_wide``
+     - the same at 64-bit pixels
+     - bounded, 16 steps
+   * - ``iter_stage:w4h2`` to ``w6h3``, ``centre``
+     - rows leave a stage in order, once each, after the row below entered
+     - unbounded, at four fixed sizes
+   * - ``dma:ready``, ``read_legal``, ``write_legal``, ``read``, ``write``,
+       ``stray``
+     - RREADY and BREADY high out of reset, burst limits, no W before its
+       AW, stray responses kept out of FIFOs and counters
+     - bounded, 14 steps, at reduced FIFO depths and limits
+
+Mutants
+-------
+
+``dv/mutants/table.csv`` holds the drawn one-line faults: the file and line,
+old and new text, the operator and the test that must catch each one.
+``scripts/mutants.py draw`` picked the lines with ``shuf`` from a committed
+random source, half of them in control logic. Row M29 was drawn on a line of
+the warp sampler, but its mutant does not build (a width warning that
+Verilator treats as an error), so it left the table and M31 was drawn in its
+place.

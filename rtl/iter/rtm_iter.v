@@ -47,7 +47,7 @@ module rtm_iter #(
 
   // Match these to rtm_iter_stage. A stage takes its gradient record G_STEP
   // steps after (x+1, y+1) arrives and emits (x, y) STAGE_LAT steps after.
-  localparam integer STAGE_LAT = 17;
+  localparam integer STAGE_LAT = 20;
   localparam integer G_STEP = 7;
   localparam integer LEAD = STAGE_LAT - G_STEP;
 

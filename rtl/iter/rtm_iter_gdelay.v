@@ -19,12 +19,14 @@ module rtm_iter_gdelay #(
   localparam integer WORD_W = STAGES * 64;
 
   reg  [ADDR_W-1:0] rd_addr_reg;
+  reg  [ADDR_W-1:0] hold_addr_reg;
   reg  [ADDR_W-1:0] wr_addr_reg;
   reg               primed_reg;
+  reg  [WORD_W-1:0] word_reg;
   wire [WORD_W-1:0] word_rd;
   wire [WORD_W-1:0] word_wr;
 
-  // Walk the lag window, the write one step behind the read
+  // Walk the lag window, the write two steps behind the read
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       rd_addr_reg <= {ADDR_W{1'b0}};
@@ -35,16 +37,30 @@ module rtm_iter_gdelay #(
     end
   end
 
+  // Write the first record of a pass at the last address of the window.
+  // The word register delays every read by one step, so the record must be
+  // read one step before the walk wraps to leave the register on time.
   always @(posedge clk) begin
     if (en) begin
-      wr_addr_reg <= rd_addr_reg;
+      hold_addr_reg <= rd_addr_reg;
+      wr_addr_reg   <= primed_reg ? hold_addr_reg : lag - 1'b1;
+    end
+  end
+
+  // Register the read word. The macro-select mux makes the read data late,
+  // so both the stages and the write-back take it from this register. The
+  // extra step moves the write by one step as well, so slot k still holds
+  // the record that entered k + 1 lags earlier.
+  always @(posedge clk) begin
+    if (en) begin
+      word_reg <= word_rd;
     end
   end
 
   // Shift every record one slot on and insert the new one in slot 0
   generate
     if (STAGES > 1) begin : g_shift
-      assign word_wr = {word_rd[WORD_W-65:0], g_new};
+      assign word_wr = {word_reg[WORD_W-65:0], g_new};
     end else begin : g_single
       assign word_wr = g_new;
     end
@@ -63,6 +79,6 @@ module rtm_iter_gdelay #(
       .rd_data(word_rd)
   );
 
-  assign slots = word_rd;
+  assign slots = word_reg;
 
 endmodule

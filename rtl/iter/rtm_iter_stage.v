@@ -41,7 +41,9 @@ module rtm_iter_stage #(
   localparam integer STEP_A1 = 3;
   localparam integer STEP_M2 = 7;
   localparam integer STEP_P1 = 8;
-  localparam integer STEP_OUT = 17;
+  localparam integer STEP_S = STEP_P1 + 3;
+  localparam integer STEP_T = STEP_S + 5;
+  localparam integer STEP_OUT = STEP_T + 4;
 
   // Set format widths
   localparam integer PAIR_W = RTM_DU_W + 1;
@@ -50,14 +52,16 @@ module rtm_iter_stage #(
   localparam integer AVG_PART_W = SUM8_W + 9;
   localparam integer AVG_SUM_W = SUM8_W + 18;
   localparam integer PRODUCT_W = 2 * RTM_DU_W;
+  localparam integer PRODUCT_LO_W = RTM_GRAD_W + 9;
+  localparam integer PRODUCT_HI_W = RTM_GRAD_W + 8;
   localparam integer S_FULL_W = PRODUCT_W + 2;
-  localparam integer MANT_PART_W = RTM_S_W + 7;
+  localparam integer MANT_PART_W = RTM_S_W + 5;
+  localparam integer PM_LOW_W = RTM_S_W + 9;
   localparam integer PM_W = RTM_S_W + 13;
   localparam integer SHIFT_W = PM_W + 5;
-  localparam integer T_LO_PART_W = RTM_GRAD_W + 13;
-  localparam integer T_HI_PART_W = RTM_GRAD_W + 12;
-  localparam integer CORRECTION_W = RTM_GRAD_W + RTM_T_W + 2;
-  localparam integer ROUNDED_W = CORRECTION_W - 14;
+  localparam integer T_PART_W = RTM_GRAD_W + 8;
+  localparam integer CORRECTION_LOW_W = RTM_GRAD_W + 18;
+  localparam integer ROUNDED_W = RTM_GRAD_W + RTM_T_W - 12;
 
   // Split 43691 into bytes
   localparam integer AVG_MUL_LO_I = RTM_AVG_MUL % 256;
@@ -66,7 +70,7 @@ module rtm_iter_stage #(
   localparam signed [8:0] AVG_MUL_HI = AVG_MUL_HI_I[8:0];
 
   // Saturate to the 16-bit two's-complement range
-  function [RTM_DU_W-1:0] sat16;
+  function automatic [RTM_DU_W-1:0] sat16;
     input signed [47:0] value;
     begin
       if (value > 48'sd32767) begin
@@ -80,7 +84,7 @@ module rtm_iter_stage #(
   endfunction
 
   // Saturate to the 24-bit step range
-  function [RTM_T_W-1:0] sat24;
+  function automatic [RTM_T_W-1:0] sat24;
     input signed [47:0] value;
     begin
       if (value > 48'sd8388607) begin
@@ -369,14 +373,33 @@ module rtm_iter_stage #(
   wire signed [15:0] ix_in = g_in[RTM_G_IX_LSB+:RTM_GRAD_W];
   wire signed [15:0] iy_in = g_in[RTM_G_IY_LSB+:RTM_GRAD_W];
 
-  // Multiply gradients by avg
+  // Multiply gradients by each byte of avg
+  wire signed [8:0] avg_lo_u = {1'b0, avg_u[7:0]};
+  wire signed [7:0] avg_hi_u = avg_u[15:8];
+  wire signed [8:0] avg_lo_v = {1'b0, avg_v[7:0]};
+  wire signed [7:0] avg_hi_v = avg_v[15:8];
+  reg signed [PRODUCT_LO_W-1:0] product_lo_u_reg;
+  reg signed [PRODUCT_HI_W-1:0] product_hi_u_reg;
+  reg signed [PRODUCT_LO_W-1:0] product_lo_v_reg;
+  reg signed [PRODUCT_HI_W-1:0] product_hi_v_reg;
+
+  always @(posedge clk) begin
+    if (en_reg) begin
+      product_lo_u_reg <= ix_in * avg_lo_u;
+      product_hi_u_reg <= ix_in * avg_hi_u;
+      product_lo_v_reg <= iy_in * avg_lo_v;
+      product_hi_v_reg <= iy_in * avg_hi_v;
+    end
+  end
+
+  // Combine the byte products
   reg signed [PRODUCT_W-1:0] product_u_reg;
   reg signed [PRODUCT_W-1:0] product_v_reg;
 
   always @(posedge clk) begin
     if (en_reg) begin
-      product_u_reg <= ix_in * avg_u;
-      product_v_reg <= iy_in * avg_v;
+      product_u_reg <= product_lo_u_reg + (product_hi_u_reg <<< 8);
+      product_v_reg <= product_lo_v_reg + (product_hi_v_reg <<< 8);
     end
   end
 
@@ -390,7 +413,7 @@ module rtm_iter_stage #(
   end
 
   // Add It and round to S
-  wire signed [15:0] it_value = g_pipe[STEP_P1+1][RTM_G_IT_LSB+:RTM_GRAD_W];
+  wire signed [15:0] it_value = g_pipe[STEP_S-1][RTM_G_IT_LSB+:RTM_GRAD_W];
   wire signed [26:0] it_term = {it_value, 1'b1, 10'd0};
   wire signed [S_FULL_W-1:0] s_sum = product_sum_reg + it_term;
   // verilator lint_off UNUSEDSIGNAL
@@ -405,32 +428,39 @@ module rtm_iter_stage #(
     end
   end
 
-  // Multiply S by each mantissa half
-  wire [11:0] mantissa = {1'b1, g_pipe[STEP_P1+2][RTM_G_R_LSB+:RTM_RECIP_MANT_W]};
-  wire signed [6:0] mantissa_lo = {1'b0, mantissa[5:0]};
-  wire signed [6:0] mantissa_hi = {1'b0, mantissa[11:6]};
+  // Multiply S by each mantissa nibble
+  wire [11:0] mantissa = {1'b1, g_pipe[STEP_S][RTM_G_R_LSB+:RTM_RECIP_MANT_W]};
+  wire signed [4:0] mantissa_lo = {1'b0, mantissa[3:0]};
+  wire signed [4:0] mantissa_mid = {1'b0, mantissa[7:4]};
+  wire signed [4:0] mantissa_hi = {1'b0, mantissa[11:8]};
   reg signed [MANT_PART_W-1:0] pm_lo_reg;
+  reg signed [MANT_PART_W-1:0] pm_mid_reg;
   reg signed [MANT_PART_W-1:0] pm_hi_reg;
 
   always @(posedge clk) begin
     if (en_reg) begin
-      pm_lo_reg <= s_reg * mantissa_lo;
-      pm_hi_reg <= s_reg * mantissa_hi;
+      pm_lo_reg  <= s_reg * mantissa_lo;
+      pm_mid_reg <= s_reg * mantissa_mid;
+      pm_hi_reg  <= s_reg * mantissa_hi;
     end
   end
 
-  // Combine the halves into Pm
+  // Combine the low nibbles, then add the high one into Pm
+  reg signed [PM_LOW_W-1:0] pm_low_reg;
+  reg signed [MANT_PART_W-1:0] pm_top_reg;
   reg signed [PM_W-1:0] pm_reg;
 
   always @(posedge clk) begin
     if (en_reg) begin
-      pm_reg <= pm_lo_reg + (pm_hi_reg <<< 6);
+      pm_low_reg <= pm_lo_reg + (pm_mid_reg <<< 4);
+      pm_top_reg <= pm_hi_reg;
+      pm_reg     <= pm_low_reg + (pm_top_reg <<< 8);
     end
   end
 
   // Shift Pm << 5 right by E. This is exact for E <= 4, and for E > 4 it
   // keeps the bit below the rounding point, so one shifter serves both cases.
-  wire [RTM_RECIP_EXP_W-1:0] exponent_shift = g_pipe[STEP_P1+4][EXP_LSB+:RTM_RECIP_EXP_W];
+  wire [RTM_RECIP_EXP_W-1:0] exponent_shift = g_pipe[STEP_T-2][EXP_LSB+:RTM_RECIP_EXP_W];
   wire signed [SHIFT_W-1:0] pm_wide = {pm_reg, 5'd0};
   reg signed [SHIFT_W-1:0] shifted_reg;
 
@@ -441,7 +471,7 @@ module rtm_iter_stage #(
   end
 
   // Round a right shift and saturate to t
-  wire [RTM_RECIP_EXP_W-1:0] exponent_round = g_pipe[STEP_P1+5][EXP_LSB+:RTM_RECIP_EXP_W];
+  wire [RTM_RECIP_EXP_W-1:0] exponent_round = g_pipe[STEP_T-1][EXP_LSB+:RTM_RECIP_EXP_W];
   wire signed [SHIFT_W-1:0] rounded = shifted_reg + {{(SHIFT_W - 1) {1'b0}}, (exponent_round > 5'd4)};
   wire [RTM_T_W-1:0] t_sat = sat24(rounded >>> 1);
   reg signed [RTM_T_W-1:0] t_reg;
@@ -452,38 +482,61 @@ module rtm_iter_stage #(
     end
   end
 
-  // Multiply each gradient by both halves of t
-  wire signed [15:0] ix_late = g_pipe[STEP_P1+6][RTM_G_IX_LSB+:RTM_GRAD_W];
-  wire signed [15:0] iy_late = g_pipe[STEP_P1+6][RTM_G_IY_LSB+:RTM_GRAD_W];
-  wire signed [12:0] t_lo = {1'b0, t_reg[11:0]};
-  wire signed [11:0] t_hi = t_reg[23:12];
-  reg signed [T_LO_PART_W-1:0] correction_lo_u_reg;
-  reg signed [T_HI_PART_W-1:0] correction_hi_u_reg;
-  reg signed [T_LO_PART_W-1:0] correction_lo_v_reg;
-  reg signed [T_HI_PART_W-1:0] correction_hi_v_reg;
+  // Multiply each gradient by each byte of t
+  wire signed [15:0] ix_late = g_pipe[STEP_T][RTM_G_IX_LSB+:RTM_GRAD_W];
+  wire signed [15:0] iy_late = g_pipe[STEP_T][RTM_G_IY_LSB+:RTM_GRAD_W];
+  wire signed [8:0] t_lo = {1'b0, t_reg[7:0]};
+  wire signed [8:0] t_mid = {1'b0, t_reg[15:8]};
+  wire signed [7:0] t_hi = t_reg[23:16];
+  reg signed [T_PART_W:0] correction_lo_u_reg;
+  reg signed [T_PART_W:0] correction_mid_u_reg;
+  reg signed [T_PART_W-1:0] correction_hi_u_reg;
+  reg signed [T_PART_W:0] correction_lo_v_reg;
+  reg signed [T_PART_W:0] correction_mid_v_reg;
+  reg signed [T_PART_W-1:0] correction_hi_v_reg;
 
   always @(posedge clk) begin
     if (en_reg) begin
-      correction_lo_u_reg <= ix_late * t_lo;
-      correction_hi_u_reg <= ix_late * t_hi;
-      correction_lo_v_reg <= iy_late * t_lo;
-      correction_hi_v_reg <= iy_late * t_hi;
+      correction_lo_u_reg  <= ix_late * t_lo;
+      correction_mid_u_reg <= ix_late * t_mid;
+      correction_hi_u_reg  <= ix_late * t_hi;
+      correction_lo_v_reg  <= iy_late * t_lo;
+      correction_mid_v_reg <= iy_late * t_mid;
+      correction_hi_v_reg  <= iy_late * t_hi;
     end
   end
 
-  // Combine and round the correction
+  // Combine the low bytes with the rounding bit and drop the low 14 bits
   // verilator lint_off UNUSEDSIGNAL
   // The low 14 bits fall away in the rounding shift
-  wire signed [ CORRECTION_W-1:0] correction_u = correction_lo_u_reg + (correction_hi_u_reg <<< 12) + (1 <<< 13);
-  wire signed [ CORRECTION_W-1:0] correction_v = correction_lo_v_reg + (correction_hi_v_reg <<< 12) + (1 <<< 13);
+  wire signed [CORRECTION_LOW_W-1:0] correction_low_u = correction_lo_u_reg +
+      (correction_mid_u_reg <<< 8) + (1 <<< 13);
+  wire signed [CORRECTION_LOW_W-1:0] correction_low_v = correction_lo_v_reg +
+      (correction_mid_v_reg <<< 8) + (1 <<< 13);
   // verilator lint_on UNUSEDSIGNAL
+  reg signed [CORRECTION_LOW_W-15:0] correction_low_u_reg;
+  reg signed [CORRECTION_LOW_W-15:0] correction_low_v_reg;
+  reg signed [T_PART_W-1:0] correction_top_u_reg;
+  reg signed [T_PART_W-1:0] correction_top_v_reg;
+
+  always @(posedge clk) begin
+    if (en_reg) begin
+      correction_low_u_reg <= correction_low_u[CORRECTION_LOW_W-1:14];
+      correction_low_v_reg <= correction_low_v[CORRECTION_LOW_W-1:14];
+      correction_top_u_reg <= correction_hi_u_reg;
+      correction_top_v_reg <= correction_hi_v_reg;
+    end
+  end
+
+  // Add the high byte after the rounding shift. The byte sits above bit 14,
+  // so the shift of the low part alone gives the same sum.
   reg signed [ROUNDED_W-1:0] correction_u_reg;
   reg signed [ROUNDED_W-1:0] correction_v_reg;
 
   always @(posedge clk) begin
     if (en_reg) begin
-      correction_u_reg <= correction_u[CORRECTION_W-1:14];
-      correction_v_reg <= correction_v[CORRECTION_W-1:14];
+      correction_u_reg <= correction_low_u_reg + (correction_top_u_reg <<< 2);
+      correction_v_reg <= correction_low_v_reg + (correction_top_v_reg <<< 2);
     end
   end
 

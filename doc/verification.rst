@@ -84,7 +84,13 @@ Mutants
 ``dv/mutants/table.csv`` holds the drawn one-line faults: the file and line,
 old and new text, the operator and the test that must catch each one.
 ``scripts/mutants.py draw`` picked the lines with ``shuf`` from a committed
-random source, half of them in control logic. Row M29 was drawn on a line of
-the warp sampler, but its mutant does not build (a width warning that
-Verilator treats as an error), so it left the table and M31 was drawn in its
-place.
+random source, half of them in control logic. Rows leave the table only when
+their mutant does not build or their line is gone, and every later draw adds
+rows:
+
+- M29 (warp sampler) does not build, because Verilator treats the width
+  warning of its mutant as an error. M31 was drawn in its place.
+- M20 and M27 (solver stage) lost their lines when the stage products were
+  split for timing. M32 and M33 were drawn in their place. The line of M22
+  moved within the same file with its text unchanged, and its line number was
+  updated.

@@ -7,7 +7,7 @@ module rtm_iter_stage_fv #(
     parameter integer MAX_WIDTH = 6,
     parameter integer MIN_ROWS  = 2,
     parameter integer MAX_ROWS  = 4,
-    parameter integer MAX_LAG   = 16
+    parameter integer MAX_LAG   = 20
 ) (
     input wire        clk,
     input wire        rst_n,

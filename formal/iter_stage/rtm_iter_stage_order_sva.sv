@@ -73,9 +73,11 @@ module rtm_iter_stage_order_sva #(
 
 endmodule
 
+// Bound the flush by the stage's own pipeline depth
 bind rtm_iter_stage rtm_iter_stage_order_sva #(
-    .LINE_W(LINE_W),
-    .DIM_W (DIM_W)
+    .LINE_W (LINE_W),
+    .DIM_W  (DIM_W),
+    .MAX_LAG(STEP_OUT)
 ) u_stage_order_sva (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -55,6 +55,9 @@ MUTANT_TABLE := dv/mutants/table.csv
 MUTANT_UNITS ?= csr seq dma pyr warp grad iter prop post
 MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
+# Survivors still without a new test or an equivalence proof, each a line of
+# the README's known issues. They are reported but do not fail the target.
+MUTANT_KNOWN_SURVIVORS ?=
 
 # Continuous integration
 CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top coefficients accuracy formal \
@@ -183,7 +186,8 @@ endif
 # Mutants
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
-	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)

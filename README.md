@@ -148,7 +148,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 | Traffic target missed | 67,555,936 bytes against 60 MB (`make target-default`), because the scratchpad is not built. This is the no-scratchpad figure of the design review (R9). The model check of that run reports mismatches on the level 3 and 4 planes for the same reason. |
 | Column stripes not built | The model solves striped levels, but the sequencer, the solver chain and the tests have no stripe support. No striped build is tested. |
 | Timing of the 32-stage `rtm_iter` | The solver chain was timed after its pipelining fix only at 8 stages (+175.4 ps). The 32-stage unit has not been timed since, because its synthesis takes more than half an hour. Before the fix it failed by 764 ps. |
-| `make synth` of the whole top | Not run to completion: technology mapping of the full-size top does not finish in the time of a session. Every unit was synthesized and timed on its own (`make synth SYNTH_TOP=rtm_<unit>`). |
+| `make synth` of the whole top | Not run: technology mapping of `rtm_iter` alone takes more than half an hour with the flow's ABC script, and the full-size top was elaborated (861 macros) but not mapped or timed. Every unit was synthesized and timed on its own (`make synth SYNTH_TOP=rtm_<unit>`). |
 | `make pnr` | Configured (`syn/config.mk`) but not run. No layout figures exist. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
 | Coverage target | `make coverage` does not exist yet, so line, branch and cover-point figures are not measured. |

@@ -94,3 +94,7 @@ rows:
   split for timing. M32 and M33 were drawn in their place. The line of M22
   moved within the same file with its text unchanged, and its line number was
   updated.
+- M16, M17, M18 and M28 changed case labels of the generated reciprocal seed
+  table. The duplicated label and the uncovered case fail the lint checks of
+  the unit build, so none of them builds. Generated tables have since been
+  left out of the draw, and M34 to M37 were drawn in their place.

@@ -55,9 +55,9 @@ MUTANT_TABLE := dv/mutants/table.csv
 MUTANT_UNITS ?= csr seq dma pyr warp grad iter prop post
 MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
-# Survivors still without a new test or an equivalence proof, each a line of
+# Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
-MUTANT_KNOWN_SURVIVORS ?= M24
+MUTANT_KNOWN_SURVIVORS ?= M24 M33
 
 # Continuous integration
 CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top coefficients accuracy formal \

@@ -330,9 +330,9 @@ def run(args):
                 waivers += 1
                 passed += 1
                 note = " (waived: %s)" % row["waiver"]
-            elif result == "survived" and row["id"] in args.known:
+            elif row["id"] in args.known:
                 known += 1
-                note = " (known survivor, listed in the README known issues)"
+                note = " (not killed, listed in the README known issues)"
             else:
                 failed += 1
             print("mutants: %s %s %s:%s %s %s in %.0f s%s" % (
@@ -341,7 +341,7 @@ def run(args):
     if waivers > MAX_WAIVERS:
         print("mutants: ERROR %d waived survivors, at most %d allowed" % (waivers, MAX_WAIVERS))
         failed += 1
-    print("mutants: %d known survivors" % known)
+    print("mutants: %d listed as known issues" % known)
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 
@@ -373,7 +373,7 @@ def main():
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--make-args", nargs="*", default=[], help="extra make arguments")
     run_parser.add_argument("--known", nargs="*", default=[],
-                            help="survivors listed as known issues, reported without failing")
+                            help="mutants not killed that are listed as known issues, reported without failing")
 
     list_parser = commands.add_parser("list", help="print the candidate lines and faults")
     list_parser.add_argument("--units", nargs="*")

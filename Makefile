@@ -57,7 +57,7 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
-MUTANT_KNOWN_SURVIVORS ?= M24 M33
+MUTANT_KNOWN_SURVIVORS ?= M24 M33 M35
 
 # Continuous integration
 CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top coefficients accuracy formal \

@@ -98,3 +98,9 @@ rows:
   table. The duplicated label and the uncovered case fail the lint checks of
   the unit build, so none of them builds. Generated tables have since been
   left out of the draw, and M34 to M37 were drawn in their place.
+- M37 (flow upsampler) does not build, for the same width warning as M29.
+  Its replacement has not been drawn yet, so the table holds 29 rows.
+
+Waived survivors are M11 and M21, whose registers are reloaded at every pass
+start before use. The mutants that are not killed and not waived are listed
+in ``MUTANT_KNOWN_SURVIVORS`` of the Makefile and in the README known issues.

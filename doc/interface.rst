@@ -59,6 +59,9 @@ Build parameters
    * - ``SPAD_EN``
      - 1
      - scratchpad for the gradients and flow of levels 3 and 4
+   * - ``SPAD_KIB``
+     - 512
+     - size of the scratchpad in KiB, a power of two of at most 512
    * - ``POST_EN``
      - 1
      - median filter and confidence plane
@@ -1003,8 +1006,10 @@ du at 65,280, level 3 G at 97,920, du at 357,120). The work buffer regions of
 those planes are then left untouched, but you must still allocate the full
 work buffer. The second du plane of a striped level 3 or 4 always stays in the
 work buffer at ``work_du2_offset``, and never in the scratchpad. If the four
-planes of a taller input do not fit in the scratchpad, levels 3 and 4 stay in
-the work buffer. This only changes the AXI traffic of the job.
+planes do not fit in the ``SPAD_KIB`` of the build, levels 3 and 4 stay in
+the work buffer. This only changes the AXI traffic of the job. The offsets
+always leave room for level 4, also in a job of fewer levels. The bytes of a
+row between its last pixel and the stride hold zeros in the scratchpad.
 
 Job behaviour
 -------------

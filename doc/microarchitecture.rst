@@ -52,8 +52,24 @@ an abort or an error once the DMA has drained, and at the start of every job.
      - RD5 supplies G in a PROP pass (level 1 only), otherwise G is zero
    * - k0, k1, k2, p0, p1, d1, alpha2, gain
      - job coefficients
-   * - striped, sx0, sw, core_lo, core_hi
-     - column stripe window (reserved, zero in unstriped builds)
+   * - striped
+     - the pass is one stripe of a striped SOLVE pass
+   * - sx0
+     - first column of the stripe's read window in the level
+   * - sw
+     - core columns of the stripe, the columns that are written
+   * - core_lo, core_hi
+     - first and last core column, counted from ``sx0``
+
+In a striped SOLVE pass ``width`` is the read width of the stripe, and every
+stripe is a pass of its own on this bus, with its own ``pass_start``. The chain
+treats the stripe as an image of ``width`` columns, so it replicates the
+outer column at a halo edge as it does at an image edge. The error this makes
+moves inwards by one column an iteration and stays inside the halo, which is
+``STAGES`` columns wide, so the core columns are exact. ``rtm_iter`` emits the
+core columns only, and its change sum covers them alone, so ``rtm_prop`` and
+``rtm_post`` count ``sw`` columns a row. The stripe fields are zero in every
+other pass.
 
 Routing by pass
 ---------------
@@ -99,6 +115,10 @@ previous pyramid, warped at x - U).
 
 ``route_rd0_pyr`` steers RD0 to the pyramid in PYR and to the warp otherwise.
 ``route_g_mem`` selects G from RD5 instead of grad in every pass but SOLVE0.
+
+A GRAD pass (striped levels only) runs the units as SOLVE0 does, at the full
+level width, except that ``rtm_iter`` passes G through with du = 0 without
+touching the chain, and ``rtm_post`` writes G alone on WR0.
 
 Unit behaviour by pass kind
 ---------------------------
@@ -150,6 +170,31 @@ when no channel is busy.
 complete as the interface specification describes, and ``drained`` rises when
 nothing is outstanding. ``clear`` then returns every channel to idle.
 ``count_clear`` zeroes ``rd_bytes`` and ``wr_bytes``.
+
+Scratchpad port
+---------------
+
+Every DMA channel has a scratchpad path beside its AXI path, and the target
+bit of its command selects one of them for the whole command. Read channel r
+presents one beat request at a time (``spad_rd_valid[r]``, ``spad_rd_addr``)
+and the scratchpad accepts it with ``spad_rd_ready[r]``. The data returns on
+``spad_rd_data`` with ``spad_rd_resp[r]`` exactly ``RTM_SPAD_RD_LAT`` cycles
+after the handshake, with no backpressure, so a read channel issues a request
+only when its FIFO has room for every beat in flight. Write channel w presents
+the beat with its address (``spad_wr_valid[w]``, ``spad_wr_addr``,
+``spad_wr_data``), and the beat is written once ``spad_wr_ready[w]`` accepts
+it. Addresses count 32-byte beats from the start of the scratchpad (the byte
+offset of the command shifted right by 5). A write is always a whole beat, so
+the scratchpad needs no byte mask, and the unused lanes of a row's last beat
+carry the zeros of the stream. A request accepted after a write to the same
+address returns the written data.
+
+A write channel aimed at the scratchpad is done (``ch_busy`` low) once its
+last beat is accepted. Scratchpad beats are not counted in ``rd_bytes`` and
+``wr_bytes``. After ``abort`` a scratchpad channel stops issuing, and
+``drained`` also waits for the scratchpad reads in flight. In builds without
+the scratchpad its ports are tied off and the sequencer never aims a channel
+at it.
 
 Memory layout
 -------------

@@ -104,6 +104,12 @@ localparam [2:0] RTM_PASS_PROP = 3'd4;
 localparam [2:0] RTM_PASS_ZERO = 3'd5;
 localparam [2:0] RTM_PASS_GRAD = 3'd6;
 
+// Scratchpad port of the DMA. Addresses count 32-byte beats, and read data
+// returns a fixed number of cycles after the request handshake.
+localparam integer RTM_SPAD_ADDR_W = 14;
+localparam integer RTM_SPAD_RD_LAT = 3;
+localparam integer RTM_SPAD_MAX_KIB = 512;
+
 // DMA channels and AXI IDs (ID equals channel number)
 localparam integer RTM_NUM_RD = 6;
 localparam integer RTM_NUM_WR = 4;
@@ -120,7 +126,10 @@ localparam [3:0] RTM_CH_WR1 = 4'd7;
 localparam [3:0] RTM_CH_WR2 = 4'd8;
 localparam [3:0] RTM_CH_WR3 = 4'd9;
 
-// Pass configuration bus from rtm_seq, stable from pass_start to the next
+// Pass configuration bus from rtm_seq, stable from pass_start to the next.
+// In a striped SOLVE pass width is the read width of the stripe, sx0 its first
+// read column in the level, sw the number of core columns written, and
+// core_lo and core_hi the first and last core column counted from sx0.
 localparam integer RTM_PCFG_KIND_LSB = 0;
 localparam integer RTM_PCFG_LEVEL_LSB = 3;
 localparam integer RTM_PCFG_WIDTH_LSB = 6;

@@ -38,7 +38,12 @@ TOP_PARAMS_no_spad := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GPOST_
 TOP_TESTS_default = $(TOP_TESTS)
 TOP_TESTS_no_tri := validate
 TOP_TESTS_no_spad := four_levels
-TOP_RUNS = $(foreach v,$(TOP_VARIANTS),$(addprefix $(v)/,$(TOP_TESTS_$(v))))
+
+# Further test lists and variants, each fragment appending to TOP_VARIANTS,
+# TOP_PARAMS_<variant> and TOP_TESTS_<variant>
+include $(sort $(wildcard dv/tests/top/*.mk))
+
+TOP_RUNS = $(foreach v,$(sort $(TOP_VARIANTS)),$(addprefix $(v)/,$(TOP_TESTS_$(v))))
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
 TARGET_TIMEOUT ?= 7200
@@ -124,7 +129,7 @@ $(CASE_DIR)/.full: $(CASE_GEN)
 # the RTL through -Wall on its own.
 TB_WARN := -Wall -Wno-lint -Wno-style
 
-tb-build: $(foreach v,$(TOP_VARIANTS),$(TOP_DIR)/$(v)/obj/Vrtm_tb)
+tb-build: $(foreach v,$(sort $(TOP_VARIANTS)),$(TOP_DIR)/$(v)/obj/Vrtm_tb)
 
 $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wildcard rtl/*.v rtl/*.vh rtl/*/*.v rtl/*/*.sv rtl/*/*.f) | check-rtl-lists
 	@if [ -z "$(RTM_MODEL_SRCS)" ]; then echo "ERROR: dv/model/model.mk is missing or defines no RTM_MODEL_SRCS"; exit 1; fi
@@ -156,7 +161,7 @@ $(TOP_DIR)/%.run: $(CASE_DIR)/.done
 # so that its line can leave the list.
 # four_levels fails in builds with the scratchpad option, which is not built
 # yet: levels 3 and 4 go to the work buffer over AXI.
-TOP_KNOWN_FAIL ?= default/four_levels
+TOP_KNOWN_FAIL += default/four_levels
 
 test-top: tb-build $(CASE_DIR)/.done
 	@$(MAKE) --no-print-directory -k $(addprefix $(TOP_DIR)/,$(addsuffix .run,$(TOP_RUNS))) || true

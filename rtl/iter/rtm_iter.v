@@ -66,7 +66,7 @@ module rtm_iter #(
 
   // Decode the pass configuration
   // verilator lint_off UNUSEDSIGNAL
-  // Only kind, size, du_zero and g_read concern the chain
+  // Coefficients, level, sx0 and sw do not concern the chain
   wire [191:0] pcfg_used = pcfg;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -77,11 +77,17 @@ module rtm_iter #(
   wire cfg_g_read = pcfg_used[RTM_PCFG_G_READ_BIT];
   wire cfg_iterate = (cfg_kind == RTM_PASS_SOLVE0) || (cfg_kind == RTM_PASS_SOLVE) ||
       (cfg_kind == RTM_PASS_FINAL);
-  wire cfg_bypass = (cfg_kind == RTM_PASS_PROP);
+  wire cfg_prop = (cfg_kind == RTM_PASS_PROP);
+  wire cfg_grad = (cfg_kind == RTM_PASS_GRAD);
+  wire cfg_bypass = cfg_prop || cfg_grad;
+  wire cfg_striped = pcfg_used[RTM_PCFG_STRIPED_BIT] && cfg_iterate;
+  wire [DIM_W-1:0] cfg_core_lo = pcfg_used[RTM_PCFG_CORE_LO_LSB+:DIM_W];
+  wire [DIM_W-1:0] cfg_core_hi = pcfg_used[RTM_PCFG_CORE_HI_LSB+:DIM_W];
   localparam integer LAG_ADD_I = STAGE_LAT + 1;
   localparam [DIM_W:0] LAG_ADD = LAG_ADD_I[DIM_W:0];
   // verilator lint_off UNUSEDSIGNAL
-  // The lag fits the buffer address because width never exceeds CHAIN_W
+  // The lag fits the buffer address because an iterating pass never exceeds
+  // CHAIN_W. Bypass passes can be wider, but they leave the buffer idle.
   wire [DIM_W:0] cfg_lag = {1'b0, cfg_width} + LAG_ADD;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -91,6 +97,8 @@ module rtm_iter #(
   reg read_du_reg;
   reg read_g_reg;
   reg [DELAY_ADDR_W-1:0] lag_reg;
+  reg [DIM_W-1:0] core_lo_reg;
+  reg [DIM_W-1:0] core_hi_reg;
   reg advance_reg;
 
   wire restart = clear | pass_start;
@@ -233,9 +241,33 @@ module rtm_iter #(
   wire chain_push = advance_reg & tail_valid;
   wire chain_end = chain_push & tail_eof;
 
-  assign out_s_valid = (mode_reg == MODE_BYPASS) ? in_m_valid : chain_push;
+  // Count the tail position and keep the core columns. An unstriped pass has
+  // its core from column 0 to width - 1, so it keeps every record.
+  reg [DIM_W-1:0] tail_col_reg;
+  reg [DIM_W-1:0] tail_row_reg;
+
+  wire tail_core = (tail_col_reg >= core_lo_reg) && (tail_col_reg <= core_hi_reg);
+  wire tail_core_last = (tail_col_reg == core_hi_reg);
+  wire tail_row_last = (tail_row_reg == height_reg - 1'b1);
+  wire core_push = chain_push & tail_core;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      tail_col_reg <= {DIM_W{1'b0}};
+      tail_row_reg <= {DIM_W{1'b0}};
+    end else if (chain_push) begin
+      if (tail_eol) begin
+        tail_col_reg <= {DIM_W{1'b0}};
+        tail_row_reg <= tail_row_reg + 1'b1;
+      end else begin
+        tail_col_reg <= tail_col_reg + 1'b1;
+      end
+    end
+  end
+
+  assign out_s_valid = (mode_reg == MODE_BYPASS) ? in_m_valid : core_push;
   assign out_s_data = (mode_reg == MODE_BYPASS) ? {head_last, head_col_last, in_m_data} :
-      {tail_eof, tail_eol, tail_g, tail_data};
+      {tail_core_last & tail_row_last, tail_core_last, tail_g, tail_data};
 
   // Follow the pass mode
   always @(posedge clk) begin
@@ -275,12 +307,16 @@ module rtm_iter #(
       read_du_reg <= 1'b0;
       read_g_reg  <= 1'b0;
       lag_reg     <= {DELAY_ADDR_W{1'b0}};
+      core_lo_reg <= {DIM_W{1'b0}};
+      core_hi_reg <= {DIM_W{1'b0}};
     end else if (pass_start) begin
       width_reg   <= cfg_width;
       height_reg  <= cfg_height;
-      read_du_reg <= (cfg_iterate && (cfg_kind != RTM_PASS_SOLVE0) && !cfg_du_zero) || cfg_bypass;
-      read_g_reg  <= cfg_iterate || (cfg_bypass && cfg_g_read);
+      read_du_reg <= (cfg_iterate && (cfg_kind != RTM_PASS_SOLVE0) && !cfg_du_zero) || cfg_prop;
+      read_g_reg  <= cfg_iterate || (cfg_prop && cfg_g_read) || cfg_grad;
       lag_reg     <= cfg_lag[DELAY_ADDR_W-1:0];
+      core_lo_reg <= cfg_striped ? cfg_core_lo : {DIM_W{1'b0}};
+      core_hi_reg <= cfg_striped ? cfg_core_hi : cfg_width - 1'b1;
     end
   end
 
@@ -384,8 +420,9 @@ module rtm_iter #(
     end
   endgenerate
 
-  // Accumulate the change at the last stage. The sum settles four clocks
-  // after the last record, and a pass_start before then drops it.
+  // Accumulate the change of the core columns at the last stage. The sum
+  // settles four clocks after the last record, and a pass_start before then
+  // drops it.
   reg acc1_valid_reg;
   reg acc1_last_reg;
   reg signed [RTM_DU_W:0] diff_u_reg;
@@ -431,7 +468,7 @@ module rtm_iter #(
       acc_hi_reg     <= {(RTM_ACC_W - 32) {1'b0}};
       acc_valid_reg  <= 1'b0;
     end else begin
-      acc1_valid_reg <= chain_push;
+      acc1_valid_reg <= core_push;
       acc1_last_reg  <= chain_end;
       acc2_valid_reg <= acc1_valid_reg;
       acc2_last_reg  <= acc1_last_reg;

@@ -1,6 +1,7 @@
 // DPI-C shim between the solver chain testbench and the reference model
 
 #include <cstdint>
+#include <cstdlib>
 #include <random>
 #include <vector>
 
@@ -16,6 +17,8 @@ struct IterCase {
   rtm::Plane64 g;
   std::vector<rtm::Plane32> expect;  // index k: k iterations
   uint64_t change_sum = 0;
+  int window_x0 = 0;  // a stripe's read window, the whole level by default
+  int window_w = 0;
 };
 
 IterCase the_case;
@@ -25,6 +28,30 @@ constexpr uint32_t kAlpha2 = 1600;
 uint64_t pack_record(int ix, int iy, int it, uint16_t r) {
   return uint64_t(uint16_t(ix)) | (uint64_t(uint16_t(iy)) << 16) | (uint64_t(uint16_t(it)) << 32) |
          (uint64_t(r) << 48);
+}
+
+// Map an index inside the read window to the level plane
+size_t level_index(int index) {
+  const int w = the_case.window_w;
+  return size_t(index / w) * size_t(the_case.width) + size_t(the_case.window_x0 + index % w);
+}
+
+// Add |du' - du_c| + |dv' - dv_c| of the last iteration over columns lo to hi
+uint64_t column_change(int lo, int hi) {
+  const IterCase& c = the_case;
+  const size_t last = c.expect.size() - 1;
+  if (last == 0) return 0;
+  uint64_t sum = 0;
+  for (int y = 0; y < c.height; y++) {
+    for (int x = lo; x <= hi; x++) {
+      const size_t i = size_t(y) * c.width + x;
+      const uint32_t now = c.expect[last][i];
+      const uint32_t before = c.expect[last - 1][i];
+      sum += uint64_t(std::abs(int(int16_t(now)) - int(int16_t(before))));
+      sum += uint64_t(std::abs(int(int16_t(now >> 16)) - int(int16_t(before >> 16))));
+    }
+  }
+  return sum;
 }
 
 int uniform(std::mt19937& rng, int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
@@ -127,17 +154,30 @@ int iter_case_setup(int width, int height, int du_mode, int g_mode, unsigned int
     c.expect.push_back(rtm::jacobi(c.du, c.g, width, height, k, &sum));
     if (k == iterations) c.change_sum = sum;
   }
+  c.window_w = width;
   the_case = std::move(c);
+
+  // The per-column sums must add up to the model's own change sum
+  if (iterations > 0 && column_change(0, width - 1) != the_case.change_sum) return -1;
   return int(pixels);
 }
 
-unsigned int iter_du(int index) { return the_case.du.at(size_t(index)); }
+// Select a stripe's read window, columns x0 to x0 + width - 1 of the level
+void iter_window(int x0, int width) {
+  the_case.window_x0 = x0;
+  the_case.window_w = width;
+}
 
-unsigned long long iter_g(int index) { return the_case.g.at(size_t(index)); }
+unsigned int iter_du(int index) { return the_case.du.at(level_index(index)); }
+
+unsigned long long iter_g(int index) { return the_case.g.at(level_index(index)); }
 
 unsigned int iter_expect(int iterations, int index) {
-  return the_case.expect.at(size_t(iterations)).at(size_t(index));
+  return the_case.expect.at(size_t(iterations)).at(level_index(index));
 }
+
+// Change sum of the last iteration over level columns lo to hi
+unsigned long long iter_column_sum(int lo, int hi) { return column_change(lo, hi); }
 
 unsigned long long iter_expect_sum() { return the_case.change_sum; }
 }

@@ -2,7 +2,9 @@
 
 module rtm_iter_tb;
 
-  localparam int SIZES = 4;
+  import rtm_iter_tb_cases::*;
+
+  localparam int SIZES = 5;
 
   reg [SIZES-1:0] go;
   wire [SIZES-1:0] done;
@@ -50,6 +52,18 @@ module rtm_iter_tb;
       .failed(failed[3])
   );
 
+  // Cut wide levels into stripes on a short chain
+  rtm_iter_tb_run #(
+      .STAGES (8),
+      .CHAIN_W(40),
+      .STRIPES(1'b1)
+  ) u_stripes (
+      .go    (go[4]),
+      .done  (done[4]),
+      .passed(passed[4]),
+      .failed(failed[4])
+  );
+
   // Run the sizes one after another and add up the cases
   initial begin
     int total_passed;
@@ -63,6 +77,7 @@ module rtm_iter_tb;
       total_passed += passed[i];
       total_failed += failed[i];
     end
+    total_failed += unmatched_cases();
     $display("%0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "rtm_iter_tb: %0d cases failed", total_failed);
     $finish;

@@ -2,7 +2,8 @@
 
 module rtm_iter_tb_run #(
     parameter integer STAGES  = 32,
-    parameter integer CHAIN_W = 960
+    parameter integer CHAIN_W = 960,
+    parameter bit     STRIPES = 1'b0
 ) (
     input  wire go,
     output reg  done,
@@ -30,6 +31,15 @@ module rtm_iter_tb_run #(
     input int index
   );
   import "DPI-C" function longint unsigned iter_expect_sum();
+  import "DPI-C" function void iter_window(
+    input int x0,
+    input int width
+  );
+  import "DPI-C" function longint unsigned iter_column_sum(
+    input int lo,
+    input int hi
+  );
+  import rtm_iter_tb_cases::*;
 
   // Name the du and gradient choices of the DPI shim
   localparam int DU_ZERO = 0;
@@ -105,9 +115,14 @@ module rtm_iter_tb_run #(
   );
 
   // Share pass state with the drivers and checkers. The sequence writes it
-  // at the falling edge, so no clocked block races with it.
+  // at the falling edge, so no clocked block races with it. Records leave in
+  // rows of sw_now, starting at column core_lo_now of each input row.
   int n_pix;
+  int n_out;
   int width_now;
+  int core_lo_now;
+  int sw_now;
+  longint unsigned sum_now;
   bit tb_restart;
   bit du_run;
   bit g_run;
@@ -202,21 +217,23 @@ module rtm_iter_tb_run #(
       longint unsigned exp_g;
       bit exp_eol;
       bit exp_eof;
-      if (rec_idx >= n_pix) begin
+      int in_idx;
+      if (rec_idx >= n_out) begin
         rec_errors <= rec_errors + 1;
-        $display("  record %0d beyond the frame of %0d", rec_idx, n_pix);
+        $display("  record %0d beyond the frame of %0d", rec_idx, n_out);
       end else begin
-        exp_du  = bypass_now ? iter_du(rec_idx) : iter_expect(STAGES, rec_idx);
-        exp_g   = g_zero_now ? 64'd0 : iter_g(rec_idx);
-        exp_eol = (rec_idx % width_now) == width_now - 1;
-        exp_eof = rec_idx == n_pix - 1;
+        in_idx  = (rec_idx / sw_now) * width_now + core_lo_now + rec_idx % sw_now;
+        exp_du  = bypass_now ? iter_du(in_idx) : iter_expect(STAGES, in_idx);
+        exp_g   = g_zero_now ? 64'd0 : iter_g(in_idx);
+        exp_eol = (rec_idx % sw_now) == sw_now - 1;
+        exp_eof = rec_idx == n_out - 1;
         if (m_rec_data[RTM_REC_FLOW_LSB+:32] !== exp_du || m_rec_data[RTM_REC_G_LSB+:64] !== exp_g ||
             m_rec_eol !== exp_eol || m_rec_eof !== exp_eof) begin
           rec_errors <= rec_errors + 1;
           if (rec_errors < 8) begin
             $display(
                 "  pixel (%0d, %0d): du %08h expected %08h, G %016h expected %016h, eol %0b/%0b eof %0b/%0b",
-                rec_idx % width_now, rec_idx / width_now, m_rec_data[31:0], exp_du,
+                in_idx % width_now, in_idx / width_now, m_rec_data[31:0], exp_du,
                 m_rec_data[95:32], exp_g, m_rec_eol, exp_eol, m_rec_eof, exp_eof);
           end
         end
@@ -283,21 +300,61 @@ module rtm_iter_tb_run #(
     @(negedge clk);
   endtask
 
+  function automatic bit reads_du_of(input int kind, input bit du_zero);
+    return kind == int'(RTM_PASS_PROP) ||
+        (is_iterating(kind) && kind != int'(RTM_PASS_SOLVE0) && !du_zero);
+  endfunction
+
+  function automatic bit reads_g_of(input int kind, input bit g_read);
+    return is_iterating(kind) || kind == int'(RTM_PASS_GRAD) ||
+        (kind == int'(RTM_PASS_PROP) && g_read);
+  endfunction
+
+  // Build a level in the model, whole or as the source of its stripes
+  task automatic setup_level(input int kind, input bit du_zero, input int width, input int height,
+                             input int du_mode, input int g_mode, input int unsigned seed);
+    n_pix = iter_case_setup(
+        width,
+        height,
+        reads_du_of(
+            kind, du_zero
+        ) ? du_mode : DU_ZERO,
+        g_mode,
+        seed,
+        is_iterating(
+            kind) ? STAGES : 0
+    );
+    if (n_pix < 0) begin
+      failed++;
+      $display("FAIL model_column_sums (the column sums miss the model's change sum)");
+      n_pix = width * height;
+    end
+  endtask
+
   // Configure and start a pass and its drivers
   task automatic start_pass(input int kind, input bit du_zero, input bit g_read, input int width,
                             input int height, input int du_mode, input int g_mode,
                             input int unsigned seed, input int in_p, input int out_p,
                             input bit taps);
+    setup_level(kind, du_zero, width, height, du_mode, g_mode, seed);
+    launch_pass(kind, du_zero, g_read, width, height, 1'b0, 0, width - 1, in_p, out_p, taps);
+    sum_now = iter_expect_sum();
+  endtask
+
+  // Start a pass on the case set up last, striped or whole
+  task automatic launch_pass(input int kind, input bit du_zero, input bit g_read, input int width,
+                             input int height, input bit striped, input int core_lo,
+                             input int core_hi, input int in_p, input int out_p, input bit taps);
     bit iterate;
     bit bypass;
     bit reads_du;
     bit reads_g;
+    int sw;
     iterate = is_iterating(kind);
-    bypass = kind == int'(RTM_PASS_PROP);
-    reads_du = bypass || (iterate && kind != int'(RTM_PASS_SOLVE0) && !du_zero);
-    reads_g = iterate || (bypass && g_read);
-    n_pix = iter_case_setup(width, height, reads_du ? du_mode : DU_ZERO, g_mode, seed,
-                            iterate ? STAGES : 0);
+    bypass = kind == int'(RTM_PASS_PROP) || kind == int'(RTM_PASS_GRAD);
+    reads_du = reads_du_of(kind, du_zero);
+    reads_g = reads_g_of(kind, g_read);
+    sw = core_hi - core_lo + 1;
 
     @(negedge clk);
     pcfg = '0;
@@ -306,8 +363,18 @@ module rtm_iter_tb_run #(
     pcfg[RTM_PCFG_HEIGHT_LSB+:RTM_DIM_W] = height[RTM_DIM_W-1:0];
     pcfg[RTM_PCFG_DU_ZERO_BIT] = du_zero;
     pcfg[RTM_PCFG_G_READ_BIT] = g_read;
+    if (striped) begin
+      pcfg[RTM_PCFG_STRIPED_BIT] = 1'b1;
+      pcfg[RTM_PCFG_SW_LSB+:RTM_DIM_W] = sw[RTM_DIM_W-1:0];
+      pcfg[RTM_PCFG_CORE_LO_LSB+:RTM_DIM_W] = core_lo[RTM_DIM_W-1:0];
+      pcfg[RTM_PCFG_CORE_HI_LSB+:RTM_DIM_W] = core_hi[RTM_DIM_W-1:0];
+    end
     pass_start = 1'b1;
+    n_pix = width * height;
+    n_out = sw * height;
     width_now = width;
+    core_lo_now = core_lo;
+    sw_now = sw;
     bypass_now = bypass;
     g_zero_now = !reads_g;
     du_forbid = !reads_du;
@@ -333,10 +400,10 @@ module rtm_iter_tb_run #(
     extra  = 0;
     budget = 12 * (n_pix + STAGES * (width + 24)) + 4000;
     limit  = cycle + longint'(budget);
-    while (rec_idx < n_pix && cycle < limit) @(negedge clk);
-    if (rec_idx < n_pix) begin
+    while (rec_idx < n_out && cycle < limit) @(negedge clk);
+    if (rec_idx < n_out) begin
       extra++;
-      $display("  timed out with %0d of %0d records after %0d cycles", rec_idx, n_pix,
+      $display("  timed out with %0d of %0d records after %0d cycles", rec_idx, n_out,
                limit - cycle);
     end
     du_run = 1'b0;
@@ -368,20 +435,27 @@ module rtm_iter_tb_run #(
       if (!acc_valid) begin
         extra++;
         $display("  acc_valid did not rise");
-      end else if (64'(acc_sum) != iter_expect_sum()) begin
+      end else if (64'(acc_sum) != sum_now) begin
         extra++;
-        $display("  change sum %0d, expected %0d", acc_sum, iter_expect_sum());
+        $display("  change sum %0d, expected %0d", acc_sum, sum_now);
       end else begin
         $display("  change sum %0d matches", acc_sum);
       end
     end
-    if (kind == int'(RTM_PASS_PROP)) begin
+    if (kind == int'(RTM_PASS_PROP) || kind == int'(RTM_PASS_GRAD)) begin
       repeat (8) begin
         @(negedge clk);
         if (acc_valid) begin
           extra++;
           $display("  acc_valid high after a bypass pass");
         end
+      end
+    end
+    if (rec_idx == n_out) begin
+      repeat (4) @(negedge clk);
+      if (rec_idx != n_out) begin
+        extra++;
+        $display("  %0d records after the frame of %0d", rec_idx - n_out, n_out);
       end
     end
     if (measure) begin
@@ -397,22 +471,70 @@ module rtm_iter_tb_run #(
     rec_run = 1'b0;
     taps_on = 1'b0;
     report(name, rec_errors + tap_errors + extra);
-    if (rec_idx < n_pix) pulse_clear();
+    if (rec_idx < n_out) pulse_clear();
   endtask
 
   task automatic run_pass(input string name, input int kind, input bit du_zero, input bit g_read,
                           input int width, input int height, input int du_mode, input int g_mode,
                           input int unsigned seed, input int in_p, input int out_p, input bit taps,
                           input bit wait_acc, input bit measure);
+    if (!case_selected(name)) return;
     $display("case %s: kind %0d, %0dx%0d, valid %0d%%, ready %0d%%", name, kind, width, height,
              in_p, out_p);
     start_pass(kind, du_zero, g_read, width, height, du_mode, g_mode, seed, in_p, out_p, taps);
     finish_pass(name, kind, width, wait_acc, measure);
   endtask
 
+  // Solve a level wider than the chain as stripes, each a pass of its own,
+  // and compare the core columns with the model's unstriped solve
+  task automatic run_striped_level(input string name, input bit du_zero, input int width,
+                                   input int height, input int du_mode, input int g_mode,
+                                   input int unsigned seed, input int in_p, input int out_p);
+    int core;
+    int stripes;
+    int errors_before;
+    longint unsigned level_sum;
+    if (!case_selected(name)) return;
+    core = CHAIN_W - 2 * STAGES;
+    stripes = (width + core - 1) / core;
+    $display("case %s: %0dx%0d in %0d stripes of %0d core columns, valid %0d%%, ready %0d%%", name,
+             width, height, stripes, core, in_p, out_p);
+    setup_level(int'(RTM_PASS_SOLVE), du_zero, width, height, du_mode, g_mode, seed);
+    errors_before = failed;
+    level_sum = 0;
+    for (int stripe = 0; stripe < stripes; stripe++) begin
+      int lo;
+      int hi;
+      int read_lo;
+      int read_hi;
+      lo = stripe * core;
+      hi = (lo + core < width) ? lo + core : width;
+      read_lo = (lo - STAGES > 0) ? lo - STAGES : 0;
+      read_hi = (hi + STAGES < width) ? hi + STAGES : width;
+      iter_window(read_lo, read_hi - read_lo);
+      launch_pass(int'(RTM_PASS_SOLVE), du_zero, 1'b0, read_hi - read_lo, height, 1'b1,
+                  lo - read_lo, hi - 1 - read_lo, in_p, out_p, 1'b0);
+      sum_now = iter_column_sum(lo, hi - 1);
+      level_sum += sum_now;
+      $display("  stripe %0d: core %0d to %0d, read %0d to %0d", stripe, lo, hi - 1, read_lo,
+               read_hi - 1);
+      finish_pass($sformatf("%s_stripe%0d", name, stripe), int'(RTM_PASS_SOLVE), read_hi - read_lo,
+                  1'b1, 1'b0);
+    end
+    iter_window(0, width);
+    if (level_sum != iter_expect_sum()) begin
+      failed++;
+      $display("FAIL %s_level_sum (stripe sums add up to %0d, the level's is %0d)", name,
+               level_sum, iter_expect_sum());
+    end
+    if (failed == errors_before)
+      $display("  level of %0d stripes matches the unstriped solve", stripes);
+  endtask
+
   // Clear in the middle of a pass, then check the unit is idle and empty
   task automatic run_clear_case(input string name);
     int case_errors;
+    if (!case_selected(name)) return;
     $display("case %s", name);
     start_pass(int'(RTM_PASS_SOLVE), 1'b0, 1'b0, (CHAIN_W < 30) ? CHAIN_W : 30, 10, DU_SMALL,
                G_TYPICAL, 32'd77, 80, 80, 1'b0);
@@ -432,6 +554,7 @@ module rtm_iter_tb_run #(
   // Check that an idle pass kind leaves every port quiet
   task automatic run_idle_case(input string name, input int kind);
     int case_errors;
+    if (!case_selected(name)) return;
     $display("case %s: kind %0d", name, kind);
     case_errors = 0;
     @(negedge clk);
@@ -448,6 +571,38 @@ module rtm_iter_tb_run #(
     end
     if (case_errors != 0) $display("  port active in an idle pass");
     report(name, case_errors);
+  endtask
+
+  // Run the stripe and wide bypass cases of the short chain
+  task automatic run_stripe_cases();
+    int core;
+    int wide;
+    core = CHAIN_W - 2 * STAGES;
+    wide = 4 * core + 5;
+
+    // Start a level from du = 0, then solve one from memory
+    run_striped_level("stripe_du_zero", 1'b1, wide, 7, DU_ZERO, G_TYPICAL, 31, 100, 100);
+    run_striped_level("stripe_du_read", 1'b0, wide, 9, DU_SMALL, G_FLAT, 32, 100, 100);
+
+    // Leave a last stripe of one core column, and stall both sides
+    run_striped_level("stripe_last_narrow", 1'b0, 3 * core + 1, 6, DU_FULL, G_STEEP, 33, 60, 60);
+    run_striped_level("stripe_random_stalls", 1'b0, 2 * core + 11, 8, DU_SMALL, G_EXPONENTS, 34, 45,
+                      55);
+    run_striped_level("stripe_exact_multiple", 1'b1, 2 * core, 5, DU_ZERO, G_FLAT, 35, 100, 70);
+
+    // Pass a level wider than the chain through the bypass
+    run_pass("grad_wide", int'(RTM_PASS_GRAD), 0, 0, wide, 6, DU_FULL, G_TYPICAL, 36, 70, 70, 0, 0,
+             0);
+    run_pass("prop_wide", int'(RTM_PASS_PROP), 0, 1, wide, 6, DU_FULL, G_TYPICAL, 37, 70, 70, 0, 0,
+             0);
+    run_pass("prop_wide_no_g", int'(RTM_PASS_PROP), 0, 0, wide, 5, DU_SMALL, G_TYPICAL, 38, 100,
+             100, 0, 0, 0);
+
+    // Solve unstriped right after a wide bypass
+    run_pass("solve_after_wide", int'(RTM_PASS_SOLVE), 0, 0, CHAIN_W, 6, DU_SMALL, G_TYPICAL, 39,
+             100, 100, 1, 1, 0);
+    run_pass("grad_full_line", int'(RTM_PASS_GRAD), 0, 0, CHAIN_W, 4, DU_SMALL, G_RANDOM, 40, 100,
+             100, 0, 0, 0);
   endtask
 
   initial begin
@@ -486,6 +641,20 @@ module rtm_iter_tb_run #(
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    if (STRIPES) begin
+      run_stripe_cases();
+    end else begin
+      run_chain_cases(line, narrow, long_rows, carry_rows);
+    end
+
+    $display("STAGES %0d, CHAIN_W %0d: %0d cases passed, %0d failed", STAGES, CHAIN_W, passed,
+             failed);
+    done = 1'b1;
+  end
+
+  // Run the cases of a chain at its full size
+  task automatic run_chain_cases(input int line, input int narrow, input int long_rows,
+                                 input int carry_rows);
     // Check sizes with every stage tapped
     run_pass("min_4x4", int'(RTM_PASS_SOLVE), 0, 0, 4, 4, DU_SMALL, G_TYPICAL, 1, 100, 100, 1, 1,
              0);
@@ -551,7 +720,7 @@ module rtm_iter_tb_run #(
     // Push the change sum past 32 bits
     run_pass("large_change_sum", int'(RTM_PASS_SOLVE), 0, 0, line, carry_rows, DU_FULL, G_STEEP, 21,
              100, 100, 0, 1, 0);
-    if (iter_expect_sum() < 64'h1_0000_0000) begin
+    if (case_selected("large_change_sum") && iter_expect_sum() < 64'h1_0000_0000) begin
       failed++;
       $display("FAIL large_change_sum_coverage (sum %0d stays below 2^32)", iter_expect_sum());
     end
@@ -559,10 +728,6 @@ module rtm_iter_tb_run #(
     // Measure the rate over a long frame
     run_pass("rate", int'(RTM_PASS_SOLVE), 0, 0, line, long_rows, DU_SMALL, G_TYPICAL, 19, 100, 100,
              0, 1, 1);
-
-    $display("STAGES %0d, CHAIN_W %0d: %0d cases passed, %0d failed", STAGES, CHAIN_W, passed,
-             failed);
-    done = 1'b1;
-  end
+  endtask
 
 endmodule

@@ -1,4 +1,4 @@
-# Solver chain unit test: one build holding the chain at four sizes
+# Solver chain unit test: one build holding the chain at five sizes
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -13,8 +13,9 @@ ITER_OUT := $(BUILD)/unit-iter
 ITER_BIN := $(ITER_OUT)/Vrtm_iter_tb
 ITER_SEED ?= 1
 ITER_TIMEOUT ?= 300
+ITER_CASES ?=
 
-ITER_TB := dv/unit/iter/rtm_iter_tb_run.sv dv/unit/iter/rtm_iter_tb.sv
+ITER_TB := dv/unit/iter/rtm_iter_tb_cases.sv dv/unit/iter/rtm_iter_tb_run.sv dv/unit/iter/rtm_iter_tb.sv
 ITER_DPI := dv/unit/iter/iter_dpi.cpp
 ITER_DEPS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
   rtl/rtm_defs.vh rtl/iter/files.f rtl/iter/sva.f $(wildcard rtl/iter/*.v rtl/iter/*.sv) \
@@ -42,7 +43,8 @@ $(ITER_BIN): $(ITER_DEPS)
 test-iter: $(ITER_BIN)
 	@echo "test-iter: running"
 	@log=$(ITER_OUT)/run.log; \
-	timeout $(ITER_TIMEOUT) $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) 2>&1 \
+	timeout $(ITER_TIMEOUT) $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) \
+	  $(if $(strip $(ITER_CASES)),+CASES=$(ITER_CASES)) 2>&1 \
 	  | tee $$log | grep -v -E '^(- |\[)' || true; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
 	if [ -z "$$summary" ]; then \

@@ -118,7 +118,7 @@ module rtm_post #(
       median_start_reg <= 1'b0;
       if (pass_start) begin
         pyr_reg          <= (kind == RTM_PASS_PYR);
-        g_out_reg        <= (kind == RTM_PASS_SOLVE0);
+        g_out_reg        <= (kind == RTM_PASS_SOLVE0) | (kind == RTM_PASS_GRAD);
         du_out_reg       <= (kind == RTM_PASS_SOLVE0) | (kind == RTM_PASS_SOLVE);
         f1_out_reg       <= kind_flow & ~level_one;
         f2_out_reg       <= kind_flow & level_one;

@@ -10,7 +10,7 @@ module rtm_post_sva #(
     input wire                     clk,
     input wire                     rst_n,
     input wire                     clear,
-    // Only the pass kind and size are read here
+    // Only the pass kind, size and stripe width are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [       PCFG_W-1:0] pcfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,14 +33,20 @@ module rtm_post_sva #(
     input wire [       WRITES-1:0] m_wr_eof
 );
 
-  localparam integer DIM_W = 12;
-  localparam integer WIDTH_LSB = 6;
-  localparam integer HEIGHT_LSB = 18;
-  localparam [2:0] KIND_PYR = 3'd0;
+  // Shared definitions hold many constants this checker does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  wire [DIM_W-1:0] width = pcfg[WIDTH_LSB+:DIM_W];
-  wire [DIM_W-1:0] height = pcfg[HEIGHT_LSB+:DIM_W];
-  wire             pyr_kind = (pcfg[2:0] == KIND_PYR);
+  localparam integer DIM_W = RTM_DIM_W;
+
+  wire [2:0] kind = pcfg[RTM_PCFG_KIND_LSB+:3];
+  wire striped = pcfg[RTM_PCFG_STRIPED_BIT];
+  wire [DIM_W-1:0] height = pcfg[RTM_PCFG_HEIGHT_LSB+:DIM_W];
+  wire pyr_kind = (kind == RTM_PASS_PYR);
+
+  // Count the core columns of a striped pass, the whole width otherwise
+  wire [DIM_W-1:0] width = striped ? pcfg[RTM_PCFG_SW_LSB+:DIM_W] : pcfg[RTM_PCFG_WIDTH_LSB+:DIM_W];
 
   // Count beats of a row from pixels and pixels per beat
   function automatic [DIM_W-1:0] beats;
@@ -139,6 +145,15 @@ module rtm_post_sva #(
       !pyr_reg |-> s_lvl_ready == {LEVELS{1'b0}});
   a_modes_apart :
   assert property (@(posedge clk) disable iff (!rst_n || clear) !(pyr_reg && rec_mode));
+
+  // Write G alone in GRAD and du alone in a striped SOLVE
+  a_grad_wr0_only :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      kind == RTM_PASS_GRAD && !pyr_reg |-> m_wr_valid[WRITES-1:1] == {(WRITES - 1) {1'b0}});
+  a_stripe_wr1_only :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      kind == RTM_PASS_SOLVE && striped && !pyr_reg |-> !m_wr_valid[0] && !m_wr_valid[2] &&
+      !m_wr_valid[3]);
 
 endmodule
 

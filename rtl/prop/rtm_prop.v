@@ -117,10 +117,10 @@ module rtm_prop #(
       mode_reg <= MODE_IDLE;
     end else if (pass_start) begin
       case (pcfg[RTM_PCFG_KIND_LSB+:3])
-        RTM_PASS_SOLVE0, RTM_PASS_SOLVE: mode_reg <= MODE_FWD;
-        RTM_PASS_FINAL, RTM_PASS_PROP:   mode_reg <= MODE_JOIN;
-        RTM_PASS_ZERO:                   mode_reg <= MODE_ZERO;
-        default:                         mode_reg <= MODE_IDLE;
+        RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_GRAD: mode_reg <= MODE_FWD;
+        RTM_PASS_FINAL, RTM_PASS_PROP:                  mode_reg <= MODE_JOIN;
+        RTM_PASS_ZERO:                                  mode_reg <= MODE_ZERO;
+        default:                                        mode_reg <= MODE_IDLE;
       endcase
     end
   end

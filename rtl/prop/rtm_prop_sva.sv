@@ -9,7 +9,8 @@ module rtm_prop_sva #(
     input wire              clk,
     input wire              rst_n,
     input wire              clear,
-    // Only the pass size is read here
+    input wire              pass_start,
+    // Only the pass kind, size and stripe width are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [PCFG_W-1:0] pcfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,14 +32,23 @@ module rtm_prop_sva #(
     input wire              m_rec_eof
 );
 
-  localparam [1:0] MODE_IDLE = 2'd0;
-  localparam [1:0] MODE_JOIN = 2'd2;
-  localparam integer DIM_W = 12;
-  localparam integer WIDTH_LSB = 6;
-  localparam integer HEIGHT_LSB = 18;
+  // Shared definitions hold many constants this checker does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  wire [DIM_W-1:0] width = pcfg[WIDTH_LSB+:DIM_W];
-  wire [DIM_W-1:0] height = pcfg[HEIGHT_LSB+:DIM_W];
+  localparam [1:0] MODE_IDLE = 2'd0;
+  localparam [1:0] MODE_FWD = 2'd1;
+  localparam [1:0] MODE_JOIN = 2'd2;
+  localparam integer DIM_W = RTM_DIM_W;
+
+  wire [2:0] kind = pcfg[RTM_PCFG_KIND_LSB+:3];
+  wire striped = pcfg[RTM_PCFG_STRIPED_BIT];
+  wire [DIM_W-1:0] width = pcfg[RTM_PCFG_WIDTH_LSB+:DIM_W];
+  wire [DIM_W-1:0] height = pcfg[RTM_PCFG_HEIGHT_LSB+:DIM_W];
+
+  // Count the core columns of a striped pass, the whole width otherwise
+  wire [DIM_W-1:0] row_items = striped ? pcfg[RTM_PCFG_SW_LSB+:DIM_W] : width;
 
   // Check the protocol on every port
   rtm_stream_sva #(
@@ -54,7 +64,7 @@ module rtm_prop_sva #(
       .data     (s_rec_data),
       .eol      (s_rec_eol),
       .eof      (s_rec_eof),
-      .row_items(width),
+      .row_items(row_items),
       .rows     (height)
   );
 
@@ -88,7 +98,7 @@ module rtm_prop_sva #(
       .data     (m_rec_data),
       .eol      (m_rec_eol),
       .eof      (m_rec_eof),
-      .row_items(width),
+      .row_items(row_items),
       .rows     (height)
   );
 
@@ -100,6 +110,15 @@ module rtm_prop_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       mode_reg == MODE_JOIN && s_rec_valid && s_rec_ready |-> s_up_eol == s_rec_eol
           && s_up_eof == s_rec_eof);
+
+  // Forward records in the solve kinds and GRAD, and stripe SOLVE alone
+  a_forward_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pass_start && (kind == RTM_PASS_GRAD || kind == RTM_PASS_SOLVE0 || kind == RTM_PASS_SOLVE)
+      |=> mode_reg == MODE_FWD);
+  a_stripe_solve :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pass_start && striped |-> kind == RTM_PASS_SOLVE);
 
   // Take nothing while idle
   a_idle :
@@ -117,6 +136,7 @@ bind rtm_prop rtm_prop_sva #(
     .clk        (clk),
     .rst_n      (rst_n),
     .clear      (clear),
+    .pass_start (pass_start),
     .pcfg       (pcfg),
     .mode_reg   (mode_reg),
     .s_rec_valid(s_rec_valid),

@@ -39,6 +39,10 @@ module tb_post #(
   localparam bit [2:0] KIND_PROP = 3'd4;
   localparam bit [2:0] KIND_ZERO = 3'd5;
   localparam bit [2:0] KIND_GRAD = 3'd6;
+  localparam bit [2:0] KIND_UNUSED = 3'd7;
+
+  // Columns of a stripe's read window either side of its core
+  localparam int HALO = 8;
 
   typedef bit [BEAT_W+1:0] beat_t;  // eof, eol, data
 
@@ -82,8 +86,8 @@ module tb_post #(
   // Stimulus and expected beats of the current case
   bit     [          95:0] rec_q               [  $];
   bit     [          31:0] up_q                [  $];
-  beat_t                   lvl_q               [NCH] [$];
-  beat_t                   exp_q               [NCH] [$];
+  beat_t                   lvl_q               [NCH]    [$];
+  beat_t                   exp_q               [NCH]    [$];
   int                      stall_pct = 0;
   int                      gap_pct = 0;
   int                      width = 0;
@@ -96,6 +100,37 @@ module tb_post #(
   longint                  cycle;
   int                      rec_stalls;
   bit                      count_stalls = 1'b0;
+  string                   wanted              [  $];
+  bit                      seen                [string];
+
+  // Read the case names of +CASES=a,b, none to run every case
+  function automatic void parse_cases();
+    string list;
+    string name;
+    if (!$value$plusargs("CASES=%s", list)) return;
+    name = "";
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] == ",") begin
+        if (name.len() != 0) wanted.push_back(name);
+        name = "";
+      end else begin
+        name = {name, string'(list[i])};
+      end
+    end
+    if (name.len() != 0) wanted.push_back(name);
+  endfunction
+
+  // Tell whether a case runs and remember the names that matched
+  function automatic bit case_selected(string name);
+    if (wanted.size() == 0) return 1'b1;
+    foreach (wanted[i]) begin
+      if (wanted[i] == name) begin
+        seen[name] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   always #1 clk = ~clk;
 
@@ -314,7 +349,8 @@ module tb_post #(
 
   // Drive one pass and check every write beat
   task automatic run_case(string name, bit [2:0] kind, bit level_one, int w, int h, int gaps,
-                          int stalls, int small_pct, int small_range, int gain, bit measure = 1'b0);
+                          int stalls, int small_pct, int small_range, int gain, bit measure = 1'b0,
+                          bit striped = 1'b0);
     bit [63:0] g_plane[$];
     bit [63:0] du_plane[$];
     bit [63:0] f_plane[$];
@@ -326,7 +362,10 @@ module tb_post #(
     bit uses_rec;
     bit uses_up;
     bit flow_kind;
+    string note;
 
+    if (!case_selected(name)) return;
+    note = striped ? ", striped" : "";
     width = w;
     height = h;
     gap_pct = gaps;
@@ -334,10 +373,10 @@ module tb_post #(
     errors_before = errors();
     flow_kind = (kind == KIND_FINAL) || (kind == KIND_PROP) || (kind == KIND_ZERO);
     uses_rec = (kind == KIND_SOLVE0) || (kind == KIND_SOLVE) || (kind == KIND_FINAL) ||
-               (kind == KIND_PROP);
+               (kind == KIND_PROP) || (kind == KIND_GRAD);
     uses_up = flow_kind;
-    $display("case %s: kind %0d level_one %0d size %0dx%0d gaps %0d%% stalls %0d%%", name, kind,
-             level_one, w, h, gaps, stalls);
+    $display("case %s: kind %0d level_one %0d size %0dx%0d gaps %0d%% stalls %0d%%%s", name, kind,
+             level_one, w, h, gaps, stalls, note);
 
     // Stimulus and model values
     if (flow_kind && level_one && POST_EN != 0) post_model_median_size(w, h);
@@ -358,6 +397,7 @@ module tb_post #(
         du = '0;
         g  = '0;
       end
+      if (kind == KIND_GRAD) du = '0;
       if (uses_rec) rec_q.push_back({g, du});
       if (uses_up) up_q.push_back(up);
       f = flow_kind ? post_model_prop(up, du) : du;
@@ -381,6 +421,7 @@ module tb_post #(
         expect_plane(1, 32, du_plane);
       end
       KIND_SOLVE: expect_plane(1, 32, du_plane);
+      KIND_GRAD: expect_plane(0, 64, g_plane);
       KIND_FINAL, KIND_PROP, KIND_ZERO: begin
         if (!level_one) expect_plane(1, 32, f_plane);
         else if (POST_EN != 0) begin
@@ -400,6 +441,16 @@ module tb_post #(
     pcfg[32:30] = 3'd4;
     pcfg[35] = level_one;
     pcfg[142:127] = 16'(gain);
+
+    // Widen the pass by a halo each side and keep w core columns
+    if (striped) begin
+      pcfg[17:6] = 12'(w + 2 * HALO);
+      pcfg[143] = 1'b1;
+      pcfg[155:144] = 12'(w);
+      pcfg[167:156] = 12'(w);
+      pcfg[179:168] = 12'(HALO);
+      pcfg[191:180] = 12'(HALO + w - 1);
+    end
     @(negedge clk);
     pass_start = 1'b1;
     @(negedge clk);
@@ -494,6 +545,7 @@ module tb_post #(
     int errors_before;
     longint limit;
     bit timeout;
+    if (!case_selected(name)) return;
     errors_before = errors();
     gap_pct = gaps;
     stall_pct = stalls;
@@ -549,6 +601,7 @@ module tb_post #(
 
   // Abandon a pass halfway, clear, and expect a clean next pass
   task automatic run_clear_midway(int w, int h, bit use_reset = 1'b0);
+    if (!case_selected(use_reset ? "reset_midway" : "clear_midway")) return;
     $display("case %s_midway: FINAL level_one size %0dx%0d cut halfway",
              use_reset ? "reset" : "clear", w, h);
     pcfg = '0;
@@ -583,6 +636,7 @@ module tb_post #(
   task automatic run_idle(string name, bit [2:0] kind);
     int errors_before;
     int taken;
+    if (!case_selected(name)) return;
     errors_before = errors();
     taken = 0;
     $display("case %s: kind %0d offered records", name, kind);
@@ -617,6 +671,7 @@ module tb_post #(
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    parse_cases();
     void'($urandom(seed));
     tb_errors = 0;
     for (int ch = 0; ch < NCH; ch++) begin
@@ -649,12 +704,12 @@ module tb_post #(
     run_case("final_l1_gain", KIND_FINAL, 1'b1, 20, 5, 0, 0, 60, 1000, 65535);
     run_case("final_l1_gain_zero", KIND_FINAL, 1'b1, 20, 3, 0, 0, 60, 1000, 0);
     run_case("final_l1_rate", KIND_FINAL, 1'b1, 96, 12, 0, 0, 80, 64, 2048, 1'b1);
-    if (rec_stalls > 16) begin
+    if (case_selected("final_l1_rate") && rec_stalls > 16) begin
       $display("ERROR: %0d input stall cycles at full rate, at most 16 expected", rec_stalls);
       failed++;
     end
     run_case("solve0_rate", KIND_SOLVE0, 1'b0, 96, 12, 0, 0, 50, 200, 2048, 1'b1);
-    if (rec_stalls > 16) begin
+    if (case_selected("solve0_rate") && rec_stalls > 16) begin
       $display("ERROR: %0d input stall cycles at full rate, at most 16 expected", rec_stalls);
       failed++;
     end
@@ -666,9 +721,25 @@ module tb_post #(
     run_case("solve0_after_reset", KIND_SOLVE0, 1'b0, 21, 6, 0, 0, 50, 200, 2048);
     run_clear_midway(40, 10, 1'b1);
     run_case("final_l1_after_reset", KIND_FINAL, 1'b1, 19, 7, 0, 0, 80, 64, 2048);
-    run_idle("grad_kind_idle", KIND_GRAD);
+    run_idle("unused_kind_idle", KIND_UNUSED);
     run_idle("pyr_kind_records", KIND_PYR);
 
+    // Write G alone in GRAD, at the full line too
+    run_case("grad", KIND_GRAD, 1'b0, 29, 6, 20, 30, 50, 200, 2048);
+    run_case("grad_full_line", KIND_GRAD, 1'b0, LINE_W, 3, 10, 20, 50, 200, 2048);
+    run_case("grad_level_one", KIND_GRAD, 1'b1, 17, 4, 0, 0, 50, 200, 2048);
+
+    // Write sw core columns a row on WR1 in a striped SOLVE
+    run_case("stripe_solve", KIND_SOLVE, 1'b0, 24, 7, 20, 30, 50, 200, 2048, 1'b0, 1'b1);
+    run_case("stripe_solve_one_column", KIND_SOLVE, 1'b0, 1, 5, 20, 20, 50, 200, 2048, 1'b0, 1'b1);
+    run_case("stripe_solve_odd", KIND_SOLVE, 1'b0, 13, 4, 0, 0, 50, 200, 2048, 1'b0, 1'b1);
+
+    foreach (wanted[i]) begin
+      if (!seen.exists(wanted[i])) begin
+        $display("ERROR: no case is named %s", wanted[i]);
+        failed++;
+      end
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

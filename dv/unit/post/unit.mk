@@ -5,6 +5,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 POST_SEED ?= 1
+POST_CASES ?=
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/post/unit.mk)
@@ -40,7 +41,7 @@ test-post: $(addprefix $(POST_DIR)/,$(addsuffix /Vtb_post,$(POST_BUILDS)))
 	for name in $(POST_BUILDS); do \
 	  echo "test-post: $$name started"; \
 	  if timeout 600 $(POST_DIR)/$$name/Vtb_post +SEED=$(POST_SEED) +verilator+rand+reset+2 \
-	      +verilator+seed+$(POST_SEED) 2>&1 | tee $(POST_DIR)/$$name.log; then :; fi; \
+	      +verilator+seed+$(POST_SEED) $(if $(strip $(POST_CASES)),+CASES=$(POST_CASES)) 2>&1 | tee $(POST_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(POST_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(POST_DIR)/$$name.log; then \
 	    echo "test-post: $$name did not finish cleanly"; fail=$$((fail + 1)); \

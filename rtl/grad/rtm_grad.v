@@ -257,7 +257,8 @@ module rtm_grad #(
       height_reg <= {DIM_W{1'b0}};
       start_reg  <= 1'b0;
     end else begin
-      start_reg <= pass_start && (pcfg[RTM_PCFG_KIND_LSB+:3] == RTM_PASS_SOLVE0);
+      start_reg <= pass_start && ((pcfg[RTM_PCFG_KIND_LSB+:3] == RTM_PASS_SOLVE0) ||
+                                  (pcfg[RTM_PCFG_KIND_LSB+:3] == RTM_PASS_GRAD));
       if (pass_start) begin
         tri_reg    <= pcfg[RTM_PCFG_TRI_BIT];
         p0_reg     <= pcfg[RTM_PCFG_P0_LSB+:16];

@@ -77,7 +77,7 @@ module rtm_warp #(
   wire [DIM_W-1:0] cfg_height = pcfg[RTM_PCFG_HEIGHT_LSB+:DIM_W];
   wire cfg_tri = pcfg[RTM_PCFG_TRI_BIT] && (TRI_EN != 0);
   wire cfg_coarsest = pcfg[RTM_PCFG_COARSEST_BIT];
-  wire cfg_solve0 = (cfg_kind == RTM_PASS_SOLVE0);
+  wire cfg_sample = (cfg_kind == RTM_PASS_SOLVE0) || (cfg_kind == RTM_PASS_GRAD);
   wire               cfg_up_only = (cfg_kind == RTM_PASS_FINAL) || (cfg_kind == RTM_PASS_PROP) ||
                                    (cfg_kind == RTM_PASS_ZERO);
 
@@ -140,7 +140,7 @@ module rtm_warp #(
       width_max_reg  <= {DIM_W{1'b0}};
       height_max_reg <= {DIM_W{1'b0}};
     end else if (pass_start) begin
-      solve_reg      <= cfg_solve0;
+      solve_reg      <= cfg_sample;
       up_only_reg    <= cfg_up_only;
       tri_reg        <= cfg_tri;
       width_max_reg  <= cfg_width - 1'b1;
@@ -156,7 +156,7 @@ module rtm_warp #(
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
-      .start       (pass_start && (cfg_solve0 || cfg_up_only)),
+      .start       (pass_start && (cfg_sample || cfg_up_only)),
       .cfg_coarsest(cfg_coarsest),
       .cfg_width   (cfg_width),
       .cfg_height  (cfg_height),
@@ -212,7 +212,7 @@ module rtm_warp #(
       .rst_n       (rst_n),
       .clear       (clear),
       .start       (pass_start),
-      .cfg_enable  (cfg_solve0),
+      .cfg_enable  (cfg_sample),
       .cfg_width   (cfg_width),
       .cfg_height  (cfg_height),
       .s_beat_valid(s_ip_valid),
@@ -254,7 +254,7 @@ module rtm_warp #(
           .rst_n       (rst_n),
           .clear       (clear),
           .start       (pass_start),
-          .cfg_enable  (cfg_solve0 && cfg_tri),
+          .cfg_enable  (cfg_sample && cfg_tri),
           .cfg_width   (cfg_width),
           .cfg_height  (cfg_height),
           .s_beat_valid(s_im_valid),
@@ -329,7 +329,7 @@ module rtm_warp #(
       y_reg            <= {DIM_W{1'b0}};
       slot_reg         <= {SLOT_W{1'b0}};
     end else if (pass_start) begin
-      issue_active_reg <= cfg_solve0;
+      issue_active_reg <= cfg_sample;
       x_reg            <= {DIM_W{1'b0}};
       y_reg            <= {DIM_W{1'b0}};
       slot_reg         <= {SLOT_W{1'b0}};

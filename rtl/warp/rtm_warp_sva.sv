@@ -13,7 +13,7 @@ module rtm_warp_sva #(
 
     input wire             pass_start,
     input wire [DIM_W-1:0] cfg_width,
-    input wire             cfg_solve0,
+    input wire             cfg_sample,
     input wire             cfg_up_only,
     input wire             solve_reg,
     input wire             up_only_reg,
@@ -172,7 +172,7 @@ module rtm_warp_sva #(
   // Fit every level row into the line buffers
   a_width_fits :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      pass_start && (cfg_solve0 || cfg_up_only) |-> cfg_width <= LINE_W[DIM_W-1:0] &&
+      pass_start && (cfg_sample || cfg_up_only) |-> cfg_width <= LINE_W[DIM_W-1:0] &&
       cfg_width >= DIM_W'(4));
 
   // Read nothing outside the passes that use each stream
@@ -221,7 +221,7 @@ bind rtm_warp rtm_warp_sva #(
     .clear         (clear),
     .pass_start    (pass_start),
     .cfg_width     (cfg_width),
-    .cfg_solve0    (cfg_solve0),
+    .cfg_sample    (cfg_sample),
     .cfg_up_only   (cfg_up_only),
     .solve_reg     (solve_reg),
     .up_only_reg   (up_only_reg),

@@ -35,6 +35,7 @@ module tb_grad #(
   localparam bit [2:0] KIND_PYR = 3'd0;
   localparam bit [2:0] KIND_SOLVE0 = 3'd1;
   localparam bit [2:0] KIND_SOLVE = 3'd2;
+  localparam bit [2:0] KIND_GRAD = 3'd6;
 
   // Image patterns
   localparam int PATTERN_RANDOM = 0;
@@ -42,7 +43,40 @@ module tb_grad #(
   localparam int PATTERN_CHECKER = 2;
   localparam int PATTERN_RAMP = 3;
 
-  bit                  clk;
+  bit    clk;
+
+  // Names given in +CASES=a,b, empty to run every case
+  string wanted[$];
+  bit    seen  [string];
+
+  // Split the plusarg
+  function automatic void parse_cases();
+    string list;
+    string name;
+    if (!$value$plusargs("CASES=%s", list)) return;
+    name = "";
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] == ",") begin
+        if (name.len() != 0) wanted.push_back(name);
+        name = "";
+      end else begin
+        name = {name, string'(list[i])};
+      end
+    end
+    if (name.len() != 0) wanted.push_back(name);
+  endfunction
+
+  // Tell whether a case runs and remember the names that matched
+  function automatic bit case_selected(string name);
+    if (wanted.size() == 0) return 1'b1;
+    foreach (wanted[i]) begin
+      if (wanted[i] == name) begin
+        seen[name] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
   logic                rst_n;
   logic                clear;
   logic                pass_start;
@@ -248,13 +282,15 @@ module tb_grad #(
     pass_start = 1'b0;
   endtask
 
-  // Run one SOLVE0 pass and check every record
+  // Run one SOLVE0 or GRAD pass and check every record
   task automatic run_case(string name, int w, int h, bit three, int pattern, int p0, int p1, int d1,
-                          int alpha2, int gaps, int stalls, bit measure = 1'b0);
+                          int alpha2, int gaps, int stalls, bit measure = 1'b0,
+                          bit [2:0] kind = KIND_SOLVE0);
     int errors_before;
     longint limit;
     bit timeout;
     bit [15:0] base[3];
+    if (!case_selected(name)) return;
     errors_before = errors();
     width = w;
     height = h;
@@ -298,7 +334,7 @@ module tb_grad #(
       end
     end
 
-    start_pass(KIND_SOLVE0, w, h, three, p0, p1, d1, alpha2);
+    start_pass(kind, w, h, three, p0, p1, d1, alpha2);
     checking = 1'b1;
     count_stalls = measure;
     limit = cycle + 64 * longint'(w * h) + 64 * w + 4000;
@@ -367,6 +403,7 @@ module tb_grad #(
   task automatic run_idle(string name, bit [2:0] kind);
     int errors_before;
     int taken;
+    if (!case_selected(name)) return;
     errors_before = errors();
     taken = 0;
     $display("case %s: kind %0d offered tuples", name, kind);
@@ -392,6 +429,7 @@ module tb_grad #(
 
   // Abandon a pass halfway and clear
   task automatic run_clear_midway(int w, int h, bit use_reset = 1'b0);
+    if (!case_selected(use_reset ? "reset_midway" : "clear_midway")) return;
     $display("case %s_midway: %0dx%0d cut halfway", use_reset ? "reset" : "clear", w, h);
     width = w;
     height = h;
@@ -409,6 +447,7 @@ module tb_grad #(
   // Sweep every mantissa, then random denominators, through the reciprocal
   task automatic run_recip_sweep(int randoms);
     int errors_before;
+    if (!case_selected("recip_sweep")) return;
     errors_before = errors();
     $display("case recip_sweep: alpha2 32768 to 65535 with zero gradients, %0d random", randoms);
     recip_en = 1'b1;
@@ -450,6 +489,7 @@ module tb_grad #(
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    parse_cases();
     void'($urandom(seed));
     $display("tb_grad: LINE_W %0d seed %0d", LINE_W, seed);
     rst_n = 1'b0;
@@ -503,6 +543,20 @@ module tb_grad #(
     run_clear_midway(30, 8, 1'b1);
     run_case("after_reset", 29, 7, 1'b1, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 0, 0);
 
+    // Compute in GRAD exactly as in SOLVE0
+    run_case("grad_two_frame", 37, 13, 1'b0, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 20, 20, 1'b0,
+             KIND_GRAD);
+    run_case("grad_three_frame", 31, 9, 1'b1, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 20, 20, 1'b0,
+             KIND_GRAD);
+    run_case("grad_full_line", LINE_W, 3, 1'b1, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 10, 20,
+             1'b0, KIND_GRAD);
+
+    foreach (wanted[i]) begin
+      if (!seen.exists(wanted[i])) begin
+        $display("ERROR: no case is named %s", wanted[i]);
+        failed++;
+      end
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

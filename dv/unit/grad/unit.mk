@@ -4,6 +4,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 GRAD_SEED ?= 1
+GRAD_CASES ?=
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/grad/unit.mk)
@@ -38,7 +39,7 @@ test-grad: $(addprefix $(GRAD_DIR)/,$(addsuffix /Vtb_grad,$(GRAD_BUILDS)))
 	for name in $(GRAD_BUILDS); do \
 	  echo "test-grad: $$name started"; \
 	  if timeout 600 $(GRAD_DIR)/$$name/Vtb_grad +SEED=$(GRAD_SEED) +verilator+rand+reset+2 \
-	      +verilator+seed+$(GRAD_SEED) 2>&1 | tee $(GRAD_DIR)/$$name.log; then :; fi; \
+	      +verilator+seed+$(GRAD_SEED) $(if $(strip $(GRAD_CASES)),+CASES=$(GRAD_CASES)) 2>&1 | tee $(GRAD_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GRAD_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(GRAD_DIR)/$$name.log; then \
 	    echo "test-grad: $$name did not finish cleanly"; fail=$$((fail + 1)); \

@@ -144,6 +144,44 @@ module rtm_warp_tb #(
   int passed = 0;
   int failed = 0;
 
+  // Names of +CASES=a,b, with an underscore for each space of a case name
+  string wanted[$];
+  bit seen[string];
+
+  // Split the plusarg
+  function automatic void parse_cases();
+    string list;
+    string name;
+    if (!$value$plusargs("CASES=%s", list)) return;
+    name = "";
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] == ",") begin
+        if (name.len() != 0) wanted.push_back(name);
+        name = "";
+      end else begin
+        name = {name, string'(list[i])};
+      end
+    end
+    if (name.len() != 0) wanted.push_back(name);
+  endfunction
+
+  // Tell whether a case runs and remember the names that matched
+  function automatic bit case_selected(input string name);
+    string key;
+    if (wanted.size() == 0) return 1'b1;
+    key = name;
+    for (int i = 0; i < key.len(); i++) begin
+      if (key[i] == " ") key[i] = "_";
+    end
+    foreach (wanted[i]) begin
+      if (wanted[i] == key) begin
+        seen[key] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Count cycles and drive output ready at random
   initial begin
     m_luma_ready = 1'b0;
@@ -306,8 +344,9 @@ module rtm_warp_tb #(
     int total = w * h;
     int limit = 40 * total + 20000;
     int start_cycle;
-    bit is_solve = (kind == RTM_PASS_SOLVE0);
+    bit is_solve = (kind == RTM_PASS_SOLVE0) || (kind == RTM_PASS_GRAD);
     bit is_up_only = (kind == RTM_PASS_FINAL) || (kind == RTM_PASS_PROP) || (kind == RTM_PASS_ZERO);
+    if (!case_selected(name)) return;
     $display("warp: %s started (%0d x %0d)", name, w, h);
     case_w = w;
     case_h = h;
@@ -447,6 +486,7 @@ module rtm_warp_tb #(
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+    parse_cases();
 
     if (TRI_EN != 0) begin
       run_case("zero flow", RTM_PASS_SOLVE0, 64, 40, 0, 0, FLOW_ZERO, 0, 0, seed++, 100, 100, 100,
@@ -513,6 +553,14 @@ module rtm_warp_tb #(
                seed++, 100, 100, 100, 100, 100, 0, 1, 0);
       run_case("steady upsampling rate", RTM_PASS_ZERO, wide, 40, 0, 0, FLOW_SMOOTH, 50 * PX,
                50 * PX, seed++, 100, 100, 100, 100, 100, 0, 1, 0);
+
+      // Warp in GRAD as in SOLVE0, against the same model output
+      run_case("grad pass warps as solve0", RTM_PASS_GRAD, 121, 70, 1, 0, FLOW_SMOOTH, 25 * PX,
+               22 * PX, seed++, 80, 80, 80, 80, 80, 1, 0, 0);
+      run_case("grad pass at the full line", RTM_PASS_GRAD, wide, 40, 0, 0, FLOW_CONST, -100 * PX,
+               -16 * PX, seed++, 90, 90, 90, 90, 70, 0, 0, 0);
+      run_case("grad pass at the coarsest level", RTM_PASS_GRAD, 60, 34, 1, 1, FLOW_RANDOM, 0, 0,
+               seed++, 80, 80, 80, 80, 80, 0, 0, 0);
     end else begin
       run_case("two frames, no second cache", RTM_PASS_SOLVE0, 100, 60, 0, 0, FLOW_SMOOTH, 10 * PX,
                10 * PX, seed++, 80, 80, 80, 80, 80, 0, 0, 0);
@@ -528,8 +576,16 @@ module rtm_warp_tb #(
                seed++, 100, 100, 100, 100, 100, 0, 1, 0);
       run_case("steady upsampling rate", RTM_PASS_FINAL, wide, 40, 0, 0, FLOW_SMOOTH, 50 * PX,
                50 * PX, seed++, 100, 100, 100, 100, 100, 0, 1, 0);
+      run_case("grad pass warps as solve0", RTM_PASS_GRAD, wide - 1, 60, 0, 0, FLOW_RANDOM, 0, 0,
+               seed++, 80, 80, 80, 80, 80, 1, 0, 0);
     end
 
+    foreach (wanted[i]) begin
+      if (!seen.exists(wanted[i])) begin
+        $display("ERROR: no case is named %s", wanted[i]);
+        failed++;
+      end
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -12,6 +12,7 @@ endif
 WARP_DIR := $(BUILD)/unit-warp
 WARP_SEED ?= 1
 WARP_TIMEOUT ?= 600
+WARP_CASES ?=
 WARP_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_unpack.v \
   rtl/common/rtm_stream_sva.sv
 WARP_TB := dv/unit/warp/rtm_warp_tb.sv
@@ -46,7 +47,7 @@ test-warp: $(foreach b,$(WARP_BUILDS),$(WARP_DIR)/$(b)/Vrtm_warp_tb)
 	for b in $(WARP_BUILDS); do \
 	  echo "test-warp: build $$b"; \
 	  timeout $(WARP_TIMEOUT) $(WARP_DIR)/$$b/Vrtm_warp_tb +verilator+rand+reset+2 \
-	    +verilator+seed+$(WARP_SEED) 2>&1 | tee $(WARP_DIR)/$$b.log || true; \
+	    +verilator+seed+$(WARP_SEED) $(if $(strip $(WARP_CASES)),+CASES=$(WARP_CASES)) 2>&1 | tee $(WARP_DIR)/$$b.log || true; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(WARP_DIR)/$$b.log | tail -n 1); \
 	  if [ -z "$$line" ]; then \
 	    echo "test-warp: build $$b ended without a summary"; fail=$$((fail + 1)); \

@@ -1,0 +1,121 @@
+// Scratchpad
+
+module rtm_spad #(
+    parameter integer SPAD_KIB = 512
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    // read ports
+    input  wire [      5:0] s_rd_valid,
+    output wire [      5:0] s_rd_ready,
+    input  wire [ 6*14-1:0] s_rd_addr,
+    output wire [      5:0] m_rd_resp,
+    output wire [6*256-1:0] m_rd_data,
+    // write ports
+    input  wire [      3:0] s_wr_valid,
+    output wire [      3:0] s_wr_ready,
+    input  wire [ 4*14-1:0] s_wr_addr,
+    input  wire [4*256-1:0] s_wr_data
+);
+
+  // The shared header has more constants than this unit needs
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer READS = RTM_NUM_RD;
+  localparam integer WRITES = RTM_NUM_WR;
+  localparam integer REQS = RTM_NUM_CH;
+  localparam integer ADDR_W = RTM_SPAD_ADDR_W;
+  localparam integer DATA_W = RTM_AXI_DATA_W;
+  localparam integer BANKS = 4;
+  localparam integer BANK_W = 2;
+  localparam integer BEATS = SPAD_KIB * 1024 / RTM_BEAT_BYTES;
+  localparam integer DEPTH = BEATS / BANKS;
+  localparam integer ROW_W = $clog2(DEPTH);
+
+  wire [        REQS-1:0] req_valid = {s_wr_valid, s_rd_valid};
+  wire [ REQS*ADDR_W-1:0] req_addr = {s_wr_addr, s_rd_addr};
+  wire [  BANKS*REQS-1:0] bank_grant;
+  wire [ BANKS*READS-1:0] bank_reader;
+  wire [BANKS*DATA_W-1:0] bank_data;
+  reg  [        REQS-1:0] grant;
+
+  reg  [       READS-1:0] resp_reg;
+  reg  [READS*DATA_W-1:0] data_reg;
+  reg  [       READS-1:0] resp_next;
+  reg  [READS*DATA_W-1:0] data_next;
+
+  // Interleave the banks on the low beat address bits
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      rtm_spad_bank #(
+          .BANK  (b),
+          .BANK_W(BANK_W),
+          .DEPTH (DEPTH),
+          .ROW_W (ROW_W),
+          .ADDR_W(ADDR_W),
+          .DATA_W(DATA_W),
+          .READS (READS),
+          .WRITES(WRITES)
+      ) u_bank (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .req_valid(req_valid),
+          .req_addr (req_addr),
+          .wr_data  (s_wr_data),
+          .grant    (bank_grant[b*REQS+:REQS]),
+          .rd_reader(bank_reader[b*READS+:READS]),
+          .rd_data  (bank_data[b*DATA_W+:DATA_W])
+      );
+    end
+  endgenerate
+
+  // Merge the bank grants into the readies
+  integer i;
+  always @(*) begin
+    grant = {REQS{1'b0}};
+    for (i = 0; i < BANKS; i = i + 1) begin
+      grant = grant | bank_grant[i*REQS+:REQS];
+    end
+  end
+
+  assign s_rd_ready = grant[READS-1:0];
+  assign s_wr_ready = grant[REQS-1:READS];
+
+  // Route each bank read to its channel
+  integer c;
+  always @(*) begin
+    resp_next = {READS{1'b0}};
+    data_next = {READS * DATA_W{1'b0}};
+    for (c = 0; c < READS; c = c + 1) begin
+      for (i = 0; i < BANKS; i = i + 1) begin
+        resp_next[c] = resp_next[c] | bank_reader[i*READS+c];
+        data_next[c*DATA_W+:DATA_W] = data_next[c*DATA_W+:DATA_W] |
+            (bank_data[i*DATA_W+:DATA_W] & {DATA_W{bank_reader[i*READS+c]}});
+      end
+    end
+  end
+
+  // Register the responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_reg <= {READS{1'b0}};
+    end else begin
+      resp_reg <= resp_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < READS; c = c + 1) begin
+      if (resp_next[c]) begin
+        data_reg[c*DATA_W+:DATA_W] <= data_next[c*DATA_W+:DATA_W];
+      end
+    end
+  end
+
+  assign m_rd_resp = resp_reg;
+  assign m_rd_data = data_reg;
+
+endmodule

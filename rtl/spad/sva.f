@@ -1,0 +1,1 @@
+rtl/spad/rtm_spad_sva.sv

@@ -33,20 +33,23 @@ module rtm_spad_sva #(
   localparam integer FAIR_BOUND = REQS;
   localparam integer WAIT_W = 8;
 
-  wire [ REQS-1:0] valid = {s_wr_valid, s_rd_valid};
-  wire [ REQS-1:0] ready = {s_wr_ready, s_rd_ready};
+  wire [REQS-1:0] valid = {s_wr_valid, s_rd_valid};
+  wire [REQS-1:0] ready = {s_wr_ready, s_rd_ready};
   wire [READS-1:0] fire = s_rd_valid & s_rd_ready;
 
-  // Reset level at the previous edge, cleared at time zero so that the first
-  // edge is never taken as a cycle of operation
-  reg              running_reg;
+  // Reset level at the previous edge. Both start cleared, so the first edge
+  // after time zero is never taken as a second cycle of reset or of operation.
+  reg running_reg;
+  reg resetting_reg;
 
   initial begin
-    running_reg = 1'b0;
+    running_reg   = 1'b0;
+    resetting_reg = 1'b0;
   end
 
   always @(posedge clk) begin
-    running_reg <= rst_n;
+    running_reg   <= rst_n;
+    resetting_reg <= !rst_n;
   end
 
   // Track read handshakes to their response slot, dropped by reset
@@ -101,6 +104,9 @@ module rtm_spad_sva #(
   // Quiet ports in reset
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> ready == {REQS{1'b0}});
+
+  a_no_resp_in_reset :
+  assert property (@(posedge clk) !rst_n && resetting_reg |-> m_rd_resp == {READS{1'b0}});
 
   // Answer exactly the handshakes LAT cycles back, none from before a reset
   a_resp_slot :

@@ -516,7 +516,7 @@ module tb_spad #(
     int base = random_addr();
     start_case("all_ports");
     for (int port = 0; port < PORTS; port++) begin
-      for (int item = 0; item < 300; item++) begin
+      for (int item = 0; item < 1000; item++) begin
         push(port, random_gap(), base + int'($urandom_range(31, 0)), random_beat());
       end
     end
@@ -525,13 +525,13 @@ module tb_spad #(
              n_hazards, LAT);
     check(n_hazards > 0, "all_ports: reads close behind writes to the same address occur");
     for (int port = 0; port < PORTS; port++) begin
-      for (int item = 0; item < 300; item++) begin
+      for (int item = 0; item < 1000; item++) begin
         push(port, random_gap(), random_addr(), random_beat());
       end
     end
     drain();
     finish_case();
-    check(n_reads == READS * 600 && n_writes == WRITES * 600, $sformatf(
+    check(n_reads == READS * 2000 && n_writes == WRITES * 2000, $sformatf(
           "all_ports: every request completed (%0d reads, %0d writes)", n_reads, n_writes));
     $display("case all_ports: up to %0d handshakes in one cycle", max_beats);
   endtask
@@ -744,7 +744,7 @@ module tb_spad #(
     int readback_bad = 0;
     int held_rounds = 0;
     start_case("reset_mid_traffic");
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 30; round++) begin
       int base;
       int low;
       bit hold;

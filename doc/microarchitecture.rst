@@ -139,9 +139,11 @@ rtm_grad
 rtm_iter
   SOLVE0: du from zero, G from ``s_grad``, iterate. SOLVE and FINAL: du from
   ``s_du``, G from ``s_grad``, iterate. PROP: bypass, du from ``s_du``, G from
-  ``s_grad`` when g_read, otherwise G is zero. Output ``m_rec`` carries du and
-  G. ``acc_sum`` holds the change sum of the last iterating pass and
-  ``acc_valid`` is high once it is final. ZERO and PYR: idle.
+  ``s_grad`` when g_read, otherwise G is zero. GRAD: bypass, du = 0, G from
+  ``s_grad``. Output ``m_rec`` carries du and G. Every ``pass_start`` clears
+  ``acc_sum``, which then sums the change of the pass, and ``acc_valid`` is
+  high once it is final. PROP and GRAD leave ``acc_valid`` low. ZERO and PYR:
+  idle.
 
 rtm_prop
   SOLVE0, SOLVE: forwards du and G, F = du. FINAL, PROP: F = sat(U + rnd(du,
@@ -195,6 +197,49 @@ last beat is accepted. Scratchpad beats are not counted in ``rd_bytes`` and
 ``drained`` also waits for the scratchpad reads in flight. In builds without
 the scratchpad its ports are tied off and the sequencer never aims a channel
 at it.
+
+Scratchpad banks
+----------------
+
+The scratchpad holds ``SPAD_KIB`` KiB in four banks of single-port RAM, each
+one 256-bit beat wide. Bits 1:0 of the beat address select the bank and the
+bits above select the row, so a channel streaming consecutive beats moves to
+the next bank every clock. Up to four channels get one beat a clock each when
+they stream at different bank phases.
+
+Each bank serves one request a clock. It arbitrates round-robin among the
+channels that address it in that cycle (read channels 0 to 5, then write
+channels 0 to 3), and the grant is the channel's ready. A channel that holds
+valid is granted within 10 cycles.
+
+A granted request is registered, the RAM is accessed in the next cycle, and
+the read data are registered on the way out. Data therefore return
+``RTM_SPAD_RD_LAT`` = 3 cycles after the handshake. Each bank carries out its
+requests in handshake order, so a read returns the data of the last write to
+the same address accepted before it, and never the data of a later write. Two
+requests to one address are never accepted in the same cycle, because they
+address the same bank.
+
+While ``rst_n`` is low, every ready is low. A read whose response would fall
+after the first cycle of reset gets none. A write accepted before reset is
+still written, and the RAM keeps its contents. A request in the first cycle
+after reset is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``SPAD_KIB``
+     - Rows per bank
+     - ``fakeram7_256x256`` macros
+   * - default
+     - 512
+     - 4096
+     - 64
+   * - layout
+     - 32
+     - 256
+     - 4
 
 Memory layout
 -------------

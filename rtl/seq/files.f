@@ -1,4 +1,5 @@
 rtl/seq/rtm_seq_mul.v
+rtl/seq/rtm_seq_window.v
 rtl/seq/rtm_seq_layout.v
 rtl/seq/rtm_seq_pass.v
 rtl/seq/rtm_seq_check.v

@@ -1,16 +1,13 @@
 // Rotuma-OFA job and pass sequencer
 
 module rtm_seq #(
-    parameter integer STAGES  = 32,
-    parameter integer LINE_W  = 960,
-    /* verilator lint_off UNUSEDPARAM */
-    // Column stripes and the scratchpad target are not handled here, so
-    // these two are accepted for a uniform parameter list and unused.
-    parameter integer CHAIN_W = 960,
-    parameter integer SPAD_EN = 1,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter integer POST_EN = 1,
-    parameter integer TRI_EN  = 1
+    parameter integer STAGES   = 32,
+    parameter integer LINE_W   = 960,
+    parameter integer CHAIN_W  = 960,
+    parameter integer SPAD_EN  = 1,
+    parameter integer SPAD_KIB = 512,
+    parameter integer POST_EN  = 1,
+    parameter integer TRI_EN   = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -94,8 +91,12 @@ module rtm_seq #(
   localparam [4:0] S_DRAIN = 5'd18;
   localparam [4:0] S_CLEAR = 5'd19;
   localparam [4:0] S_REPORT = 5'd20;
+  localparam [4:0] S_ACC_SPLIT = 5'd21;
 
   localparam [1:0] SETTLE_CYCLES = 2'd2;
+  localparam CORE_RAW = CHAIN_W - 2 * STAGES;
+  localparam [11:0] CORE_STEP = (CORE_RAW > 0) ? CORE_RAW[11:0] : 12'd1;
+  localparam integer ACC_SUM_W = RTM_ACC_W + 8;
 
   reg [4:0] state_reg;
 
@@ -137,6 +138,11 @@ module rtm_seq #(
   reg [1:0] settle_reg;
   reg [31:0] pass_cycles_reg;
   reg [31:0] solve_cycles_reg;
+
+  // Stripe progress of a striped SOLVE pass
+  reg [11:0] stripe_start_reg;
+  reg stripe_more_reg;
+  reg [ACC_SUM_W-1:0] acc_total_reg;
 
   // Record fields
   reg [1:0] outcome_reg;
@@ -198,34 +204,102 @@ module rtm_seq #(
   wire [4*32-1:0] pyr_offset;
   wire [4*32-1:0] grad_offset;
   wire [4*32-1:0] du_offset;
+  wire [4*32-1:0] du2_offset;
   wire [4*48-1:0] stop_limit;
   wire [4*32-1:0] iter_nominal;
   wire [4*32-1:0] other_nominal;
+  wire [4*32-1:0] stripe_nominal;
   wire [4*32-1:0] zero_below;
+  wire [3:0] level_striped;
+  wire [2*32-1:0] spad_grad_offset;
+  wire [2*32-1:0] spad_du_offset;
+  wire spad_fit;
 
   rtm_seq_layout #(
-      .STAGES(STAGES)
+      .STAGES  (STAGES),
+      .CHAIN_W (CHAIN_W),
+      .SPAD_EN (SPAD_EN),
+      .SPAD_KIB(SPAD_KIB)
   ) u_layout (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (state_reg == S_START),
-      .width        (width_reg),
-      .height       (height_reg),
-      .thresh       (thresh_reg),
-      .done         (layout_done),
-      .level_width  (level_width),
-      .level_height (level_height),
-      .luma_stride  (luma_stride),
-      .flow_stride  (lflow_stride),
-      .grad_stride  (grad_stride),
-      .pyr_offset   (pyr_offset),
-      .grad_offset  (grad_offset),
-      .du_offset    (du_offset),
-      .stop_limit   (stop_limit),
-      .iter_nominal (iter_nominal),
-      .other_nominal(other_nominal),
-      .zero_below   (zero_below)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (state_reg == S_START),
+      .width           (width_reg),
+      .height          (height_reg),
+      .thresh          (thresh_reg),
+      .done            (layout_done),
+      .level_width     (level_width),
+      .level_height    (level_height),
+      .luma_stride     (luma_stride),
+      .flow_stride     (lflow_stride),
+      .grad_stride     (grad_stride),
+      .pyr_offset      (pyr_offset),
+      .grad_offset     (grad_offset),
+      .du_offset       (du_offset),
+      .du2_offset      (du2_offset),
+      .stop_limit      (stop_limit),
+      .iter_nominal    (iter_nominal),
+      .other_nominal   (other_nominal),
+      .stripe_nominal  (stripe_nominal),
+      .zero_below      (zero_below),
+      .level_striped   (level_striped),
+      .spad_grad_offset(spad_grad_offset),
+      .spad_du_offset  (spad_du_offset),
+      .spad_fit        (spad_fit)
   );
+
+  // Current level slices
+  wire [1:0] here = level_reg[1:0] - 2'd1;
+  wire [11:0] w_here = level_width[here*12+:12];
+  wire [11:0] h_here = level_height[here*12+:12];
+  wire [7:0] cap_here = caps_reg[here*8+:8];
+  wire [47:0] limit_here = stop_limit[here*48+:48];
+  wire striped_here = level_striped[here];
+  wire stripe_pass = (kind_reg == RTM_PASS_SOLVE) && striped_here;
+
+  // Register the stripe window, which settles a clock after a stripe or level change
+  wire window_last;
+  wire [11:0] window_read_start;
+  wire [11:0] window_read_width;
+  wire [11:0] window_core_width;
+  wire [11:0] window_core_lo;
+  wire [11:0] window_core_hi;
+  reg window_last_reg;
+  reg [11:0] window_read_start_reg;
+  reg [11:0] window_read_width_reg;
+  reg [11:0] window_core_width_reg;
+  reg [11:0] window_core_lo_reg;
+  reg [11:0] window_core_hi_reg;
+
+  rtm_seq_window #(
+      .STAGES (STAGES),
+      .CHAIN_W(CHAIN_W)
+  ) u_window (
+      .width     (w_here),
+      .core_start(stripe_start_reg),
+      .last      (window_last),
+      .read_start(window_read_start),
+      .read_width(window_read_width),
+      .core_width(window_core_width),
+      .core_lo   (window_core_lo),
+      .core_hi   (window_core_hi)
+  );
+
+  always @(posedge clk) begin
+    window_last_reg       <= window_last;
+    window_read_start_reg <= window_read_start;
+    window_read_width_reg <= window_read_width;
+    window_core_width_reg <= window_core_width;
+    window_core_lo_reg    <= window_core_lo;
+    window_core_hi_reg    <= window_core_hi;
+  end
+
+  // Pick the du planes of a striped level. Odd SOLVE passes write du(l) and
+  // even ones the second plane, and each reads what the one before wrote.
+  wire du_skip = stripe_pass && (count_reg == 8'd0);
+  wire du_write_second = stripe_pass && count_reg[0];
+  wire du_read_second = striped_here && !count_reg[0] &&
+                        ((kind_reg == RTM_PASS_SOLVE) || (kind_reg == RTM_PASS_PROP));
 
   // Channel commands
   wire pass_busy;
@@ -242,6 +316,14 @@ module rtm_seq #(
       .nlevels         (nlevels_reg),
       .tri_mode        (tri_reg),
       .busy            (pass_busy),
+      .stripe          (stripe_pass),
+      .read_start      (window_read_start_reg),
+      .read_width      (window_read_width_reg),
+      .core_start      (stripe_start_reg),
+      .core_width      (window_core_width_reg),
+      .du_skip         (du_skip),
+      .du_read_second  (du_read_second),
+      .du_write_second (du_write_second),
       .in_base         (in_base_reg),
       .in_stride       (in_stride_reg),
       .pyr_base        (pyr_base_reg),
@@ -262,6 +344,10 @@ module rtm_seq #(
       .pyr_offset      (pyr_offset),
       .grad_offset     (grad_offset),
       .du_offset       (du_offset),
+      .du2_offset      (du2_offset),
+      .spad_fit        (spad_fit),
+      .spad_grad_offset(spad_grad_offset),
+      .spad_du_offset  (spad_du_offset),
       .ch_cmd_valid    (ch_cmd_valid),
       .ch_cmd_channel  (ch_cmd_channel),
       .ch_cmd_base     (ch_cmd_base),
@@ -271,26 +357,41 @@ module rtm_seq #(
       .ch_cmd_target   (ch_cmd_target)
   );
 
-  // Current level slices
-  wire [1:0] here = level_reg[1:0] - 2'd1;
-  wire [11:0] w_here = level_width[here*12+:12];
-  wire [11:0] h_here = level_height[here*12+:12];
-  wire [7:0] cap_here = caps_reg[here*8+:8];
-  wire [47:0] limit_here = stop_limit[here*48+:48];
-
   wire is_iterating_kind = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE) ||
                            (kind_reg == RTM_PASS_FINAL);
   wire leaves_du = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE);
-  wire counted_kind = is_iterating_kind;
+  wire stripes_left = stripe_pass && !window_last_reg;
+  wire counted_kind = is_iterating_kind && !stripes_left;
   wire [7:0] count_next = count_reg + 8'd1;
+  wire coarsest_here = (level_reg == nlevels_reg);
+  wire grad_at_top = (kind_reg == RTM_PASS_GRAD) && coarsest_here;
 
-  // Level-start pass of level l
+  // Level-start pass of the next level, coarsest after PYR, else the one below
+  wire [1:0] start_index = (kind_reg == RTM_PASS_PYR) ? nlevels_reg[1:0] - 2'd1 :
+                           level_reg[1:0] - 2'd2;
+  wire start_striped = level_striped[start_index];
+
   function automatic [2:0] start_kind;
     input [7:0] cap;
     begin
-      start_kind = (cap == 8'd0) ? RTM_PASS_ZERO : RTM_PASS_SOLVE0;
+      if (cap == 8'd0) begin
+        start_kind = RTM_PASS_ZERO;
+      end else if (start_striped) begin
+        start_kind = RTM_PASS_GRAD;
+      end else begin
+        start_kind = RTM_PASS_SOLVE0;
+      end
     end
   endfunction
+
+  // Deadline terms. A GRAD pass leaves no du, so its write-out is ZERO from
+  // its own level down, and nothing at the coarsest level.
+  wire [31:0] other_here = other_nominal[here*32+:32];
+  wire [31:0] dl_nominal = stripe_pass ? stripe_nominal[here*32+:32] :
+                           is_iterating_kind ? iter_nominal[here*32+:32] : other_here;
+  wire [31:0] dl_rest = (leaves_du || (kind_reg == RTM_PASS_GRAD && !coarsest_here)) ?
+                        other_here : 32'd0;
+  wire [31:0] dl_zero_below = grad_at_top ? 32'd0 : zero_below[here*32+:32];
 
   // Check the descriptor once the layout is known
   wire bad_any;
@@ -359,10 +460,10 @@ module rtm_seq #(
       .add_first  (state_reg == S_DL_ADD1),
       .add_zero   (state_reg == S_DL_ADD2),
       .add_elapsed(state_reg == S_DL_ADD3),
-      .nominal    (is_iterating_kind ? iter_nominal[here*32+:32] : other_nominal[here*32+:32]),
+      .nominal    (dl_nominal),
       .measured   ((kind_reg == RTM_PASS_SOLVE) ? solve_cycles_reg : 32'd0),
-      .rest       (leaves_du ? other_nominal[here*32+:32] : 32'd0),
-      .zero_below (zero_below[here*32+:32]),
+      .rest       (dl_rest),
+      .zero_below (dl_zero_below),
       .elapsed    (cycles_reg),
       .budget     (budget_reg),
       .refused    (dl_refused)
@@ -501,6 +602,10 @@ module rtm_seq #(
                 state_reg <= S_PLAN;
               end
             end
+            RTM_PASS_GRAD: begin
+              kind_reg  <= RTM_PASS_SOLVE;
+              state_reg <= S_PLAN;
+            end
             RTM_PASS_SOLVE0: state_reg <= S_ACC_WAIT;
             RTM_PASS_SOLVE:  state_reg <= S_ACC_WAIT;
             default: begin
@@ -518,11 +623,13 @@ module rtm_seq #(
           endcase
         end
 
+        // Sum the change of every stripe, then test the whole pass
         S_ACC_WAIT: begin
           if (iter_acc_valid) begin
-            state_reg <= S_ACC_CMP;
+            state_reg <= stripe_more_reg ? S_SETUP : S_ACC_SPLIT;
           end
         end
+        S_ACC_SPLIT: state_reg <= S_ACC_CMP;
 
         // Stop the level early, close it at a cap of 1 or run the next pass
         S_ACC_CMP: begin
@@ -532,7 +639,7 @@ module rtm_seq #(
             early_reg[here] <= 1'b1;
           end else if (count_reg == cap_here) begin
             kind_reg <= RTM_PASS_PROP;
-          end else if (count_next == cap_here) begin
+          end else if (count_next == cap_here && !striped_here) begin
             kind_reg <= RTM_PASS_FINAL;
           end else begin
             kind_reg <= RTM_PASS_SOLVE;
@@ -616,15 +723,41 @@ module rtm_seq #(
     end
   end
 
-  // Split the early-stop compare over two clocks
-  wire [52:0] acc_scaled = {iter_acc_sum, 5'd0};
-  wire [52:0] limit_wide = {5'd0, limit_here};
+  // Step to the next stripe at the end of each one
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stripe_start_reg <= 12'd0;
+      stripe_more_reg  <= 1'b0;
+    end else if (take) begin
+      stripe_start_reg <= 12'd0;
+      stripe_more_reg  <= 1'b0;
+    end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE) begin
+      stripe_start_reg <= stripes_left ? stripe_start_reg + CORE_STEP : 12'd0;
+      stripe_more_reg  <= stripes_left;
+    end
+  end
+
+  // Sum the change over the stripes of a pass
+  localparam integer SCALED_W = ACC_SUM_W + 5;
+  localparam integer HALF_W = SCALED_W / 2;
 
   always @(posedge clk) begin
-    if (state_reg == S_ACC_WAIT) begin
-      stop_hi_lt_reg <= acc_scaled[52:26] < limit_wide[52:26];
-      stop_hi_eq_reg <= acc_scaled[52:26] == limit_wide[52:26];
-      stop_lo_lt_reg <= acc_scaled[25:0] < limit_wide[25:0];
+    if (state_reg == S_PLAN) begin
+      acc_total_reg <= {ACC_SUM_W{1'b0}};
+    end else if (state_reg == S_ACC_WAIT && iter_acc_valid) begin
+      acc_total_reg <= acc_total_reg + {{(ACC_SUM_W - RTM_ACC_W) {1'b0}}, iter_acc_sum};
+    end
+  end
+
+  // Split the early-stop compare over two clocks
+  wire [SCALED_W-1:0] acc_scaled = {acc_total_reg, 5'd0};
+  wire [SCALED_W-1:0] limit_wide = {{(SCALED_W - 48) {1'b0}}, limit_here};
+
+  always @(posedge clk) begin
+    if (state_reg == S_ACC_SPLIT) begin
+      stop_hi_lt_reg <= acc_scaled[SCALED_W-1:HALF_W] < limit_wide[SCALED_W-1:HALF_W];
+      stop_hi_eq_reg <= acc_scaled[SCALED_W-1:HALF_W] == limit_wide[SCALED_W-1:HALF_W];
+      stop_lo_lt_reg <= acc_scaled[HALF_W-1:0] < limit_wide[HALF_W-1:0];
     end
   end
 
@@ -634,14 +767,14 @@ module rtm_seq #(
       pass_cycles_reg  <= 32'd0;
       solve_cycles_reg <= 32'd0;
     end else begin
-      if (state_reg == S_LAUNCH) begin
+      if (state_reg == S_LAUNCH && stripe_start_reg == 12'd0) begin
         pass_cycles_reg <= 32'd1;
       end else if (pass_cycles_reg != 32'hFFFF_FFFF) begin
         pass_cycles_reg <= pass_cycles_reg + 32'd1;
       end
-      if (take || (state_reg == S_PASS_END && !counted_kind)) begin
+      if (take || (state_reg == S_PASS_END && !is_iterating_kind)) begin
         solve_cycles_reg <= 32'd0;
-      end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE) begin
+      end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE && !stripes_left) begin
         solve_cycles_reg <= pass_cycles_reg;
       end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_FINAL) begin
         solve_cycles_reg <= 32'd0;
@@ -650,7 +783,8 @@ module rtm_seq #(
   end
 
   // Count job cycles up to the last write response
-  wire last_pass = (kind_reg == RTM_PASS_PYR) ? seq_start_reg : (!leaves_du && (level_reg == 3'd1));
+  wire last_pass = (kind_reg == RTM_PASS_PYR) ? seq_start_reg :
+                   (!leaves_du && (kind_reg != RTM_PASS_GRAD) && (level_reg == 3'd1));
   wire stop_count = (pass_finished && last_pass) ||
                     (state_reg == S_VERDICT && bad_any) ||
                     (state_reg == S_DL_CMP && dl_refused && count_reg == 8'd0 &&
@@ -674,11 +808,12 @@ module rtm_seq #(
     end
   end
 
-  // Sum clamped samples at the end of every SOLVE0 pass
+  // Sum clamped samples at the end of every warping pass
   always @(posedge clk) begin
     if (take) begin
       clamped_reg <= 32'd0;
-    end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE0) begin
+    end else if (state_reg == S_PASS_END &&
+                 (kind_reg == RTM_PASS_SOLVE0 || kind_reg == RTM_PASS_GRAD)) begin
       clamped_reg <= clamped_reg + warp_clamped;
     end
   end
@@ -722,6 +857,10 @@ module rtm_seq #(
 
   // Build the pass configuration ahead of pass_start
   wire pcfg_load = (state_reg == S_SETUP);
+  wire [11:0] pass_width = (kind_reg == RTM_PASS_PYR) ? width_reg :
+                           stripe_pass ? window_read_width_reg : w_here;
+  wire pass_du_zero = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_GRAD) || du_skip;
+  wire g_from_memory = (kind_reg != RTM_PASS_SOLVE0) && (kind_reg != RTM_PASS_GRAD);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -732,13 +871,13 @@ module rtm_seq #(
       pcfg_reg                          <= {RTM_PCFG_W{1'b0}};
       pcfg_reg[RTM_PCFG_KIND_LSB+:3]    <= kind_reg;
       pcfg_reg[RTM_PCFG_LEVEL_LSB+:3]   <= level_reg;
-      pcfg_reg[RTM_PCFG_WIDTH_LSB+:12]  <= (kind_reg == RTM_PASS_PYR) ? width_reg : w_here;
+      pcfg_reg[RTM_PCFG_WIDTH_LSB+:12]  <= pass_width;
       pcfg_reg[RTM_PCFG_HEIGHT_LSB+:12] <= (kind_reg == RTM_PASS_PYR) ? height_reg : h_here;
       pcfg_reg[RTM_PCFG_NLEVELS_LSB+:3] <= nlevels_reg;
       pcfg_reg[RTM_PCFG_TRI_BIT]        <= tri_reg;
       pcfg_reg[RTM_PCFG_COARSEST_BIT]   <= (kind_reg != RTM_PASS_PYR) && (level_reg == nlevels_reg);
       pcfg_reg[RTM_PCFG_OUTPUT_BIT]     <= (level_reg == 3'd1);
-      pcfg_reg[RTM_PCFG_DU_ZERO_BIT]    <= (kind_reg == RTM_PASS_SOLVE0);
+      pcfg_reg[RTM_PCFG_DU_ZERO_BIT]    <= pass_du_zero;
       pcfg_reg[RTM_PCFG_G_READ_BIT]     <= (kind_reg == RTM_PASS_PROP) && (level_reg == 3'd1);
       pcfg_reg[RTM_PCFG_K0_LSB+:9]      <= k0_reg;
       pcfg_reg[RTM_PCFG_K1_LSB+:8]      <= k1_reg;
@@ -749,7 +888,15 @@ module rtm_seq #(
       pcfg_reg[RTM_PCFG_ALPHA2_LSB+:16] <= alpha2_reg;
       pcfg_reg[RTM_PCFG_GAIN_LSB+:16]   <= gain_reg;
       route_rd0_pyr_reg                 <= (kind_reg == RTM_PASS_PYR);
-      route_g_mem_reg                   <= (kind_reg != RTM_PASS_SOLVE0);
+      route_g_mem_reg                   <= g_from_memory;
+
+      if (stripe_pass) begin
+        pcfg_reg[RTM_PCFG_STRIPED_BIT]     <= 1'b1;
+        pcfg_reg[RTM_PCFG_SX0_LSB+:12]     <= window_read_start_reg;
+        pcfg_reg[RTM_PCFG_SW_LSB+:12]      <= window_core_width_reg;
+        pcfg_reg[RTM_PCFG_CORE_LO_LSB+:12] <= window_core_lo_reg;
+        pcfg_reg[RTM_PCFG_CORE_HI_LSB+:12] <= window_core_hi_reg;
+      end
     end
   end
 

@@ -1,7 +1,10 @@
 // Job layout: level sizes, buffer offsets and pass lengths
 
 module rtm_seq_layout #(
-    parameter integer STAGES = 32
+    parameter integer STAGES   = 32,
+    parameter integer CHAIN_W  = 960,
+    parameter integer SPAD_EN  = 1,
+    parameter integer SPAD_KIB = 512
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,46 +25,84 @@ module rtm_seq_layout #(
     output wire [4*32-1:0] pyr_offset,
     output wire [4*32-1:0] grad_offset,
     output wire [4*32-1:0] du_offset,
+    output wire [4*32-1:0] du2_offset,
     output wire [4*48-1:0] stop_limit,
     output wire [4*32-1:0] iter_nominal,
     output wire [4*32-1:0] other_nominal,
-    output wire [4*32-1:0] zero_below
+    output wire [4*32-1:0] stripe_nominal,
+    output wire [4*32-1:0] zero_below,
+    output wire [   3:0] level_striped,
+
+    // Scratchpad planes of levels 3 and 4 at slices 0 and 1
+    output wire [2*32-1:0] spad_grad_offset,
+    output wire [2*32-1:0] spad_du_offset,
+    output wire            spad_fit
 );
 
   localparam integer LEVELS = 4;
   localparam [31:0] PASS_FIXED = 32'd1024;
   localparam [11:0] FILL_EXTRA = 12'd17;
+  localparam [11:0] CHAIN_LINE = CHAIN_W[11:0];
+  localparam [31:0] SPAD_BYTES = SPAD_KIB * 1024;
+  localparam CORE_RAW = CHAIN_W - 2 * STAGES;
+  localparam [11:0] CORE_STEP = (CORE_RAW > 0) ? CORE_RAW[11:0] : 12'd1;
 
-  // Steps of one level
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_SIZE = 4'd1;
-  localparam [3:0] ST_PYR = 4'd2;
-  localparam [3:0] ST_GRAD = 4'd3;
-  localparam [3:0] ST_FLOW = 4'd4;
-  localparam [3:0] ST_PIX = 4'd5;
-  localparam [3:0] ST_LIMIT = 4'd6;
-  localparam [3:0] ST_FILL = 4'd7;
-  localparam [3:0] ST_NOM = 4'd8;
-  localparam [3:0] ST_SUM = 4'd9;
-  localparam [3:0] ST_DONE = 4'd10;
+  // Steps of one level, then of the scratchpad placement
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_SIZE = 5'd1;
+  localparam [4:0] ST_PYR = 5'd2;
+  localparam [4:0] ST_GRAD = 5'd3;
+  localparam [4:0] ST_FLOW = 5'd4;
+  localparam [4:0] ST_PIX = 5'd5;
+  localparam [4:0] ST_LIMIT = 5'd6;
+  localparam [4:0] ST_FILL = 5'd7;
+  localparam [4:0] ST_NOM = 5'd8;
+  localparam [4:0] ST_SUM = 5'd9;
+  localparam [4:0] ST_DONE = 5'd10;
+  localparam [4:0] ST_STRIPE = 5'd11;
+  localparam [4:0] ST_SPIX = 5'd12;
+  localparam [4:0] ST_SFILL = 5'd13;
+  localparam [4:0] ST_SNOM = 5'd14;
+  localparam [4:0] ST_SPAD_A = 5'd15;
+  localparam [4:0] ST_SPAD_B = 5'd16;
+  localparam [4:0] ST_SPAD_C = 5'd17;
+  localparam [4:0] ST_SPAD_D = 5'd18;
 
-  reg  [ 3:0] state_reg;
+  reg  [ 4:0] state_reg;
   reg         issue_reg;
   reg  [ 1:0] index_reg;
 
   // Level values
-  reg  [11:0] width_reg        [0:LEVELS-1];
-  reg  [11:0] height_reg       [0:LEVELS-1];
-  reg  [15:0] luma_stride_reg  [0:LEVELS-1];
-  reg  [15:0] flow_stride_reg  [0:LEVELS-1];
-  reg  [15:0] grad_stride_reg  [0:LEVELS-1];
-  reg  [31:0] pyr_offset_reg   [0:LEVELS-1];
-  reg  [31:0] grad_offset_reg  [0:LEVELS-1];
-  reg  [31:0] du_offset_reg    [0:LEVELS-1];
-  reg  [47:0] stop_limit_reg   [0:LEVELS-1];
-  reg  [31:0] iter_nominal_reg [0:LEVELS-1];
-  reg  [31:0] other_nominal_reg[0:LEVELS-1];
-  reg  [31:0] zero_below_reg   [0:LEVELS-1];
+  reg  [11:0] width_reg         [0:LEVELS-1];
+  reg  [11:0] height_reg        [0:LEVELS-1];
+  reg  [15:0] luma_stride_reg   [0:LEVELS-1];
+  reg  [15:0] flow_stride_reg   [0:LEVELS-1];
+  reg  [15:0] grad_stride_reg   [0:LEVELS-1];
+  reg  [31:0] pyr_offset_reg    [0:LEVELS-1];
+  reg  [31:0] grad_offset_reg   [0:LEVELS-1];
+  reg  [31:0] du_offset_reg     [0:LEVELS-1];
+  reg  [31:0] du2_offset_reg    [0:LEVELS-1];
+  reg  [47:0] stop_limit_reg    [0:LEVELS-1];
+  reg  [31:0] iter_nominal_reg  [0:LEVELS-1];
+  reg  [31:0] other_nominal_reg [0:LEVELS-1];
+  reg  [31:0] stripe_nominal_reg[0:LEVELS-1];
+  reg  [31:0] zero_below_reg    [0:LEVELS-1];
+  reg  [ 3:0] striped_reg;
+
+  // Stripe walk of one level
+  reg  [11:0] stripe_start_reg;
+  reg  [15:0] stripe_sum_reg;
+  reg  [ 9:0] stripe_count_reg;
+  reg  [31:0] stripe_pix_reg;
+
+  // Plane sizes of levels 3 and 4, then their scratchpad places
+  reg  [31:0] grad_bytes_reg    [       0:1];
+  reg  [31:0] flow_bytes_reg    [       0:1];
+  reg  [31:0] spad_grad3_reg;
+  reg  [31:0] spad_du3_reg;
+  reg  [31:0] spad_du4_reg;
+  reg  [31:0] spad_end_reg;
+  reg         spad_fit_reg;
 
   // Running sums carried to the next level
   reg  [31:0] next_pyr_reg;
@@ -132,12 +173,46 @@ module rtm_seq_layout #(
         mul_a = STAGES[15:0];
         mul_b = {20'd0, width_reg[index_reg] + FILL_EXTRA};
       end
+      ST_SPIX: begin
+        mul_a = {4'd0, height_reg[index_reg]};
+        mul_b = {16'd0, stripe_sum_reg};
+      end
+      ST_SFILL: begin
+        mul_a = STAGES[15:0];
+        mul_b = {16'd0, stripe_sum_reg + {2'd0, stripe_count_reg, 4'd0} + {6'd0, stripe_count_reg}};
+      end
       default: ;
     endcase
   end
 
+  // Window of the stripe being walked
+  wire        window_last;
+  wire [11:0] window_read_width;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] window_read_start;
+  wire [11:0] window_core_width;
+  wire [11:0] window_core_lo;
+  wire [11:0] window_core_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rtm_seq_window #(
+      .STAGES (STAGES),
+      .CHAIN_W(CHAIN_W)
+  ) u_window (
+      .width     (width_reg[index_reg]),
+      .core_start(stripe_start_reg),
+      .last      (window_last),
+      .read_start(window_read_start),
+      .read_width(window_read_width),
+      .core_width(window_core_width),
+      .core_lo   (window_core_lo),
+      .core_hi   (window_core_hi)
+  );
+
   // Step through the levels, one multiply or add at a time
   wire mul_ready = ~issue_reg & ~mul_busy;
+  wire level_wide = (width_reg[index_reg] > CHAIN_LINE);
+  wire last_level = (index_reg == LEVELS[1:0] - 2'd1);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -148,23 +223,48 @@ module rtm_seq_layout #(
       issue_reg <= 1'b0;
       case (state_reg)
         ST_IDLE, ST_DONE: ;
+        ST_SPAD_A: state_reg <= ST_SPAD_B;
+        ST_SPAD_B: state_reg <= ST_SPAD_C;
+        ST_SPAD_C: state_reg <= ST_SPAD_D;
+        ST_SPAD_D: state_reg <= ST_DONE;
         ST_SIZE: begin
           state_reg <= ST_PYR;
           issue_reg <= 1'b1;
         end
         ST_PYR, ST_GRAD, ST_FLOW, ST_PIX, ST_LIMIT, ST_FILL: begin
           if (mul_ready) begin
-            state_reg <= state_reg + 4'd1;
+            state_reg <= state_reg + 5'd1;
             issue_reg <= (state_reg != ST_FILL);
           end
         end
         ST_NOM: state_reg <= ST_SUM;
-        ST_SUM: begin
-          if (index_reg == LEVELS[1:0] - 2'd1) begin
-            state_reg <= ST_DONE;
+        ST_SUM, ST_SNOM: begin
+          if (state_reg == ST_SUM && level_wide) begin
+            state_reg <= ST_STRIPE;
+          end else if (last_level) begin
+            state_reg <= ST_SPAD_A;
           end else begin
             state_reg <= ST_SIZE;
             index_reg <= index_reg + 2'd1;
+          end
+        end
+
+        // Walk the stripes of a wide level, one a clock
+        ST_STRIPE: begin
+          if (window_last) begin
+            state_reg <= ST_SPIX;
+            issue_reg <= 1'b1;
+          end
+        end
+        ST_SPIX: begin
+          if (mul_ready) begin
+            state_reg <= ST_SFILL;
+            issue_reg <= 1'b1;
+          end
+        end
+        ST_SFILL: begin
+          if (mul_ready) begin
+            state_reg <= ST_SNOM;
           end
         end
         default: state_reg <= ST_IDLE;
@@ -202,11 +302,18 @@ module rtm_seq_layout #(
       ST_GRAD: begin
         if (mul_ready) begin
           du_offset_reg[index_reg] <= grad_offset_reg[index_reg] + mul_product[31:0];
+          if (index_reg[1]) begin
+            grad_bytes_reg[index_reg[0]] <= mul_product[31:0];
+          end
         end
       end
       ST_FLOW: begin
         if (mul_ready) begin
           next_grad_reg <= du_offset_reg[index_reg] + {mul_product[30:0], 1'b0};
+          du2_offset_reg[index_reg] <= du_offset_reg[index_reg] + mul_product[31:0];
+          if (index_reg[1]) begin
+            flow_bytes_reg[index_reg[0]] <= mul_product[31:0];
+          end
         end
       end
       ST_PIX: begin
@@ -230,8 +337,41 @@ module rtm_seq_layout #(
       ST_SUM: begin
         iter_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
         next_zero_reg               <= zero_below_reg[index_reg] + other_nominal_reg[index_reg];
+        striped_reg[index_reg]      <= level_wide;
+        stripe_start_reg            <= 12'd0;
+        stripe_sum_reg              <= 16'd0;
+        stripe_count_reg            <= 10'd0;
       end
-      default: ;
+
+      // Sum read widths and count stripes
+      ST_STRIPE: begin
+        stripe_start_reg <= stripe_start_reg + CORE_STEP;
+        stripe_sum_reg   <= stripe_sum_reg + {4'd0, window_read_width};
+        stripe_count_reg <= stripe_count_reg + 10'd1;
+      end
+      ST_SPIX: begin
+        if (mul_ready) begin
+          stripe_pix_reg <= mul_product[31:0];
+        end
+      end
+      ST_SFILL: begin
+        if (mul_ready) begin
+          fill_reg <= mul_product[31:0];
+        end
+      end
+      ST_SNOM: begin
+        stripe_nominal_reg[index_reg] <= stripe_pix_reg + fill_reg + PASS_FIXED;
+      end
+
+      // Place level 4 G, level 4 du, level 3 G and level 3 du back to back
+      ST_SPAD_A: begin
+        spad_du4_reg   <= grad_bytes_reg[1];
+        spad_grad3_reg <= grad_bytes_reg[1] + flow_bytes_reg[1];
+      end
+      ST_SPAD_B: spad_du3_reg <= spad_grad3_reg + grad_bytes_reg[0];
+      ST_SPAD_C: spad_end_reg <= spad_du3_reg + flow_bytes_reg[0];
+      ST_SPAD_D: spad_fit_reg <= (SPAD_EN != 0) && (spad_end_reg <= SPAD_BYTES);
+      default:   ;
     endcase
 
     if (start) begin
@@ -244,23 +384,29 @@ module rtm_seq_layout #(
   end
 
   assign done = (state_reg == ST_DONE);
+  assign level_striped = striped_reg;
+  assign spad_grad_offset = {32'd0, spad_grad3_reg};
+  assign spad_du_offset = {spad_du4_reg, spad_du3_reg};
+  assign spad_fit = spad_fit_reg;
 
   // Flatten the level arrays
   genvar level;
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      assign level_width[level*12+:12]   = width_reg[level];
-      assign level_height[level*12+:12]  = height_reg[level];
-      assign luma_stride[level*16+:16]   = luma_stride_reg[level];
-      assign flow_stride[level*16+:16]   = flow_stride_reg[level];
-      assign grad_stride[level*16+:16]   = grad_stride_reg[level];
-      assign pyr_offset[level*32+:32]    = pyr_offset_reg[level];
-      assign grad_offset[level*32+:32]   = grad_offset_reg[level];
-      assign du_offset[level*32+:32]     = du_offset_reg[level];
-      assign stop_limit[level*48+:48]    = stop_limit_reg[level];
-      assign iter_nominal[level*32+:32]  = iter_nominal_reg[level];
-      assign other_nominal[level*32+:32] = other_nominal_reg[level];
-      assign zero_below[level*32+:32]    = zero_below_reg[level];
+      assign level_width[level*12+:12]    = width_reg[level];
+      assign level_height[level*12+:12]   = height_reg[level];
+      assign luma_stride[level*16+:16]    = luma_stride_reg[level];
+      assign flow_stride[level*16+:16]    = flow_stride_reg[level];
+      assign grad_stride[level*16+:16]    = grad_stride_reg[level];
+      assign pyr_offset[level*32+:32]     = pyr_offset_reg[level];
+      assign grad_offset[level*32+:32]    = grad_offset_reg[level];
+      assign du_offset[level*32+:32]      = du_offset_reg[level];
+      assign du2_offset[level*32+:32]     = du2_offset_reg[level];
+      assign stripe_nominal[level*32+:32] = stripe_nominal_reg[level];
+      assign stop_limit[level*48+:48]     = stop_limit_reg[level];
+      assign iter_nominal[level*32+:32]   = iter_nominal_reg[level];
+      assign other_nominal[level*32+:32]  = other_nominal_reg[level];
+      assign zero_below[level*32+:32]     = zero_below_reg[level];
     end
   endgenerate
 

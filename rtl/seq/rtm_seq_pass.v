@@ -15,6 +15,16 @@ module rtm_seq_pass #(
     input  wire       tri_mode,
     output wire       busy,
 
+    // Stripe window and du planes of a striped level
+    input wire        stripe,
+    input wire [11:0] read_start,
+    input wire [11:0] read_width,
+    input wire [11:0] core_start,
+    input wire [11:0] core_width,
+    input wire        du_skip,
+    input wire        du_read_second,
+    input wire        du_write_second,
+
     // Job buffers
     input wire [31:0] in_base,
     input wire [31:0] in_stride,
@@ -38,6 +48,12 @@ module rtm_seq_pass #(
     input wire [4*32-1:0] pyr_offset,
     input wire [4*32-1:0] grad_offset,
     input wire [4*32-1:0] du_offset,
+    input wire [4*32-1:0] du2_offset,
+
+    // Scratchpad planes of levels 3 and 4 at slices 0 and 1
+    input wire            spad_fit,
+    input wire [2*32-1:0] spad_grad_offset,
+    input wire [2*32-1:0] spad_du_offset,
 
     // DMA channel commands
     output reg        ch_cmd_valid,
@@ -56,21 +72,23 @@ module rtm_seq_pass #(
 
   localparam [3:0] LAST_CHANNEL = RTM_NUM_CH[3:0] - 4'd1;
 
-  reg         walk_reg;
-  reg  [ 3:0] channel_reg;
+  reg walk_reg;
+  reg [3:0] channel_reg;
 
   // Select stage
-  reg         sel_valid_reg;
-  reg  [ 3:0] sel_channel_reg;
-  reg  [31:0] sel_base_reg;
-  reg  [31:0] sel_offset_reg;
-  reg  [15:0] sel_row_bytes_reg;
-  reg  [11:0] sel_rows_reg;
-  reg  [31:0] sel_stride_reg;
+  reg sel_valid_reg;
+  reg [3:0] sel_channel_reg;
+  reg [31:0] sel_base_reg;
+  reg [31:0] sel_offset_reg;
+  reg [31:0] sel_column_reg;
+  reg sel_target_reg;
+  reg [15:0] sel_row_bytes_reg;
+  reg [11:0] sel_rows_reg;
+  reg [31:0] sel_stride_reg;
 
   // Level l and level l+1 slices
-  wire [ 1:0] here = level[1:0] - 2'd1;
-  wire [ 1:0] above = level[1:0];
+  wire [1:0] here = level[1:0] - 2'd1;
+  wire [1:0] above = level[1:0];
 
   wire [11:0] w_here = level_width[here*12+:12];
   wire [11:0] h_here = level_height[here*12+:12];
@@ -79,32 +97,55 @@ module rtm_seq_pass #(
   wire [11:0] w_one = level_width[11:0];
   wire [11:0] h_one = level_height[11:0];
 
-  wire        is_pyr = (kind == RTM_PASS_PYR);
-  wire        is_solve0 = (kind == RTM_PASS_SOLVE0);
-  wire        is_solve = (kind == RTM_PASS_SOLVE);
-  wire        is_final = (kind == RTM_PASS_FINAL);
-  wire        is_prop = (kind == RTM_PASS_PROP);
-  wire        is_zero = (kind == RTM_PASS_ZERO);
-  wire        writes_flow = is_final | is_prop | is_zero;
-  wire        coarsest = (level == nlevels);
-  wire        output_level = (level == 3'd1);
+  wire is_pyr = (kind == RTM_PASS_PYR);
+  wire is_solve0 = (kind == RTM_PASS_SOLVE0);
+  wire is_solve = (kind == RTM_PASS_SOLVE);
+  wire is_final = (kind == RTM_PASS_FINAL);
+  wire is_prop = (kind == RTM_PASS_PROP);
+  wire is_zero = (kind == RTM_PASS_ZERO);
+  wire is_grad = (kind == RTM_PASS_GRAD);
+  wire warps = is_solve0 | is_grad;
+  wire writes_flow = is_final | is_prop | is_zero;
+  wire coarsest = (level == nlevels);
+  wire output_level = (level == 3'd1);
+
+  // Planes of levels 3 and 4 sit in the scratchpad when the job fits
+  wire spad_here = spad_fit & here[1];
+  wire spad_above = spad_fit & above[1];
+  wire [31:0] grad_here_offset = spad_here ? spad_grad_offset[here[0]*32+:32] :
+                                 grad_offset[here*32+:32];
+  wire [31:0] du_here_offset = spad_here ? spad_du_offset[here[0]*32+:32] : du_offset[here*32+:32];
+  wire [31:0] du_above_offset = spad_above ? spad_du_offset[above[0]*32+:32] :
+                                du_offset[above*32+:32];
+  wire [31:0] du2_here_offset = du2_offset[here*32+:32];
+  wire [31:0] plane_base = spad_here ? 32'd0 : work_base;
+
+  // Row lengths and column offsets of a stripe
+  wire [11:0] du_read_pixels = stripe ? read_width : w_here;
+  wire [11:0] du_write_pixels = stripe ? core_width : w_here;
+  wire [11:0] read_column = stripe ? read_start : 12'd0;
+  wire [11:0] write_column = stripe ? core_start : 12'd0;
 
   // Map a channel of the current pass to its buffer
-  reg         use_channel;
-  reg  [31:0] base_value;
-  reg  [31:0] offset_value;
-  reg  [15:0] row_bytes_value;
-  reg  [11:0] rows_value;
-  reg  [31:0] stride_value;
+  reg use_channel;
+  reg [31:0] base_value;
+  reg [31:0] offset_value;
+  reg [31:0] column_value;
+  reg target_value;
+  reg [15:0] row_bytes_value;
+  reg [11:0] rows_value;
+  reg [31:0] stride_value;
 
   // Pyramid write of level c - WR0 + 1 in PYR
-  wire [ 1:0] pyr_slot = channel_reg[1:0] - 2'd2;
-  wire [ 2:0] pyr_level = {1'b0, pyr_slot} + 3'd1;
+  wire [1:0] pyr_slot = channel_reg[1:0] - 2'd2;
+  wire [2:0] pyr_level = {1'b0, pyr_slot} + 3'd1;
 
   always @(*) begin
     use_channel     = 1'b0;
     base_value      = work_base;
     offset_value    = 32'd0;
+    column_value    = 32'd0;
+    target_value    = 1'b0;
     row_bytes_value = 16'd0;
     rows_value      = 12'd0;
     stride_value    = 32'd0;
@@ -117,7 +158,7 @@ module rtm_seq_pass #(
           rows_value      = height;
           stride_value    = in_stride;
         end else begin
-          use_channel     = is_solve0;
+          use_channel     = warps;
           base_value      = prev_base;
           offset_value    = pyr_offset[here*32+:32];
           row_bytes_value = {3'd0, w_here, 1'b0};
@@ -126,7 +167,7 @@ module rtm_seq_pass #(
         end
       end
       RTM_CH_RD1, RTM_CH_RD2: begin
-        use_channel     = is_solve0 & ((channel_reg == RTM_CH_RD1) | tri_mode);
+        use_channel     = warps & ((channel_reg == RTM_CH_RD1) | tri_mode);
         base_value      = (channel_reg == RTM_CH_RD1) ? pyr_base : prev2_base;
         offset_value    = pyr_offset[here*32+:32];
         row_bytes_value = {3'd0, w_here, 1'b0};
@@ -134,23 +175,31 @@ module rtm_seq_pass #(
         stride_value    = {16'd0, luma_stride[here*16+:16]};
       end
       RTM_CH_RD3: begin
-        use_channel     = (is_solve0 | writes_flow) & ~coarsest;
-        offset_value    = du_offset[above*32+:32];
+        use_channel     = (warps | writes_flow) & ~coarsest;
+        base_value      = spad_above ? 32'd0 : work_base;
+        offset_value    = du_above_offset;
+        target_value    = spad_above;
         row_bytes_value = {2'd0, w_above, 2'b0};
         rows_value      = h_above;
         stride_value    = {16'd0, lflow_stride[above*16+:16]};
       end
       RTM_CH_RD4: begin
-        use_channel     = is_solve | is_final | is_prop;
-        offset_value    = du_offset[here*32+:32];
-        row_bytes_value = {2'd0, w_here, 2'b0};
+        use_channel     = (is_solve & ~du_skip) | is_final | is_prop;
+        base_value      = du_read_second ? work_base : plane_base;
+        offset_value    = du_read_second ? du2_here_offset : du_here_offset;
+        column_value    = {18'd0, read_column, 2'b0};
+        target_value    = spad_here & ~du_read_second;
+        row_bytes_value = {2'd0, du_read_pixels, 2'b0};
         rows_value      = h_here;
         stride_value    = {16'd0, lflow_stride[here*16+:16]};
       end
       RTM_CH_RD5: begin
         use_channel     = is_solve | is_final | (is_prop & output_level);
-        offset_value    = grad_offset[here*32+:32];
-        row_bytes_value = {1'd0, w_here, 3'b0};
+        base_value      = plane_base;
+        offset_value    = grad_here_offset;
+        column_value    = {17'd0, read_column, 3'b0};
+        target_value    = spad_here;
+        row_bytes_value = {1'd0, du_read_pixels, 3'b0};
         rows_value      = h_here;
         stride_value    = {16'd0, grad_stride[here*16+:16]};
       end
@@ -163,15 +212,20 @@ module rtm_seq_pass #(
           rows_value      = level_height[pyr_slot*12+:12];
           stride_value    = {16'd0, luma_stride[pyr_slot*16+:16]};
         end else if (channel_reg == RTM_CH_WR0) begin
-          use_channel     = is_solve0;
-          offset_value    = grad_offset[here*32+:32];
+          use_channel     = warps;
+          base_value      = plane_base;
+          offset_value    = grad_here_offset;
+          target_value    = spad_here;
           row_bytes_value = {1'd0, w_here, 3'b0};
           rows_value      = h_here;
           stride_value    = {16'd0, grad_stride[here*16+:16]};
         end else if (channel_reg == RTM_CH_WR1) begin
           use_channel     = is_solve0 | is_solve | (writes_flow & ~output_level);
-          offset_value    = du_offset[here*32+:32];
-          row_bytes_value = {2'd0, w_here, 2'b0};
+          base_value      = du_write_second ? work_base : plane_base;
+          offset_value    = du_write_second ? du2_here_offset : du_here_offset;
+          column_value    = {18'd0, write_column, 2'b0};
+          target_value    = spad_here & ~du_write_second;
+          row_bytes_value = {2'd0, du_write_pixels, 2'b0};
           rows_value      = h_here;
           stride_value    = {16'd0, lflow_stride[here*16+:16]};
         end else if (channel_reg == RTM_CH_WR2) begin
@@ -220,19 +274,18 @@ module rtm_seq_pass #(
     sel_channel_reg   <= channel_reg;
     sel_base_reg      <= base_value;
     sel_offset_reg    <= offset_value;
+    sel_column_reg    <= column_value;
+    sel_target_reg    <= target_value;
     sel_row_bytes_reg <= row_bytes_value;
     sel_rows_reg      <= rows_value;
     sel_stride_reg    <= stride_value;
 
     ch_cmd_channel    <= sel_channel_reg;
-    ch_cmd_base       <= sel_base_reg + sel_offset_reg;
+    ch_cmd_base       <= sel_base_reg + sel_offset_reg + sel_column_reg;
     ch_cmd_row_bytes  <= sel_row_bytes_reg;
     ch_cmd_rows       <= sel_rows_reg;
     ch_cmd_stride     <= sel_stride_reg;
-
-    // Every buffer targets AXI in this build. With the scratchpad built in,
-    // G and du of levels 3 and 4 are the buffers that move to it.
-    ch_cmd_target     <= 1'b0;
+    ch_cmd_target     <= sel_target_reg;
   end
 
   assign busy = walk_reg | sel_valid_reg | ch_cmd_valid;

@@ -1,6 +1,11 @@
 // Sequencer checker
 
-module rtm_seq_sva (
+module rtm_seq_sva #(
+    parameter integer STAGES   = 32,
+    parameter integer CHAIN_W  = 960,
+    parameter integer SPAD_EN  = 1,
+    parameter integer SPAD_KIB = 512
+) (
     input wire         clk,
     input wire         rst_n,
     input wire         s_desc_ready,
@@ -12,13 +17,24 @@ module rtm_seq_sva (
     input wire         err_valid,
     input wire         ch_cmd_valid,
     input wire [  3:0] ch_cmd_channel,
+    input wire [ 31:0] ch_cmd_base,
+    input wire [ 15:0] ch_cmd_row_bytes,
+    input wire [ 11:0] ch_cmd_rows,
+    input wire [ 31:0] ch_cmd_stride,
+    input wire         ch_cmd_target,
     input wire [  9:0] ch_busy,
+    input wire [ 11:0] level_width,
     input wire [191:0] pcfg,
     input wire         pass_start,
     input wire         pcfg_load,
     input wire         dma_abort,
     input wire         aborting
 );
+
+  // The shared definitions hold many constants this checker does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // Take a job only when idle and not halted
   a_take_idle :
@@ -39,6 +55,47 @@ module rtm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> ch_busy == 10'd0);
   a_cmd_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> busy);
+
+  // Start one pass at a time, before its commands
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |=> !pass_start);
+  a_start_before_cmds :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !ch_cmd_valid);
+
+  // Aim at the scratchpad only when built, and only inside it
+  localparam longint SPAD_BYTES = longint'(SPAD_KIB) * 1024;
+
+  a_spad_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ch_cmd_valid && (SPAD_EN == 0) |-> !ch_cmd_target);
+  a_spad_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ch_cmd_valid && ch_cmd_target && ch_cmd_rows != 12'd0 |->
+      longint'(ch_cmd_base) + (longint'(ch_cmd_rows) - 64'd1) * longint'(ch_cmd_stride) +
+      longint'(ch_cmd_row_bytes) <= SPAD_BYTES);
+
+  // Keep every stripe window inside its level, with the core inside the window
+  wire        striped = pcfg[RTM_PCFG_STRIPED_BIT];
+  wire [11:0] window_width = pcfg[RTM_PCFG_WIDTH_LSB+:12];
+  wire [11:0] window_start = pcfg[RTM_PCFG_SX0_LSB+:12];
+  wire [11:0] core_width = pcfg[RTM_PCFG_SW_LSB+:12];
+  wire [11:0] core_lo = pcfg[RTM_PCFG_CORE_LO_LSB+:12];
+  wire [11:0] core_hi = pcfg[RTM_PCFG_CORE_HI_LSB+:12];
+
+  a_stripe_in_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && striped |-> 13'(window_start) + 13'(window_width) <= 13'(level_width));
+  a_stripe_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && striped |-> window_width <= 12'(CHAIN_W) && core_width != 12'd0);
+  a_stripe_core :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && striped |->
+      core_lo + core_width - 12'd1 == core_hi && core_hi < window_width);
+  a_stripe_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && striped && (CHAIN_W % 8 == 0) && (STAGES % 8 == 0) |->
+      window_start[2:0] == 3'd0 && (window_start + core_lo) % 12'(CHAIN_W - 2 * STAGES) == 0);
 
   // Change pcfg only when loading a new pass, never with pass_start
   a_pcfg_load :
@@ -63,22 +120,33 @@ module rtm_seq_sva (
 
 endmodule
 
-bind rtm_seq rtm_seq_sva u_seq_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_desc_ready  (s_desc_ready),
-    .m_cmpl_valid  (m_cmpl_valid),
-    .m_cmpl_ready  (m_cmpl_ready),
-    .m_cmpl_data   (m_cmpl_data),
-    .busy          (busy),
-    .halted        (halted),
-    .err_valid     (err_valid),
-    .ch_cmd_valid  (ch_cmd_valid),
-    .ch_cmd_channel(ch_cmd_channel),
-    .ch_busy       (ch_busy),
-    .pcfg          (pcfg),
-    .pass_start    (pass_start),
-    .pcfg_load     (pcfg_load),
-    .dma_abort     (dma_abort),
-    .aborting      (aborting)
+bind rtm_seq rtm_seq_sva #(
+    .STAGES  (STAGES),
+    .CHAIN_W (CHAIN_W),
+    .SPAD_EN (SPAD_EN),
+    .SPAD_KIB(SPAD_KIB)
+) u_seq_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_desc_ready    (s_desc_ready),
+    .m_cmpl_valid    (m_cmpl_valid),
+    .m_cmpl_ready    (m_cmpl_ready),
+    .m_cmpl_data     (m_cmpl_data),
+    .busy            (busy),
+    .halted          (halted),
+    .err_valid       (err_valid),
+    .ch_cmd_valid    (ch_cmd_valid),
+    .ch_cmd_channel  (ch_cmd_channel),
+    .ch_cmd_base     (ch_cmd_base),
+    .ch_cmd_row_bytes(ch_cmd_row_bytes),
+    .ch_cmd_rows     (ch_cmd_rows),
+    .ch_cmd_stride   (ch_cmd_stride),
+    .ch_cmd_target   (ch_cmd_target),
+    .ch_busy         (ch_busy),
+    .level_width     (w_here),
+    .pcfg            (pcfg),
+    .pass_start      (pass_start),
+    .pcfg_load       (pcfg_load),
+    .dma_abort       (dma_abort),
+    .aborting        (aborting)
 );

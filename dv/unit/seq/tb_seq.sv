@@ -1,10 +1,13 @@
 // Sequencer testbench
 
 module tb_seq #(
-    parameter int STAGES  = 32,
-    parameter int LINE_W  = 960,
-    parameter int POST_EN = 1,
-    parameter int TRI_EN  = 1
+    parameter int STAGES   = 32,
+    parameter int LINE_W   = 960,
+    parameter int CHAIN_W  = LINE_W,
+    parameter int SPAD_EN  = 1,
+    parameter int SPAD_KIB = 512,
+    parameter int POST_EN  = 1,
+    parameter int TRI_EN   = 1
 );
 
   // The shared definitions hold many constants this testbench does not use.
@@ -24,6 +27,11 @@ module tb_seq #(
   localparam int K_FINAL = 3;
   localparam int K_PROP = 4;
   localparam int K_ZERO = 5;
+  localparam int K_GRAD = 6;
+
+  // Stripe core width and whether this build can stripe at all
+  localparam int CORE = CHAIN_W - 2 * STAGES;
+  localparam bit STRIPED_BUILD = (CHAIN_W < LINE_W);
 
   typedef struct {
     bit [31:0] tag;
@@ -131,12 +139,13 @@ module tb_seq #(
   logic [31:0] warp_clamped;
 
   rtm_seq #(
-      .STAGES (STAGES),
-      .LINE_W (LINE_W),
-      .CHAIN_W(LINE_W),
-      .SPAD_EN(0),
-      .POST_EN(POST_EN),
-      .TRI_EN (TRI_EN)
+      .STAGES  (STAGES),
+      .LINE_W  (LINE_W),
+      .CHAIN_W (CHAIN_W),
+      .SPAD_EN (SPAD_EN),
+      .SPAD_KIB(SPAD_KIB),
+      .POST_EN (POST_EN),
+      .TRI_EN  (TRI_EN)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -204,6 +213,19 @@ module tb_seq #(
   int seen_swapped;
   int seen_zero;
   int seen_measured;
+  int seen_stripe_pass;
+  int seen_narrow_last;
+  int seen_du2_read;
+  int seen_spad_cmd;
+  int seen_spad_no_fit;
+  int seen_stripe_early_first;
+  int seen_stripe_cap_one;
+  int seen_stripe_zero;
+  int seen_stripe_dl_grad;
+  int seen_stripe_dl_between;
+  int seen_stripe_abort;
+  int seen_stripe_axi;
+  int seen_desc_error;
   longint cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -275,6 +297,88 @@ module tb_seq #(
     return work_grad_offset(job, level) + level_h(job, level) * grad_stride(job, level);
   endfunction
 
+  function automatic longint work_du2_offset(input job_t job, input int level);
+    return work_du_offset(job, level) + level_h(job, level) * flow_stride(job, level);
+  endfunction
+
+  // Scratchpad places, sized as if the job had four levels
+  function automatic longint spad_grad_offset(input job_t job, input int level);
+    longint offset = 0;
+    for (int l = 4; l > level; l--) begin
+      offset += level_h(job, l) * (grad_stride(job, l) + flow_stride(job, l));
+    end
+    return offset;
+  endfunction
+
+  function automatic longint spad_du_offset(input job_t job, input int level);
+    return spad_grad_offset(job, level) + level_h(job, level) * grad_stride(job, level);
+  endfunction
+
+  function automatic bit spad_fits(input job_t job);
+    return SPAD_EN != 0 &&
+        spad_du_offset(job, 3) + level_h(job, 3) * flow_stride(job, 3) <= longint'(SPAD_KIB) * 1024;
+  endfunction
+
+  function automatic bit in_spad(input job_t job, input int level);
+    return spad_fits(job) && level >= 3;
+  endfunction
+
+  // Plane places as target, base and stride
+  typedef struct {
+    bit        spad;
+    bit [31:0] base;
+    bit [31:0] stride;
+  } place_t;
+
+  function automatic place_t grad_place(input job_t job, input int level);
+    place_t pl;
+    pl.spad = in_spad(job, level);
+    pl.base = 32'(pl.spad ? spad_grad_offset(job, level) :
+                  job.work_base + work_grad_offset(job, level));
+    pl.stride = 32'(grad_stride(job, level));
+    return pl;
+  endfunction
+
+  function automatic place_t du_place(input job_t job, input int level);
+    place_t pl;
+    pl.spad = in_spad(job, level);
+    pl.base = 32'(pl.spad ? spad_du_offset(job, level) : job.work_base + work_du_offset(job, level));
+    pl.stride = 32'(flow_stride(job, level));
+    return pl;
+  endfunction
+
+  function automatic place_t du2_place(input job_t job, input int level);
+    place_t pl;
+    pl.spad = 1'b0;
+    pl.base = 32'(job.work_base + work_du2_offset(job, level));
+    pl.stride = 32'(flow_stride(job, level));
+    return pl;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Stripe plan
+  // ------------------------------------------------------------------
+
+  function automatic bit striped(input job_t job, input int level);
+    return level >= 1 && level_w(job, level) > CHAIN_W;
+  endfunction
+
+  function automatic int stripe_count(input job_t job, input int level);
+    longint w = level_w(job, level);
+    return int'((w + CORE - 1) / CORE);
+  endfunction
+
+  // Core columns lo..hi-1 and read columns read_lo..read_hi-1 of stripe s
+  function automatic void stripe_window(input job_t job, input int level, input int s,
+                                        output int lo, output int hi, output int read_lo,
+                                        output int read_hi);
+    int w = int'(level_w(job, level));
+    lo = s * CORE;
+    hi = (lo + CORE < w) ? lo + CORE : w;
+    read_lo = (lo - STAGES > 0) ? lo - STAGES : 0;
+    read_hi = (hi + STAGES < w) ? hi + STAGES : w;
+  endfunction
+
   // ------------------------------------------------------------------
   // Expected channel commands of a pass
   // ------------------------------------------------------------------
@@ -291,29 +395,29 @@ module tb_seq #(
     return c;
   endfunction
 
+  function automatic cmd_t place_cmd(input int channel, input place_t pl, input longint column_bytes,
+                                     input int row_bytes, input int rows);
+    cmd_t c;
+    c = make_cmd(channel, 32'(pl.base + column_bytes), row_bytes, rows, pl.stride);
+    c.target = pl.spad;
+    return c;
+  endfunction
+
+  // Stripe s of SOLVE pass number n (from 1) at a striped level, or for PROP
+  // the number of SOLVE passes run before it
   function automatic void expected_cmds(input job_t job, input int kind, input int level,
-                                        ref cmd_t cmds[$]);
+                                        input int s, input int n, ref cmd_t cmds[$]);
     longint w, wa;
     int h, ha;
-    bit coarsest, out_level, writes_flow;
+    bit coarsest, out_level, writes_flow, warps, stripe;
+    int lo, hi, read_lo, read_hi;
+    place_t du_read, du_write;
     cmds.delete();
     if (kind == K_PYR) begin
       cmds.push_back(make_cmd(0, job.in_base, 2 * job.width, job.height, job.in_stride));
       for (int l = 1; l <= job.levels; l++) begin
-        cmds.push_back(make_cmd(
-                       6 + l - 1,
-                       job.pyr_base + pyr_offset(
-                           job, l
-                       ),
-                       2 * level_w(
-                           job, l
-                       ),
-                       level_h(
-                           job, l
-                       ),
-                       luma_stride(
-                           job, l)
-                       ));
+        cmds.push_back(make_cmd(6 + l - 1, job.pyr_base + pyr_offset(job, l), 2 * level_w(job, l),
+                                level_h(job, l), luma_stride(job, l)));
       end
       return;
     end
@@ -324,7 +428,24 @@ module tb_seq #(
     coarsest = (level == job.levels);
     out_level = (level == 1);
     writes_flow = (kind == K_FINAL || kind == K_PROP || kind == K_ZERO);
-    if (kind == K_SOLVE0) begin
+    warps = (kind == K_SOLVE0 || kind == K_GRAD);
+    stripe = (kind == K_SOLVE) && striped(job, level);
+
+    // Odd SOLVE passes write du and even ones the second plane
+    du_read = du_place(job, level);
+    du_write = du_place(job, level);
+    if (striped(job, level)) begin
+      if (kind == K_SOLVE && n % 2 == 0) du_write = du2_place(job, level);
+      if (kind == K_SOLVE && n % 2 == 1) du_read = du2_place(job, level);
+      if (kind == K_PROP && n % 2 == 0) du_read = du2_place(job, level);
+    end
+    lo = 0;
+    hi = int'(w);
+    read_lo = 0;
+    read_hi = int'(w);
+    if (stripe) stripe_window(job, level, s, lo, hi, read_lo, read_hi);
+
+    if (warps) begin
       cmds.push_back(make_cmd(
                      0, job.prev_base + pyr_offset(job, level), 2 * w, h, luma_stride(job, level)));
       cmds.push_back(make_cmd(
@@ -335,31 +456,20 @@ module tb_seq #(
                        ));
       end
     end
-    if ((kind == K_SOLVE0 || writes_flow) && !coarsest) begin
-      cmds.push_back(
-          make_cmd(
-          3, job.work_base + work_du_offset(job, level + 1), 4 * wa, ha, flow_stride(job, level + 1)
-          ));
+    if ((warps || writes_flow) && !coarsest) begin
+      cmds.push_back(place_cmd(3, du_place(job, level + 1), 0, 4 * wa, ha));
     end
-    if (kind == K_SOLVE || kind == K_FINAL || kind == K_PROP) begin
-      cmds.push_back(
-          make_cmd(4, job.work_base + work_du_offset(job, level), 4 * w, h, flow_stride(job, level)
-          ));
+    if ((kind == K_SOLVE && !(stripe && n == 1)) || kind == K_FINAL || kind == K_PROP) begin
+      cmds.push_back(place_cmd(4, du_read, 4 * read_lo, 4 * (read_hi - read_lo), h));
     end
     if (kind == K_SOLVE || kind == K_FINAL || (kind == K_PROP && out_level)) begin
-      cmds.push_back(
-          make_cmd(
-          5, job.work_base + work_grad_offset(job, level), 8 * w, h, grad_stride(job, level)));
+      cmds.push_back(place_cmd(5, grad_place(job, level), 8 * read_lo, 8 * (read_hi - read_lo), h));
     end
-    if (kind == K_SOLVE0) begin
-      cmds.push_back(
-          make_cmd(
-          6, job.work_base + work_grad_offset(job, level), 8 * w, h, grad_stride(job, level)));
+    if (warps) begin
+      cmds.push_back(place_cmd(6, grad_place(job, level), 0, 8 * w, h));
     end
     if (kind == K_SOLVE0 || kind == K_SOLVE || (writes_flow && !out_level)) begin
-      cmds.push_back(
-          make_cmd(7, job.work_base + work_du_offset(job, level), 4 * w, h, flow_stride(job, level)
-          ));
+      cmds.push_back(place_cmd(7, du_write, 4 * lo, 4 * (hi - lo), h));
     end
     if (writes_flow && out_level) begin
       cmds.push_back(make_cmd(8, job.flow_base, 4 * w, h, job.flow_stride));
@@ -367,8 +477,12 @@ module tb_seq #(
     end
   endfunction
 
-  function automatic bit [191:0] expected_pcfg(input job_t job, input int kind, input int level);
+  function automatic bit [191:0] expected_pcfg(input job_t job, input int kind, input int level,
+                                               input int s, input int n);
     bit [191:0] p;
+    bit stripe;
+    int lo, hi, read_lo, read_hi;
+    stripe = (kind == K_SOLVE) && striped(job, level);
     p = '0;
     p[2:0] = 3'(kind);
     p[5:3] = 3'(level);
@@ -378,7 +492,7 @@ module tb_seq #(
     p[33] = job.tri_mode;
     p[34] = (kind != K_PYR) && (level == job.levels);
     p[35] = (level == 1);
-    p[36] = (kind == K_SOLVE0);
+    p[36] = (kind == K_SOLVE0) || (kind == K_GRAD) || (stripe && n == 1);
     p[37] = (kind == K_PROP) && (level == 1);
     p[46:38] = 9'(job.k0);
     p[54:47] = 8'(job.k1);
@@ -388,6 +502,15 @@ module tb_seq #(
     p[110:95] = 16'(job.d1);
     p[126:111] = 16'(job.alpha2);
     p[142:127] = 16'(job.gain);
+    if (stripe) begin
+      stripe_window(job, level, s, lo, hi, read_lo, read_hi);
+      p[17:6] = 12'(read_hi - read_lo);
+      p[143] = 1'b1;
+      p[155:144] = 12'(read_lo);
+      p[167:156] = 12'(hi - lo);
+      p[179:168] = 12'(lo - read_lo);
+      p[191:180] = 12'(hi - 1 - read_lo);
+    end
     return p;
   endfunction
 
@@ -544,6 +667,11 @@ module tb_seq #(
   longint t_record;
   job_t current_job;
   int stop_pattern;
+  bit acc_zero;
+  longint stripe_target;
+  longint stripe_offered;
+  bit aim_stripe;
+  bit mid_stripe_started;
 
   assign dma_rd_bytes = 32'(rd_total);
   assign dma_wr_bytes = 32'(wr_total);
@@ -604,7 +732,8 @@ module tb_seq #(
             busy_left[c.channel] <= length;
             ch_busy[c.channel]   <= 1'b1;
             ch_bytes[c.channel] = longint'(c.row_bytes) * c.rows;
-            if ((fault == FAULT_AXI) && !fault_done && passes.size() - 1 == fault_pass) begin
+            if ((fault == FAULT_AXI) && !fault_done &&
+                (aim_stripe ? mid_stripe(passes[passes.size()-1]) : passes.size() - 1 == fault_pass)) begin
               fault_channel = c.channel;
               busy_left[c.channel] <= 1 << 30;
               fault_delay = 1 + ($urandom % 8);
@@ -692,7 +821,7 @@ module tb_seq #(
           if (acc_delay == 0 && passes.size() != 0) begin
             pass_t p;
             p = passes[passes.size()-1];
-            p.acc_sum = acc_for(p.level, passes_at_level(p.level), stop_pattern);
+            p.acc_sum = stub_acc(p);
             p.acc_given = 1'b1;
             passes[passes.size()-1] = p;
             iter_acc_sum <= 48'(p.acc_sum);
@@ -721,12 +850,39 @@ module tb_seq #(
           p.clamped = int'($urandom % 5000);
           warp_clamped <= 32'(p.clamped);
           current_kind = p.kind;
+          if (mid_stripe(p)) mid_stripe_started = 1'b1;
           passes.push_back(p);
           iter_acc_valid <= 1'b0;
           acc_delay = 0;
         end
       end
     end
+
+  // A stripe other than the first of its pass
+  function automatic bit mid_stripe(input pass_t p);
+    return p.pcfg[143] && (p.pcfg[155:144] + p.pcfg[179:168]) != 0;
+  endfunction
+
+  // Change sum of one pass, or of one stripe. The stripes of a pass share
+  // the pass sum, so that it can sit exactly on the early-stop boundary, and
+  // the largest value is given to every stripe, so that the sum needs more
+  // than 48 bits.
+  function automatic longint stub_acc(input pass_t p);
+    longint part;
+    longint last_col;
+    if (!p.pcfg[143]) return acc_zero ? 0 : acc_for(p.level, passes_at_level(p.level), stop_pattern);
+    if (p.pcfg[155:144] + p.pcfg[179:168] == 0) begin
+      stripe_target = acc_zero ? 0 : acc_for(p.level, passes_at_level(p.level), stop_pattern);
+      stripe_offered = 0;
+    end
+    if (stripe_target == 48'hFFFF_FFFF_FFFF) return stripe_target;
+    last_col = longint'(p.pcfg[155:144]) + longint'(p.pcfg[191:180]);
+    if (last_col == level_w(current_job, p.level) - 1) return stripe_target - stripe_offered;
+    part = longint'($urandom % 64);
+    if (part > stripe_target - stripe_offered) part = stripe_target - stripe_offered;
+    stripe_offered += part;
+    return part;
+  endfunction
 
   // Channels whose last busy cycle is this one
   function automatic bit [9:0] ch_busy_falls();
@@ -761,12 +917,25 @@ module tb_seq #(
     int     next_kind;  // -1 ends the job
     longint measured;
     int     clamped;
+    int     stripe;
+    longint acc_part;
+    longint t_first;
   } sb_t;
 
   function automatic longint nominal(input job_t job, input int kind, input int level);
     longint w, h;
     w = level_w(job, level);
     h = level_h(job, level);
+    if (kind == K_SOLVE && striped(job, level)) begin
+      longint total = 1024;
+      for (int s = 0; s < stripe_count(job, level); s++) begin
+        int lo, hi, read_lo, read_hi, read_w;
+        stripe_window(job, level, s, lo, hi, read_lo, read_hi);
+        read_w = (hi > lo) ? read_hi - read_lo : 0;
+        total += longint'(read_w) * h + STAGES * (read_w + 17);
+      end
+      return total;
+    end
     if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + STAGES * (w + 1 + 16) + 1024;
     return w * h + 1024;
   endfunction
@@ -784,13 +953,17 @@ module tb_seq #(
     end
     rest = 0;
     if (st.next_kind == K_SOLVE0 || st.next_kind == K_SOLVE) rest = nominal(job, K_PROP, st.level);
-    for (int l = 1; l < st.level; l++) rest += nominal(job, K_ZERO, l);
+    if (st.next_kind == K_GRAD && st.level != job.levels) rest = nominal(job, K_ZERO, st.level);
+    if (!(st.next_kind == K_GRAD && st.level == job.levels)) begin
+      for (int l = 1; l < st.level; l++) rest += nominal(job, K_ZERO, l);
+    end
     low  = n_low + rest;
     high = n_high + rest;
   endfunction
 
   function automatic int level_start(input job_t job, input int level);
-    return (job.caps[level-1] == 0) ? K_ZERO : K_SOLVE0;
+    if (job.caps[level-1] == 0) return K_ZERO;
+    return striped(job, level) ? K_GRAD : K_SOLVE0;
   endfunction
 
   // Advance the state over a completed pass
@@ -811,6 +984,45 @@ module tb_seq #(
       return st;
     end
     cap = job.caps[st.level-1];
+    if (p.kind == K_GRAD) begin
+      st.clamped += p.clamped;
+      st.next_kind = K_SOLVE;
+      return st;
+    end
+
+    // A striped SOLVE pass ends with its last stripe
+    if (p.kind == K_SOLVE && striped(job, st.level)) begin
+      longint limit;
+      if (st.stripe == 0) begin
+        st.t_first  = p.t_start;
+        st.acc_part = 0;
+      end
+      st.acc_part += p.acc_sum;
+      if (!p.acc_given) begin
+        st.next_kind = -2;
+        return st;
+      end
+      st.stripe++;
+      if (st.stripe < stripe_count(job, st.level)) begin
+        st.next_kind = K_SOLVE;
+        return st;
+      end
+      st.stripe = 0;
+      st.count++;
+      st.counts[st.level-1] = st.count;
+      st.measured = p.t_end - st.t_first;
+      limit = longint'(job.thresh) * level_w(job, st.level) * level_h(job, st.level);
+      if (st.acc_part * 32 < limit) begin
+        st.early |= 1 << (st.level - 1);
+        st.next_kind = K_PROP;
+      end else if (st.count == cap) begin
+        st.next_kind = K_PROP;
+      end else begin
+        st.next_kind = K_SOLVE;
+      end
+      return st;
+    end
+
     if (p.kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) begin
       st.count++;
       st.counts[st.level-1] = st.count;
@@ -892,7 +1104,7 @@ module tb_seq #(
       t_high = (have_obs ? passes[i].t_start : t_record) - t_take;
       may_launch = 1'b1;
       may_refuse = 1'b0;
-      if (!st.writeout && job.budget != 0) begin
+      if (!st.writeout && job.budget != 0 && st.stripe == 0) begin
         plan_cost(job, st, cost_low, cost_high);
         may_launch = (t_low + cost_low <= job.budget);
         may_refuse = (t_high + cost_high > job.budget);
@@ -970,40 +1182,72 @@ module tb_seq #(
   // Check each observed pass against its own kind and level
   function automatic void check_pass_details(input job_t job);
     cmd_t expected[$];
+    int solve_done[5];
+    int stripe_at[5];
+    solve_done = '{0, 0, 0, 0, 0};
+    stripe_at  = '{0, 0, 0, 0, 0};
     for (int i = 0; i < passes.size(); i++) begin
       pass_t p = passes[i];
       cmd_t got[$];
       bit ok;
+      int s, n;
+      int lo, hi, read_lo, read_hi;
       got = (i < pass_cmds.size()) ? pass_cmds[i] : pending;
-      check(p.pcfg == expected_pcfg(job, p.kind, p.level), $sformatf(
+      read_lo = 0;
+      read_hi = 0;
+
+      // Place the pass in the stripe plan of its level
+      s = 0;
+      n = 0;
+      if (p.level >= 1 && p.level <= 4 && striped(job, p.level)) begin
+        if (p.kind == K_SOLVE) begin
+          s = stripe_at[p.level];
+          n = solve_done[p.level] + 1;
+          stripe_at[p.level]++;
+          if (stripe_at[p.level] == stripe_count(job, p.level)) begin
+            stripe_at[p.level] = 0;
+            solve_done[p.level]++;
+          end
+          stripe_window(job, p.level, s, lo, hi, read_lo, read_hi);
+          seen_stripe_pass++;
+          if (hi - lo < CORE && read_hi > read_lo) seen_narrow_last++;
+          if (n >= 3 && n % 2 == 1) seen_du2_read++;
+        end else begin
+          n = solve_done[p.level];
+          if (p.kind == K_PROP && n % 2 == 0) seen_du2_read++;
+        end
+      end
+      check(p.pcfg == expected_pcfg(job, p.kind, p.level, s, n), $sformatf(
             "pass %0d kind %0d level %0d pcfg %h expected %h",
             i,
             p.kind,
             p.level,
             p.pcfg,
             expected_pcfg(
-                job, p.kind, p.level
+                job, p.kind, p.level, s, n
             )
             ));
-      check(p.rd0_pyr == (p.kind == K_PYR) && p.g_mem == (p.kind != K_SOLVE0), $sformatf(
-            "pass %0d routes", i));
+      check(p.rd0_pyr == (p.kind == K_PYR) && p.g_mem == (p.kind != K_SOLVE0 && p.kind != K_GRAD),
+            $sformatf("pass %0d routes", i));
+      foreach (got[g]) if (got[g].target) seen_spad_cmd++;
       if (!p.completed) continue;
-      expected_cmds(job, p.kind, p.level, expected);
+      expected_cmds(job, p.kind, p.level, s, n, expected);
       ok = (got.size() == expected.size());
       foreach (expected[e]) begin
         bit found = 1'b0;
         foreach (got[g]) if (got[g] == expected[e]) found = 1'b1;
         if (!found) begin
           ok = 1'b0;
-          $display("  pass %0d kind %0d level %0d: missing ch %0d base %h rb %0d rows %0d st %0d",
-                   i, p.kind, p.level, expected[e].channel, expected[e].base,
-                   expected[e].row_bytes, expected[e].rows, expected[e].stride);
+          $display(
+              "  pass %0d kind %0d level %0d: missing ch %0d base %h rb %0d rows %0d st %0d t %0d",
+              i, p.kind, p.level, expected[e].channel, expected[e].base, expected[e].row_bytes,
+              expected[e].rows, expected[e].stride, expected[e].target);
         end
       end
       if (!ok) begin
         foreach (got[g]) begin
-          $display("  got ch %0d base %h rb %0d rows %0d st %0d", got[g].channel, got[g].base,
-                   got[g].row_bytes, got[g].rows, got[g].stride);
+          $display("  got ch %0d base %h rb %0d rows %0d st %0d t %0d", got[g].channel,
+                   got[g].base, got[g].row_bytes, got[g].rows, got[g].stride, got[g].target);
         end
       end
       check(ok, $sformatf("pass %0d kind %0d level %0d channel commands", i, p.kind, p.level));
@@ -1013,8 +1257,30 @@ module tb_seq #(
   int jobs_run;
 
 
-  // Run one job and check everything it produced
+  // Hand every job to one runner process. Verilator inlines a task with
+  // delays at each call, so a single call keeps the model small.
+  job_t   request_job;
+  fault_t request_fault;
+  int     request_at;
+  bit     request_pending = 1'b0;
+
   task automatic run_job(input job_t job, input fault_t job_fault, input int fault_at);
+    request_job = job;
+    request_fault = job_fault;
+    request_at = fault_at;
+    request_pending = 1'b1;
+    wait (!request_pending);
+  endtask
+
+  initial
+    forever begin
+      wait (request_pending);
+      run_job_body(request_job, request_fault, request_at);
+      request_pending = 1'b0;
+    end
+
+  // Run one job and check everything it produced
+  task automatic run_job_body(input job_t job, input fault_t job_fault, input int fault_at);
     bit [223:0] record;
     int expected_code;
     bit seq_start;
@@ -1038,6 +1304,9 @@ module tb_seq #(
     t_drained = 0;
     cmd_errors = 0;
     stop_pattern = int'($urandom % 5);
+    mid_stripe_started = 1'b0;
+    stripe_target = 0;
+    stripe_offered = 0;
     expected_code = expected_check(job);
     seq_start = expected_seq_start(job);
     jobs_run++;
@@ -1057,13 +1326,22 @@ module tb_seq #(
           abort_at = fault_at;
           @(posedge clk);
           while (!(desc_valid && desc_ready)) @(posedge clk);
-          repeat (abort_at) @(negedge clk);
+          if (aim_stripe) begin
+            // Wait for a stripe after the first of its pass, then for a few
+            // clocks into it
+            while (!mid_stripe_started && !cmpl_valid) @(negedge clk);
+            repeat (abort_at % 8) @(negedge clk);
+          end else begin
+            repeat (abort_at) @(negedge clk);
+          end
           // Keep clear of pass ends and early-stop sums, where counting the
           // pass is a matter of one clock either way
           while (cycle - last_idle < 6 || cycle - t_acc < 6) @(negedge clk);
-          abort_cmd <= 1'b1;
-          @(negedge clk);
-          abort_cmd <= 1'b0;
+          if (!aim_stripe || mid_stripe_started) begin
+            abort_cmd <= 1'b1;
+            @(negedge clk);
+            abort_cmd <= 1'b0;
+          end
         end
       end
     join
@@ -1083,6 +1361,13 @@ module tb_seq #(
       check(outcome == RTM_OUT_ERROR && int'(record[63:56]) == expected_code, $sformatf(
             "record error code %0d expected %0d", record[63:56], expected_code));
       check(err_valid && int'(err_code) == expected_code && halted, "err outputs hold the code");
+      check(err_channel == 4'd0 && err_resp == 2'd0 && err_addr == 32'd0, $sformatf(
+            "descriptor error reports channel %0d resp %0d addr %h, expected zeros",
+            err_channel,
+            err_resp,
+            err_addr
+            ));
+      seen_desc_error++;
       check(record[95:64] == 0 && record[223:192] == 0, "no passes counted");
       record_clear();
       return;
@@ -1111,6 +1396,9 @@ module tb_seq #(
     st.no_flow = 1'b0;
     st.measured = -1;
     st.clamped = 0;
+    st.stripe = 0;
+    st.acc_part = 0;
+    st.t_first = 0;
     st.next_kind = K_PYR;
 
     if (passes.size() == 0) begin
@@ -1202,6 +1490,35 @@ module tb_seq #(
     if (truncated && job_fault == FAULT_ABORT) seen_abort++;
     if (truncated && job_fault == FAULT_AXI) seen_axi++;
     if (truncated && job_fault == FAULT_AXI_IN_ABORT && err_valid) seen_axi_in_abort++;
+    if (truncated && aim_stripe && mid_stripe_started && job_fault == FAULT_ABORT) begin
+      seen_stripe_abort++;
+    end
+    if (truncated && aim_stripe && job_fault == FAULT_AXI) seen_stripe_axi++;
+    if (record[36] && record[39:37] != 0 && striped(job, int'(record[39:37]))) begin
+      if (record[55:48] == 0) begin
+        bit grad_run = 1'b0;
+        foreach (passes[i]) begin
+          if (passes[i].kind == K_GRAD && passes[i].level == int'(record[39:37])) grad_run = 1'b1;
+        end
+        if (!grad_run) seen_stripe_dl_grad++;
+      end else begin
+        seen_stripe_dl_between++;
+      end
+    end
+    if (SPAD_EN != 0 && job.levels >= 3 && !spad_fits(job) && !seq_start) seen_spad_no_fit++;
+    if (!truncated && outcome == RTM_OUT_DONE && !record[36]) begin
+      for (int l = 1; l <= job.levels; l++) begin
+        if (!striped(job, l)) continue;
+        if (job.caps[l-1] > 1 && record[40+l-1] && record[64+8*(l-1)+:8] == 1) begin
+          seen_stripe_early_first++;
+        end
+      end
+    end
+    foreach (passes[i]) begin
+      if (passes[i].level == 0 || !striped(job, passes[i].level)) continue;
+      if (passes[i].kind == K_PROP && job.caps[passes[i].level-1] == 1) seen_stripe_cap_one++;
+      if (passes[i].kind == K_ZERO && job.caps[passes[i].level-1] == 0) seen_stripe_zero++;
+    end
     foreach (passes[i]) begin
       if (passes[i].kind == K_PROP && passes[i].level > 0 && job.caps[passes[i].level-1] == 1) begin
         seen_cap_one++;
@@ -1277,7 +1594,10 @@ module tb_seq #(
     longint total = 0;
     for (int l = job.levels; l >= 1; l--) begin
       if (job.caps[l-1] == 0) total += nominal(job, K_ZERO, l);
-      else if (job.caps[l-1] == 1) total += nominal(job, K_SOLVE0, l) + nominal(job, K_PROP, l);
+      else if (striped(job, l)) begin
+        total += nominal(job, K_GRAD, l) + job.caps[l-1] * nominal(job, K_SOLVE, l) +
+            nominal(job, K_PROP, l);
+      end else if (job.caps[l-1] == 1) total += nominal(job, K_SOLVE0, l) + nominal(job, K_PROP, l);
       else total += job.caps[l-1] * nominal(job, K_SOLVE, l);
     end
     return total;
@@ -1492,6 +1812,13 @@ module tb_seq #(
       for (int l = 0; l < 4; l++) job.caps[l] = 2 + int'($urandom % 5);
       run_job(job, FAULT_NONE, 0);
     end
+    // A cap of 1 with a zero change sum stops early after its only pass
+    acc_zero = 1'b1;
+    job = base_job();
+    job.thresh = 1 + int'($urandom % 65535);
+    job.caps = '{1, 1, 1, 1};
+    run_job(job, FAULT_NONE, 0);
+    acc_zero = 1'b0;
   endtask
 
   task automatic test_abort(input int count);
@@ -1533,6 +1860,210 @@ module tb_seq #(
     slow_solve = 0;
   endtask
 
+  // Largest input height of a 2 * LINE_W wide four-level job whose planes
+  // of levels 3 and 4 fit the scratchpad
+  function automatic int fitting_height();
+    job_t job;
+    job = base_job();
+    job.width = 2 * LINE_W;
+    job.levels = 4;
+    for (int h = 64; h < 4096; h += 8) begin
+      job.height = h;
+      if (!spad_fits(job)) return h - 8;
+    end
+    return 4088;
+  endfunction
+
+  task automatic test_scratchpad();
+    job_t job;
+    int fit_h;
+    $display("test: scratchpad placement of levels 3 and 4");
+    fit_h = fitting_height();
+    for (int levels = 4; levels >= 2; levels--) begin
+      job = base_job();
+      job.width = 2 * LINE_W;
+      job.height = fit_h;
+      job.levels = levels;
+      job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
+      job.in_stride = 32'(roundup32(2 * job.width));
+      job.conf_stride = 32'(roundup32(level_w(job, 1)));
+      for (int l = 0; l < 4; l++) job.caps[l] = 1 + int'($urandom % 4);
+      job.thresh = 0;
+      run_job(job, FAULT_NONE, 0);
+    end
+    // The next height up no longer fits, so every plane stays in the work buffer
+    job.height = fit_h + 8;
+    job.levels = 4;
+    check(SPAD_EN == 0 || !spad_fits(job), "the next height does not fit in the testbench layout");
+    run_job(job, FAULT_NONE, 0);
+    // Caps of 0 and 1 read F from the scratchpad in ZERO and PROP passes
+    job.height = fit_h;
+    job.caps = '{1, 0, 1, 2};
+    run_job(job, FAULT_NONE, 0);
+  endtask
+
+  // A job whose level 1 is striped and ends in a narrow stripe, with
+  // inputs up to 2 * LINE_W wide
+  function automatic job_t striped_job(input int levels);
+    job_t job;
+    int w1, cores;
+    job = base_job();
+    job.levels = levels;
+    cores = (LINE_W - 1) / CORE;
+    w1 = CORE * (1 + int'($urandom % cores)) + 1 + int'($urandom % (STAGES - 1));
+    if (w1 > LINE_W) w1 = LINE_W;
+    if (w1 <= CHAIN_W) w1 = CHAIN_W + 1;
+    job.width = 2 * w1 - 1;
+    job.height = 64 + int'($urandom % 96);
+    job.in_stride = 32'(roundup32(2 * job.width));
+    job.flow_stride = 32'(roundup32(4 * level_w(job, 1)) + 32 * ($urandom % 2));
+    job.conf_stride = 32'(roundup32(level_w(job, 1)));
+    job.thresh = 0;
+    return job;
+  endfunction
+
+  task automatic test_stripes();
+    job_t job;
+    $display("test: stripe plans");
+    for (int levels = 1; levels <= 4; levels++) begin
+      for (int n = 0; n < 2; n++) begin
+        job = striped_job(levels);
+        for (int l = 0; l < 4; l++) job.caps[l] = 2 + int'($urandom % 3);
+        run_job(job, FAULT_NONE, 0);
+      end
+    end
+    // Widest input, where levels 2 and 3 also stripe
+    job = striped_job(4);
+    job.width = 2 * LINE_W - 17;
+    job.in_stride = 32'(roundup32(2 * job.width));
+    job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
+    job.conf_stride = 32'(roundup32(level_w(job, 1)));
+    job.caps = '{3, 2, 3, 1};
+    run_job(job, FAULT_NONE, 0);
+    // Caps of 0 and 1 at striped levels
+    job = striped_job(2);
+    job.caps = '{0, 1, 2, 2};
+    run_job(job, FAULT_NONE, 0);
+    job = striped_job(2);
+    job.caps = '{1, 0, 2, 2};
+    run_job(job, FAULT_NONE, 0);
+    job = striped_job(1);
+    job.caps = '{1, 3, 3, 3};
+    job.thresh = 1 + int'($urandom % 65535);
+    run_job(job, FAULT_NONE, 0);
+  endtask
+
+  task automatic test_stripe_early();
+    job_t job;
+    $display("test: early stop after the first striped SOLVE pass");
+    acc_zero = 1'b1;
+    for (int levels = 1; levels <= 3; levels++) begin
+      job = striped_job(levels);
+      for (int l = 0; l < 4; l++) job.caps[l] = 2 + int'($urandom % 3);
+      job.thresh = 1 + int'($urandom % 65535);
+      run_job(job, FAULT_NONE, 0);
+    end
+    acc_zero = 1'b0;
+  endtask
+
+  // Check cost of launching observed pass i, with nominal lengths only
+  function automatic longint check_cost(input job_t job, input int i);
+    sb_t st;
+    longint low, high;
+    st.level = passes[i].level;
+    st.next_kind = passes[i].kind;
+    st.measured = -1;
+    plan_cost(job, st, low, high);
+    return passes[i].t_start - t_take + ((low < high) ? low : high);
+  endfunction
+
+  // Run a job without budget, then again with a budget between the check
+  // costs of observed passes i - 1 and i, which refuses pass i
+  task automatic refuse_at(input job_t job, input int kind, input int level, input int occurrence);
+    int found, index;
+    longint cost_before, cost_at;
+    job.budget = 0;
+    run_job(job, FAULT_NONE, 0);
+    found = 0;
+    index = -1;
+    foreach (passes[i]) begin
+      if (index < 0 && passes[i].kind == kind && passes[i].level == level && ++found == occurrence) begin
+        index = i;
+      end
+    end
+    check(index > 1, $sformatf("pass kind %0d level %0d seen in the run without budget", kind, level));
+    if (index <= 1) return;
+    cost_before = 0;
+    for (int i = 1; i < index; i++) begin
+      if (check_cost(job, i) > cost_before) cost_before = check_cost(job, i);
+    end
+    cost_at = check_cost(job, index);
+    check(cost_at > cost_before + 64, $sformatf("budget window %0d..%0d is open", cost_before, cost_at));
+    job.tag = $urandom;
+    job.budget = (cost_before + cost_at) / 2;
+    run_job(job, FAULT_NONE, 0);
+  endtask
+
+  task automatic test_stripe_deadline();
+    job_t job;
+    $display("test: deadline at striped levels");
+    // Refused before GRAD at the coarsest level, so no flow is written
+    job = striped_job(1);
+    job.caps = '{3, 3, 3, 3};
+    job.budget = 1 + longint'($urandom % 64);
+    run_job(job, FAULT_NONE, 0);
+    // Refused before GRAD below an unstriped level
+    job = striped_job(2);
+    job.width = 2 * CHAIN_W + 1 + 2 * int'($urandom % (CORE / 2));
+    job.in_stride = 32'(roundup32(2 * job.width));
+    job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
+    job.conf_stride = 32'(roundup32(level_w(job, 1)));
+    job.caps = '{3, 2, 3, 3};
+    refuse_at(job, K_GRAD, 1, 1);
+    // Refused before the second SOLVE pass of a striped level, with slow stripes
+    slow_solve = 600;
+    job = striped_job(1);
+    job.caps = '{4, 3, 3, 3};
+    refuse_at(job, K_SOLVE, 1, stripe_count(job, 1) + 1);
+    slow_solve = 0;
+  endtask
+
+  task automatic test_stripe_faults();
+    job_t job;
+    $display("test: abort and AXI error inside a stripe");
+    aim_stripe = 1'b1;
+    for (int n = 0; n < 3; n++) begin
+      job = striped_job(1 + n);
+      for (int l = 0; l < 4; l++) job.caps[l] = 2 + int'($urandom % 3);
+      run_job(job, FAULT_ABORT, int'($urandom % 8));
+    end
+    for (int n = 0; n < 3; n++) begin
+      job = striped_job(1 + n);
+      for (int l = 0; l < 4; l++) job.caps[l] = 2 + int'($urandom % 3);
+      run_job(job, FAULT_AXI, 0);
+      if (err_valid) clear_error();
+    end
+    aim_stripe = 1'b0;
+  endtask
+
+  // Case selection, empty for every case
+  string cases;
+
+  function automatic bit case_on(input string name);
+    string list;
+    int start;
+    if (cases == "") return 1'b1;
+    list  = {cases, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] == ",") begin
+        if (list.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Trace sequencer states on request
   bit trace;
   int last_state;
@@ -1549,8 +2080,9 @@ module tb_seq #(
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_seq: started, STAGES %0d LINE_W %0d POST_EN %0d TRI_EN %0d", STAGES, LINE_W,
-             POST_EN, TRI_EN);
+    $display(
+        "tb_seq: started, STAGES %0d LINE_W %0d CHAIN_W %0d SPAD_EN %0d SPAD_KIB %0d POST_EN %0d TRI_EN %0d",
+        STAGES, LINE_W, CHAIN_W, SPAD_EN, SPAD_KIB, POST_EN, TRI_EN);
     desc_valid = 1'b0;
     desc_data = '0;
     cmpl_ready = 1'b0;
@@ -1562,18 +2094,31 @@ module tb_seq #(
     dma_err_addr = '0;
     dma_err_resp = '0;
     record_clear();
+    if (!$value$plusargs("CASES=%s", cases)) cases = "";
+    if (cases != "") $display("tb_seq: cases %s", cases);
     do_reset();
-    test_flow_jobs(12);
-    test_validation();
-    test_sequence_start();
-    test_early_stop(10);
-    test_abort(8);
-    test_axi_error(6);
-    test_deadline(32);
+    if (case_on("flow")) test_flow_jobs(12);
+    if (case_on("validation")) test_validation();
+    if (case_on("seq_start")) test_sequence_start();
+    if (case_on("early")) test_early_stop(10);
+    if (case_on("abort")) test_abort(8);
+    if (case_on("axi")) test_axi_error(6);
+    if (case_on("deadline")) test_deadline(32);
+    if (case_on("spad")) test_scratchpad();
+    if (STRIPED_BUILD) begin
+      if (case_on("stripes")) test_stripes();
+      if (case_on("stripe_early")) test_stripe_early();
+      if (case_on("stripe_deadline")) test_stripe_deadline();
+      if (case_on("stripe_faults")) test_stripe_faults();
+    end else begin
+      $display("test: stripe cases skipped, CHAIN_W %0d is not below LINE_W %0d in this build",
+               CHAIN_W, LINE_W);
+    end
     // First job after a reset is a sequence start
-    do_reset();
-    begin
+    if (case_on("reset_start")) begin
       job_t job;
+      $display("test: first job after a reset");
+      do_reset();
       job = base_job();
       job.flags = 2'b00;
       run_job(job, FAULT_NONE, 0);
@@ -1582,15 +2127,46 @@ module tb_seq #(
         "scenarios: seq_start %0d early %0d deadline %0d (no flow %0d) abort %0d axi %0d axi_in_abort %0d cap_one %0d zero %0d measured %0d codes %b",
         seen_seq_start, seen_early, seen_deadline, seen_deadline_no_flow, seen_abort, seen_axi,
         seen_axi_in_abort, seen_cap_one, seen_zero, seen_measured, seen_codes);
-    $display("scenarios: cap_one_early %0d swapped %0d", seen_cap_one_early, seen_swapped);
-    check(
-        seen_seq_start > 0 && seen_early > 0 && seen_deadline > 0 &&
-          seen_deadline_no_flow > 0 && seen_abort > 0 && seen_axi > 0 && seen_axi_in_abort > 0 &&
-          seen_cap_one > 0 && seen_zero > 0 && seen_measured > 0 && seen_cap_one_early > 0 &&
-          (TRI_EN == 0 || seen_swapped > 0),
-        "every scenario was exercised");
-    check(seen_codes[7:1] == ((TRI_EN != 0) ? 7'b1101111 : 7'b1111111),
-          "every check code was raised");
+    $display("scenarios: cap_one_early %0d swapped %0d desc_error %0d", seen_cap_one_early,
+             seen_swapped, seen_desc_error);
+    $display(
+        "scenarios: spad commands %0d spad no fit %0d stripes %0d narrow %0d du2 reads %0d stripe early %0d cap_one %0d zero %0d",
+        seen_spad_cmd, seen_spad_no_fit, seen_stripe_pass, seen_narrow_last, seen_du2_read,
+        seen_stripe_early_first, seen_stripe_cap_one, seen_stripe_zero);
+    $display("scenarios: stripe deadline before GRAD %0d between passes %0d abort %0d axi %0d",
+             seen_stripe_dl_grad, seen_stripe_dl_between, seen_stripe_abort, seen_stripe_axi);
+    if (cases == "") begin
+      check(
+          seen_seq_start > 0 && seen_early > 0 && seen_deadline > 0 &&
+            seen_deadline_no_flow > 0 && seen_abort > 0 && seen_axi > 0 && seen_axi_in_abort > 0 &&
+            seen_cap_one > 0 && seen_zero > 0 && seen_measured > 0 && seen_cap_one_early > 0 &&
+            (TRI_EN == 0 || seen_swapped > 0),
+          "every scenario was exercised");
+      check(seen_codes[7:1] == ((TRI_EN != 0) ? 7'b1101111 : 7'b1111111),
+            "every check code was raised");
+    end else begin
+      $display("scenarios: the check that every scenario was exercised is not made for a case subset");
+    end
+    if (case_on("validation")) check(seen_desc_error > 0, "descriptor errors were checked");
+    if (case_on("spad")) begin
+      if (SPAD_EN != 0) check(seen_spad_cmd > 0 && seen_spad_no_fit > 0, "scratchpad placed and refused");
+      else check(seen_spad_cmd == 0, "no scratchpad command without the scratchpad");
+    end
+    if (STRIPED_BUILD && case_on("stripes")) begin
+      check(seen_stripe_pass > 0 && seen_narrow_last > 0 && seen_du2_read > 0 &&
+              seen_stripe_cap_one > 0 && seen_stripe_zero > 0,
+            "stripe plans with narrow last stripes, second du plane, caps of 0 and 1");
+    end
+    if (STRIPED_BUILD && case_on("stripe_early")) begin
+      check(seen_stripe_early_first > 0, "early stop after the first striped SOLVE");
+    end
+    if (STRIPED_BUILD && case_on("stripe_deadline")) begin
+      check(seen_stripe_dl_grad > 1 && seen_stripe_dl_between > 0,
+            "deadline refused before GRAD and between striped passes");
+    end
+    if (STRIPED_BUILD && case_on("stripe_faults")) begin
+      check(seen_stripe_abort > 0 && seen_stripe_axi > 0, "abort and AXI error inside a stripe");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -4,12 +4,19 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 SEQ_SEED ?= 1
+# Comma-separated case names, empty for every case
+SEQ_CASES ?=
 
 SEQ_DIR := $(BUILD)/unit-seq
-SEQ_BUILDS := default no_post_tri pnr
-SEQ_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GPOST_EN=1 -GTRI_EN=1
-SEQ_PARAMS_no_post_tri := -GSTAGES=32 -GLINE_W=960 -GPOST_EN=0 -GTRI_EN=0
-SEQ_PARAMS_pnr := -GSTAGES=8 -GLINE_W=240 -GPOST_EN=1 -GTRI_EN=1
+SEQ_BUILDS ?= default no_post_tri pnr striped
+SEQ_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GSPAD_KIB=512 \
+  -GPOST_EN=1 -GTRI_EN=1
+SEQ_PARAMS_no_post_tri := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GSPAD_KIB=512 \
+  -GPOST_EN=0 -GTRI_EN=0
+SEQ_PARAMS_pnr := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=240 -GSPAD_EN=1 -GSPAD_KIB=32 \
+  -GPOST_EN=1 -GTRI_EN=1
+SEQ_PARAMS_striped := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=40 -GSPAD_EN=1 -GSPAD_KIB=32 \
+  -GPOST_EN=1 -GTRI_EN=1
 SEQ_SRCS := dv/unit/seq/waivers.vlt \
   $(shell cat rtl/seq/files.f rtl/seq/sva.f 2>/dev/null) dv/unit/seq/tb_seq.sv
 
@@ -29,7 +36,8 @@ test-seq: $(addprefix $(SEQ_DIR)/,$(addsuffix /Vtb_seq,$(SEQ_BUILDS)))
 	for name in $(SEQ_BUILDS); do \
 	  echo "test-seq: $$name started"; \
 	  timeout 900 $(SEQ_DIR)/$$name/Vtb_seq +SEED=$(SEQ_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$(SEQ_SEED) > $(SEQ_DIR)/$$name.log 2>&1 || true; \
+	    +verilator+seed+$(SEQ_SEED) $(if $(SEQ_CASES),+CASES=$(SEQ_CASES)) \
+	    > $(SEQ_DIR)/$$name.log 2>&1 || true; \
 	  grep -E '^(test|FAIL|ERROR|scenarios)|%Error|Assertion' $(SEQ_DIR)/$$name.log || true; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SEQ_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(SEQ_DIR)/$$name.log; then \

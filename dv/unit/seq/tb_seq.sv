@@ -333,8 +333,8 @@ module tb_seq #(
   function automatic place_t grad_place(input job_t job, input int level);
     place_t pl;
     pl.spad = in_spad(job, level);
-    pl.base = 32'(pl.spad ? spad_grad_offset(job, level) :
-                  job.work_base + work_grad_offset(job, level));
+    pl.base =
+        32'(pl.spad ? spad_grad_offset(job, level) : job.work_base + work_grad_offset(job, level));
     pl.stride = 32'(grad_stride(job, level));
     return pl;
   endfunction
@@ -342,15 +342,16 @@ module tb_seq #(
   function automatic place_t du_place(input job_t job, input int level);
     place_t pl;
     pl.spad = in_spad(job, level);
-    pl.base = 32'(pl.spad ? spad_du_offset(job, level) : job.work_base + work_du_offset(job, level));
+    pl.base =
+        32'(pl.spad ? spad_du_offset(job, level) : job.work_base + work_du_offset(job, level));
     pl.stride = 32'(flow_stride(job, level));
     return pl;
   endfunction
 
   function automatic place_t du2_place(input job_t job, input int level);
     place_t pl;
-    pl.spad = 1'b0;
-    pl.base = 32'(job.work_base + work_du2_offset(job, level));
+    pl.spad   = 1'b0;
+    pl.base   = 32'(job.work_base + work_du2_offset(job, level));
     pl.stride = 32'(flow_stride(job, level));
     return pl;
   endfunction
@@ -395,8 +396,9 @@ module tb_seq #(
     return c;
   endfunction
 
-  function automatic cmd_t place_cmd(input int channel, input place_t pl, input longint column_bytes,
-                                     input int row_bytes, input int rows);
+  function automatic cmd_t place_cmd(input int channel, input place_t pl,
+                                     input longint column_bytes, input int row_bytes,
+                                     input int rows);
     cmd_t c;
     c = make_cmd(channel, 32'(pl.base + column_bytes), row_bytes, rows, pl.stride);
     c.target = pl.spad;
@@ -416,8 +418,20 @@ module tb_seq #(
     if (kind == K_PYR) begin
       cmds.push_back(make_cmd(0, job.in_base, 2 * job.width, job.height, job.in_stride));
       for (int l = 1; l <= job.levels; l++) begin
-        cmds.push_back(make_cmd(6 + l - 1, job.pyr_base + pyr_offset(job, l), 2 * level_w(job, l),
-                                level_h(job, l), luma_stride(job, l)));
+        cmds.push_back(make_cmd(
+                       6 + l - 1,
+                       job.pyr_base + pyr_offset(
+                           job, l
+                       ),
+                       2 * level_w(
+                           job, l
+                       ),
+                       level_h(
+                           job, l
+                       ),
+                       luma_stride(
+                           job, l)
+                       ));
       end
       return;
     end
@@ -732,8 +746,9 @@ module tb_seq #(
             busy_left[c.channel] <= length;
             ch_busy[c.channel]   <= 1'b1;
             ch_bytes[c.channel] = longint'(c.row_bytes) * c.rows;
-            if ((fault == FAULT_AXI) && !fault_done &&
-                (aim_stripe ? mid_stripe(passes[passes.size()-1]) : passes.size() - 1 == fault_pass)) begin
+            if ((fault == FAULT_AXI) && !fault_done && (aim_stripe ? mid_stripe(
+                    passes[passes.size()-1]
+                ) : passes.size() - 1 == fault_pass)) begin
               fault_channel = c.channel;
               busy_left[c.channel] <= 1 << 30;
               fault_delay = 1 + ($urandom % 8);
@@ -870,9 +885,10 @@ module tb_seq #(
   function automatic longint stub_acc(input pass_t p);
     longint part;
     longint last_col;
-    if (!p.pcfg[143]) return acc_zero ? 0 : acc_for(p.level, passes_at_level(p.level), stop_pattern);
+    if (!p.pcfg[143])
+      return acc_zero ? 0 : acc_for(p.level, passes_at_level(p.level), stop_pattern);
     if (p.pcfg[155:144] + p.pcfg[179:168] == 0) begin
-      stripe_target = acc_zero ? 0 : acc_for(p.level, passes_at_level(p.level), stop_pattern);
+      stripe_target  = acc_zero ? 0 : acc_for(p.level, passes_at_level(p.level), stop_pattern);
       stripe_offered = 0;
     end
     if (stripe_target == 48'hFFFF_FFFF_FFFF) return stripe_target;
@@ -1181,9 +1197,9 @@ module tb_seq #(
 
   // Check each observed pass against its own kind and level
   function automatic void check_pass_details(input job_t job);
-    cmd_t expected[$];
-    int solve_done[5];
-    int stripe_at[5];
+    cmd_t expected  [$];
+    int   solve_done[5];
+    int   stripe_at [5];
     solve_done = '{0, 0, 0, 0, 0};
     stripe_at  = '{0, 0, 0, 0, 0};
     for (int i = 0; i < passes.size(); i++) begin
@@ -1254,7 +1270,7 @@ module tb_seq #(
     end
   endfunction
 
-  int jobs_run;
+  int     jobs_run;
 
 
   // Hand every job to one runner process. Verilator inlines a task with
@@ -1876,7 +1892,7 @@ module tb_seq #(
 
   task automatic test_scratchpad();
     job_t job;
-    int fit_h;
+    int   fit_h;
     $display("test: scratchpad placement of levels 3 and 4");
     fit_h = fitting_height();
     for (int levels = 4; levels >= 2; levels--) begin
@@ -1898,7 +1914,7 @@ module tb_seq #(
     run_job(job, FAULT_NONE, 0);
     // Caps of 0 and 1 read F from the scratchpad in ZERO and PROP passes
     job.height = fit_h;
-    job.caps = '{1, 0, 1, 2};
+    job.caps   = '{1, 0, 1, 2};
     run_job(job, FAULT_NONE, 0);
   endtask
 
@@ -1987,18 +2003,22 @@ module tb_seq #(
     found = 0;
     index = -1;
     foreach (passes[i]) begin
-      if (index < 0 && passes[i].kind == kind && passes[i].level == level && ++found == occurrence) begin
+      if (index < 0 && passes[i].kind == kind && passes[i].level == level &&
+          ++found
+          == occurrence) begin
         index = i;
       end
     end
-    check(index > 1, $sformatf("pass kind %0d level %0d seen in the run without budget", kind, level));
+    check(index > 1, $sformatf("pass kind %0d level %0d seen in the run without budget", kind, level
+          ));
     if (index <= 1) return;
     cost_before = 0;
     for (int i = 1; i < index; i++) begin
       if (check_cost(job, i) > cost_before) cost_before = check_cost(job, i);
     end
     cost_at = check_cost(job, index);
-    check(cost_at > cost_before + 64, $sformatf("budget window %0d..%0d is open", cost_before, cost_at));
+    check(cost_at > cost_before + 64, $sformatf(
+          "budget window %0d..%0d is open", cost_before, cost_at));
     job.tag = $urandom;
     job.budget = (cost_before + cost_at) / 2;
     run_job(job, FAULT_NONE, 0);
@@ -2012,13 +2032,14 @@ module tb_seq #(
     job.caps = '{3, 3, 3, 3};
     job.budget = 1 + longint'($urandom % 64);
     run_job(job, FAULT_NONE, 0);
-    // Refused before GRAD below an unstriped level
+    // Refused before GRAD below an unstriped level. A cap of 0 above keeps
+    // the check before GRAD clear of the one before it.
     job = striped_job(2);
     job.width = 2 * CHAIN_W + 1 + 2 * int'($urandom % (CORE / 2));
     job.in_stride = 32'(roundup32(2 * job.width));
     job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
     job.conf_stride = 32'(roundup32(level_w(job, 1)));
-    job.caps = '{3, 2, 3, 3};
+    job.caps = '{3, 0, 3, 3};
     refuse_at(job, K_GRAD, 1, 1);
     // Refused before the second SOLVE pass of a striped level, with slow stripes
     slow_solve = 600;
@@ -2145,17 +2166,20 @@ module tb_seq #(
       check(seen_codes[7:1] == ((TRI_EN != 0) ? 7'b1101111 : 7'b1111111),
             "every check code was raised");
     end else begin
-      $display("scenarios: the check that every scenario was exercised is not made for a case subset");
+      $display(
+          "scenarios: the check that every scenario was exercised is not made for a case subset");
     end
     if (case_on("validation")) check(seen_desc_error > 0, "descriptor errors were checked");
     if (case_on("spad")) begin
-      if (SPAD_EN != 0) check(seen_spad_cmd > 0 && seen_spad_no_fit > 0, "scratchpad placed and refused");
+      if (SPAD_EN != 0)
+        check(seen_spad_cmd > 0 && seen_spad_no_fit > 0, "scratchpad placed and refused");
       else check(seen_spad_cmd == 0, "no scratchpad command without the scratchpad");
     end
     if (STRIPED_BUILD && case_on("stripes")) begin
-      check(seen_stripe_pass > 0 && seen_narrow_last > 0 && seen_du2_read > 0 &&
+      check(
+          seen_stripe_pass > 0 && seen_narrow_last > 0 && seen_du2_read > 0 &&
               seen_stripe_cap_one > 0 && seen_stripe_zero > 0,
-            "stripe plans with narrow last stripes, second du plane, caps of 0 and 1");
+          "stripe plans with narrow last stripes, second du plane, caps of 0 and 1");
     end
     if (STRIPED_BUILD && case_on("stripe_early")) begin
       check(seen_stripe_early_first > 0, "early stop after the first striped SOLVE");

@@ -8,6 +8,8 @@ module rtm_dma_resp_sva #(
     input wire       rst_n,
     input wire [5:0] m_rd_valid,
     input wire [5:0] m_rd_ready,
+    input wire [5:0] m_spad_rd_valid,
+    input wire [5:0] m_spad_rd_ready,
     input wire [3:0] m_axi_awid,
     input wire       m_axi_awvalid,
     input wire       m_axi_awready,
@@ -48,6 +50,7 @@ module rtm_dma_resp_sva #(
   integer channel;
   integer id;
   integer delivered_now;
+  integer spad_now;
 
   wire r_legal = r_fire && rd_id_out[m_axi_rid] > 0;
   wire r_done = r_legal && m_axi_rlast;
@@ -55,10 +58,13 @@ module rtm_dma_resp_sva #(
   wire [3:0] w_id = aw_queue[aw_head];
   wire b_legal = b_fire && b_wait[m_axi_bid] > 0;
 
+  // Count stream beats out and scratchpad reads accepted
   always @(*) begin
     delivered_now = 0;
+    spad_now = 0;
     for (channel = 0; channel < 6; channel = channel + 1) begin
       delivered_now = delivered_now + ((m_rd_valid[channel] && m_rd_ready[channel]) ? 1 : 0);
+      spad_now = spad_now + ((m_spad_rd_valid[channel] && m_spad_rd_ready[channel]) ? 1 : 0);
     end
   end
 
@@ -90,7 +96,7 @@ module rtm_dma_resp_sva #(
       aw_held     <= aw_held + (aw_fire ? 1 : 0) - (w_done ? 1 : 0);
       rd_out      <= rd_out + (ar_fire ? 1 : 0) - (r_done ? 1 : 0);
       wr_out      <= wr_out + (aw_fire ? 1 : 0) - (b_legal ? 1 : 0);
-      legal_beats <= legal_beats + (r_legal ? 1 : 0);
+      legal_beats <= legal_beats + (r_legal ? 1 : 0) + spad_now;
       delivered   <= delivered + delivered_now;
     end
   end
@@ -111,24 +117,26 @@ bind rtm_dma rtm_dma_resp_sva #(
     .MAX_RD_OUT(MAX_RD_OUT),
     .MAX_WR_OUT(MAX_WR_OUT)
 ) u_dma_resp_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_rd_valid   (m_rd_valid),
-    .m_rd_ready   (m_rd_ready),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_rid    (m_axi_rid),
-    .m_axi_rlast  (m_axi_rlast),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_rd_valid     (m_rd_valid),
+    .m_rd_ready     (m_rd_ready),
+    .m_spad_rd_valid(m_spad_rd_valid),
+    .m_spad_rd_ready(m_spad_rd_ready),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_bid      (m_axi_bid),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rlast    (m_axi_rlast),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready)
 );

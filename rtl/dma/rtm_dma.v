@@ -4,7 +4,8 @@ module rtm_dma #(
     parameter integer RD_FIFO_DEPTH = 64,
     parameter integer WR_FIFO_DEPTH = 64,
     parameter integer MAX_RD_OUT    = 16,
-    parameter integer MAX_WR_OUT    = 16
+    parameter integer MAX_WR_OUT    = 16,
+    parameter integer SPAD_EN       = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -55,6 +56,19 @@ module rtm_dma #(
     input  wire [   3:0] s_wr_eol,
     input  wire [   3:0] s_wr_eof,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Scratchpad reads
+    output wire [      5:0] m_spad_rd_valid,
+    input  wire [      5:0] m_spad_rd_ready,
+    output wire [ 6*14-1:0] m_spad_rd_addr,
+    input  wire [      5:0] m_spad_rd_resp,
+    input  wire [6*256-1:0] m_spad_rd_data,
+
+    // Scratchpad writes
+    output wire [      3:0] m_spad_wr_valid,
+    input  wire [      3:0] m_spad_wr_ready,
+    output wire [ 4*14-1:0] m_spad_wr_addr,
+    output wire [4*256-1:0] m_spad_wr_data,
 
     // AXI4 write address
     output wire [ 3:0] m_axi_awid,
@@ -130,6 +144,7 @@ module rtm_dma #(
   localparam [2:0] AXI_SIZE_32 = 3'd5;
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam integer AXI_RESP_ERR_BIT = 1;
+  localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
 
   integer                      k;
 
@@ -147,9 +162,9 @@ module rtm_dma #(
 
   // Outstanding bursts
   reg     [      RD_OUT_W-1:0] rd_out_reg;
-  reg     [      RD_OUT_W-1:0] rd_cnt_reg                              [0:NUM_RD-1];
+  reg     [      RD_OUT_W-1:0] rd_cnt_reg                                            [0:NUM_RD-1];
   reg     [      WR_OUT_W-1:0] wr_out_reg;
-  reg     [      WR_OUT_W-1:0] wr_cnt_reg                              [0:NUM_WR-1];
+  reg     [      WR_OUT_W-1:0] wr_cnt_reg                                            [0:NUM_WR-1];
   reg                          ar_fire_reg;
   reg     [          ID_W-1:0] ar_id_reg;
   reg                          aw_fire_reg;
@@ -177,9 +192,9 @@ module rtm_dma #(
   wire    [        NUM_RD-1:0] rd_push;
   wire    [        NUM_RD-1:0] rd_busy;
   wire    [        NUM_RD-1:0] rd_has_out;
-  wire    [        ADDR_W-1:0] rd_issue_addr                           [0:NUM_RD-1];
-  wire    [         LEN_W-1:0] rd_issue_len                            [0:NUM_RD-1];
-  wire    [        ADDR_W-1:0] rd_ret_addr                             [0:NUM_RD-1];
+  wire    [        ADDR_W-1:0] rd_issue_addr                                         [0:NUM_RD-1];
+  wire    [         LEN_W-1:0] rd_issue_len                                          [0:NUM_RD-1];
+  wire    [        ADDR_W-1:0] rd_ret_addr                                           [0:NUM_RD-1];
   wire    [        NUM_RD-1:0] rd_ar_fire;
   wire    [        NUM_RD-1:0] rd_ar_last;
 
@@ -193,14 +208,14 @@ module rtm_dma #(
   wire    [        NUM_WR-1:0] wr_w_pop;
   wire    [        NUM_WR-1:0] wr_busy;
   wire    [        NUM_WR-1:0] wr_has_out;
-  wire    [        ADDR_W-1:0] wr_issue_addr                           [0:NUM_WR-1];
-  wire    [         LEN_W-1:0] wr_issue_len                            [0:NUM_WR-1];
-  wire    [        ADDR_W-1:0] wr_ret_addr                             [0:NUM_WR-1];
+  wire    [        ADDR_W-1:0] wr_issue_addr                                         [0:NUM_WR-1];
+  wire    [         LEN_W-1:0] wr_issue_len                                          [0:NUM_WR-1];
+  wire    [        ADDR_W-1:0] wr_ret_addr                                           [0:NUM_WR-1];
   wire    [        NUM_WR-1:0] wr_aw_fire;
   wire    [        NUM_WR-1:0] wr_aw_last;
-  wire    [        DATA_W-1:0] wr_w_data                               [0:NUM_WR-1];
-  wire    [        STRB_W-1:0] wr_tail_strb                            [0:NUM_WR-1];
-  wire    [       BYTES_W-1:0] wr_tail_bytes                           [0:NUM_WR-1];
+  wire    [        DATA_W-1:0] wr_w_data                                             [0:NUM_WR-1];
+  wire    [        STRB_W-1:0] wr_tail_strb                                          [0:NUM_WR-1];
+  wire    [       BYTES_W-1:0] wr_tail_bytes                                         [0:NUM_WR-1];
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -216,9 +231,18 @@ module rtm_dma #(
   wire    [      WR_OUT_W-1:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decode commands. A scratchpad command (target 1) is dropped and flagged by the checker,
-  // because this build has no scratchpad port.
-  wire                         cmd_axi = cmd_valid & ~cmd_target;
+  // Scratchpad wiring
+  wire    [        NUM_RD-1:0] rd_spad_pending;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [        NUM_RD-1:0] rd_spad_push;
+  wire    [        NUM_RD-1:0] rd_spad_mode;
+  wire    [        NUM_WR-1:0] wr_spad_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode commands. Without the scratchpad a command with target 1 is dropped and flagged by
+  // the checker.
+  wire                         cmd_take = cmd_valid & (~cmd_target | (SPAD_EN != 0));
   wire                         ar_fire = m_axi_arvalid & m_axi_arready;
   wire                         aw_fire = m_axi_awvalid & m_axi_awready;
 
@@ -228,57 +252,70 @@ module rtm_dma #(
   genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
-      assign rd_start[c]   = cmd_axi && (cmd_channel == c) && !rd_busy[c];
+      assign rd_start[c]   = cmd_take && (cmd_channel == c) && !rd_busy[c];
       assign rd_ar_fire[c] = ar_fire && (m_axi_arid == c);
       assign rd_ar_last[c] = ar_fire_reg && (ar_id_reg == c);
       assign rd_has_out[c] = (rd_cnt_reg[c] > {{(RD_OUT_W - 1) {1'b0}}, rd_ar_last[c]});
 
       rtm_dma_rd_chan #(
-          .FIFO_DEPTH(RD_FIFO_DEPTH)
+          .FIFO_DEPTH(RD_FIFO_DEPTH),
+          .SPAD_EN   (SPAD_EN)
       ) u_chan (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (clear),
-          .start     (rd_start[c]),
-          .base      (cmd_base),
-          .row_bytes (cmd_row_bytes),
-          .rows      (cmd_rows),
-          .stride    (cmd_stride),
-          .issue_req (rd_issue_req[c]),
-          .issue_addr(rd_issue_addr[c]),
-          .issue_len (rd_issue_len[c]),
-          .issue_take(rd_issue_take[c]),
-          .ret_take  (rd_ret_take[c]),
-          .ret_valid (rd_ret_valid[c]),
-          .ret_addr  (rd_ret_addr[c]),
-          .push      (rd_push[c]),
-          .push_data (r_data_reg),
-          .push_ready(rd_push_ready[c]),
-          .m_valid   (m_rd_valid[c]),
-          .m_ready   (m_rd_ready[c]),
-          .m_data    (m_rd_data[c*DATA_W+:DATA_W]),
-          .m_eol     (m_rd_eol[c]),
-          .m_eof     (m_rd_eof[c]),
-          .busy      (rd_busy[c]),
-          .row_beats (rd_row_beats[c*BEATS_W+:BEATS_W]),
-          .frame_rows(rd_rows[c*DIM_W+:DIM_W])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (clear),
+          .halt        (halt_reg),
+          .start       (rd_start[c]),
+          .target      (cmd_target),
+          .base        (cmd_base),
+          .row_bytes   (cmd_row_bytes),
+          .rows        (cmd_rows),
+          .stride      (cmd_stride),
+          .issue_req   (rd_issue_req[c]),
+          .issue_addr  (rd_issue_addr[c]),
+          .issue_len   (rd_issue_len[c]),
+          .issue_take  (rd_issue_take[c]),
+          .ret_take    (rd_ret_take[c]),
+          .ret_valid   (rd_ret_valid[c]),
+          .ret_addr    (rd_ret_addr[c]),
+          .push        (rd_push[c]),
+          .push_data   (r_data_reg),
+          .push_ready  (rd_push_ready[c]),
+          .spad_valid  (m_spad_rd_valid[c]),
+          .spad_ready  (m_spad_rd_ready[c]),
+          .spad_addr   (m_spad_rd_addr[c*SPAD_ADDR_W+:SPAD_ADDR_W]),
+          .spad_resp   (m_spad_rd_resp[c]),
+          .spad_data   (m_spad_rd_data[c*DATA_W+:DATA_W]),
+          .spad_push   (rd_spad_push[c]),
+          .spad_pending(rd_spad_pending[c]),
+          .spad_mode   (rd_spad_mode[c]),
+          .m_valid     (m_rd_valid[c]),
+          .m_ready     (m_rd_ready[c]),
+          .m_data      (m_rd_data[c*DATA_W+:DATA_W]),
+          .m_eol       (m_rd_eol[c]),
+          .m_eof       (m_rd_eof[c]),
+          .busy        (rd_busy[c]),
+          .row_beats   (rd_row_beats[c*BEATS_W+:BEATS_W]),
+          .frame_rows  (rd_rows[c*DIM_W+:DIM_W])
       );
     end
 
     for (c = 0; c < NUM_WR; c = c + 1) begin : g_wr
-      assign wr_start[c]   = cmd_axi && (cmd_channel == RTM_CH_WR0 + c) && !wr_busy[c];
+      assign wr_start[c]   = cmd_take && (cmd_channel == RTM_CH_WR0 + c) && !wr_busy[c];
       assign wr_aw_fire[c] = aw_fire && (m_axi_awid == RTM_CH_WR0 + c);
       assign wr_aw_last[c] = aw_fire_reg && (aw_id_reg == RTM_CH_WR0 + c);
       assign wr_has_out[c] = (wr_cnt_reg[c] > {{(WR_OUT_W - 1) {1'b0}}, wr_aw_last[c]});
 
       rtm_dma_wr_chan #(
-          .FIFO_DEPTH(WR_FIFO_DEPTH)
+          .FIFO_DEPTH(WR_FIFO_DEPTH),
+          .SPAD_EN   (SPAD_EN)
       ) u_chan (
           .clk          (clk),
           .rst_n        (rst_n),
           .clear        (clear),
           .halt         (halt_reg),
           .start        (wr_start[c]),
+          .target       (cmd_target),
           .base         (cmd_base),
           .row_bytes    (cmd_row_bytes),
           .rows         (cmd_rows),
@@ -299,12 +336,18 @@ module rtm_dma #(
           .w_pop        (wr_w_pop[c]),
           .tail_strb    (wr_tail_strb[c]),
           .tail_bytes   (wr_tail_bytes[c]),
+          .spad_valid   (m_spad_wr_valid[c]),
+          .spad_ready   (m_spad_wr_ready[c]),
+          .spad_addr    (m_spad_wr_addr[c*SPAD_ADDR_W+:SPAD_ADDR_W]),
+          .spad_mode    (wr_spad_mode[c]),
           .busy         (wr_busy[c]),
           .push         (wr_push[c]),
           .push_ready   (wr_push_ready[c]),
           .row_beats    (wr_row_beats[c*BEATS_W+:BEATS_W]),
           .frame_rows   (wr_rows[c*DIM_W+:DIM_W])
       );
+
+      assign m_spad_wr_data[c*DATA_W+:DATA_W] = wr_w_data[c];
     end
   endgenerate
 
@@ -629,7 +672,8 @@ module rtm_dma #(
     end
   end
 
-  assign drained     = (rd_out_reg == {RD_OUT_W{1'b0}}) && (wr_out_reg == {WR_OUT_W{1'b0}}) && !wq_valid;
+  assign drained = (rd_out_reg == {RD_OUT_W{1'b0}}) && (wr_out_reg == {WR_OUT_W{1'b0}}) &&
+      !wq_valid && (rd_spad_pending == {NUM_RD{1'b0}});
   assign err_valid = err_valid_reg;
   assign err_channel = err_channel_reg;
   assign err_addr = err_addr_reg;

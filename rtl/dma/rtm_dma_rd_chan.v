@@ -2,13 +2,16 @@
 
 module rtm_dma_rd_chan #(
     parameter integer FIFO_DEPTH = 64,
-    parameter integer CREDIT_W   = $clog2(FIFO_DEPTH + 1)
+    parameter integer CREDIT_W   = $clog2(FIFO_DEPTH + 1),
+    parameter integer SPAD_EN    = 1
 ) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         clear,
+    input  wire         halt,
     // command
     input  wire         start,
+    input  wire         target,
     input  wire [ 31:0] base,
     input  wire [ 15:0] row_bytes,
     input  wire [ 11:0] rows,
@@ -26,6 +29,15 @@ module rtm_dma_rd_chan #(
     input  wire         push,
     input  wire [255:0] push_data,
     output wire         push_ready,
+    // scratchpad beats
+    output wire         spad_valid,
+    input  wire         spad_ready,
+    output wire [ 13:0] spad_addr,
+    input  wire         spad_resp,
+    input  wire [255:0] spad_data,
+    output wire         spad_push,
+    output wire         spad_pending,
+    output wire         spad_mode,
     // stream
     output wire         m_valid,
     input  wire         m_ready,
@@ -46,6 +58,9 @@ module rtm_dma_rd_chan #(
   localparam integer BEATS_W = RTM_ROWB_W - 4;
   localparam integer FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam integer BURST_W = 5;
+  localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
+  localparam integer SPAD_OUT_W = 3;
+  localparam integer BEAT_SHIFT = 5;
 
   reg                       busy_reg;
   reg  [       BEATS_W-1:0] row_beats_reg;
@@ -54,6 +69,11 @@ module rtm_dma_rd_chan #(
   reg  [      CREDIT_W-1:0] credit_reg;
   reg  [       BEATS_W-1:0] col_left_reg;
   reg  [     RTM_DIM_W-1:0] rows_left_reg;
+  reg                       spad_reg;
+  reg  [               3:0] spad_beat_reg;
+  reg  [    SPAD_OUT_W-1:0] spad_out_reg;
+  reg                       spad_ret_reg;
+  reg  [RTM_AXI_DATA_W-1:0] spad_data_reg;
 
   wire [       BEATS_W-1:0] cmd_beats;
   wire [RTM_AXI_STRB_W-1:0] cmd_tail_strb;
@@ -73,6 +93,11 @@ module rtm_dma_rd_chan #(
   wire [    FIFO_CNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                      pop = fifo_valid & m_ready;
+  wire                      spad_fire = spad_valid & spad_ready;
+  wire                      spad_burst_end = spad_fire && (spad_beat_reg == issue_len);
+  wire                      spad_ret = spad_resp && (spad_out_reg != {SPAD_OUT_W{1'b0}});
+  wire                      fifo_push = push | spad_push;
+  wire [RTM_AXI_DATA_W-1:0] fifo_push_data = spad_reg ? spad_data_reg : push_data;
 
   // Beats a row and strobe of the last beat
   assign cmd_tail_strb = (row_bytes[4:0] == 5'd0) ? {RTM_AXI_STRB_W{1'b1}} :
@@ -100,7 +125,7 @@ module rtm_dma_rd_chan #(
       .row_beats    (cmd_beats),
       .rows         (rows),
       .stride       (stride),
-      .take         (issue_take),
+      .take         (issue_take | spad_burst_end),
       .burst_valid  (issue_valid),
       .burst_addr   (issue_addr),
       .burst_len    (issue_len),
@@ -130,17 +155,63 @@ module rtm_dma_rd_chan #(
       .burst_last   (ret_last)
   );
 
-  // Reserve FIFO room for the whole burst at issue
-  assign issue_req = issue_valid && ({{(CREDIT_W - BURST_W) {1'b0}}, issue_beats} <= credit_reg);
+  // Reserve FIFO room for the whole burst at issue, or for one scratchpad beat
+  assign issue_req = issue_valid && !spad_reg &&
+      ({{(CREDIT_W - BURST_W) {1'b0}}, issue_beats} <= credit_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       credit_reg <= FIFO_DEPTH[CREDIT_W-1:0];
     end else begin
       credit_reg <= credit_reg + {{(CREDIT_W - 1) {1'b0}}, pop} -
-          (issue_take ? {{(CREDIT_W - BURST_W) {1'b0}}, issue_beats} : {CREDIT_W{1'b0}});
+          (issue_take ? {{(CREDIT_W - BURST_W) {1'b0}}, issue_beats} : {CREDIT_W{1'b0}}) -
+          {{(CREDIT_W - 1) {1'b0}}, spad_fire};
     end
   end
+
+  // Select the target for the whole command
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      spad_reg <= 1'b0;
+    end else if (start) begin
+      spad_reg <= target & (SPAD_EN != 0);
+    end
+  end
+
+  // Split each walker burst into scratchpad beats
+  assign spad_valid = rst_n && spad_reg && issue_valid && !halt && (credit_reg != {CREDIT_W{1'b0}});
+  assign spad_addr = issue_addr[BEAT_SHIFT+:SPAD_ADDR_W] + {{(SPAD_ADDR_W - 4) {1'b0}}, spad_beat_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      spad_beat_reg <= 4'd0;
+    end else if (spad_fire) begin
+      spad_beat_reg <= spad_burst_end ? 4'd0 : spad_beat_reg + 1'b1;
+    end
+  end
+
+  // Count scratchpad reads in flight. A response with none in flight is ignored.
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      spad_out_reg <= {SPAD_OUT_W{1'b0}};
+      spad_ret_reg <= 1'b0;
+    end else begin
+      spad_out_reg <= spad_out_reg + {{(SPAD_OUT_W - 1) {1'b0}}, spad_fire} -
+          {{(SPAD_OUT_W - 1) {1'b0}}, spad_ret};
+      spad_ret_reg <= spad_ret;
+    end
+  end
+
+  // Register returned beats, dropped once the DMA halts
+  always @(posedge clk) begin
+    if (spad_ret) begin
+      spad_data_reg <= spad_data;
+    end
+  end
+
+  assign spad_push    = spad_ret_reg & ~halt;
+  assign spad_pending = (spad_out_reg != {SPAD_OUT_W{1'b0}}) | spad_ret_reg;
+  assign spad_mode    = spad_reg;
 
   // Beat FIFO
   rtm_fifo #(
@@ -150,9 +221,9 @@ module rtm_dma_rd_chan #(
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear),
-      .s_valid(push),
+      .s_valid(fifo_push),
       .s_ready(push_ready),
-      .s_data (push_data),
+      .s_data (fifo_push_data),
       .m_valid(fifo_valid),
       .m_ready(m_ready),
       .m_data (fifo_data),

@@ -4,7 +4,8 @@ module rtm_dma_sva #(
     parameter integer MAX_RD_OUT = 16,
     parameter integer MAX_WR_OUT = 16,
     parameter integer RD_OUT_W   = 5,
-    parameter integer WR_OUT_W   = 5
+    parameter integer WR_OUT_W   = 5,
+    parameter integer SPAD_EN    = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,10 +19,18 @@ module rtm_dma_sva #(
     input wire [11:0] cmd_rows,
     input wire [31:0] cmd_stride,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Checked only in builds without the scratchpad
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire        cmd_target,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 9:0] ch_busy,
+    // Port name is fixed by the top level
+    /* verilator lint_off SYMRSVDWORD */
+    input wire        abort,
+    /* verilator lint_on SYMRSVDWORD */
     input wire        clear,
     input wire        drained,
+    input wire        halt_reg,
 
     input wire [   5:0] m_rd_valid,
     input wire [   5:0] m_rd_ready,
@@ -60,6 +69,19 @@ module rtm_dma_sva #(
     input wire         m_axi_arready,
     input wire         m_axi_rready,
 
+    input wire [      5:0] m_spad_rd_valid,
+    input wire [      5:0] m_spad_rd_ready,
+    input wire [ 6*14-1:0] m_spad_rd_addr,
+    input wire [      5:0] m_spad_rd_resp,
+    input wire [      3:0] m_spad_wr_valid,
+    input wire [      3:0] m_spad_wr_ready,
+    input wire [ 4*14-1:0] m_spad_wr_addr,
+    input wire [4*256-1:0] m_spad_wr_data,
+    input wire [      5:0] rd_spad_push,
+    input wire [      5:0] rd_spad_pending,
+    input wire [      5:0] rd_spad_mode,
+    input wire [      3:0] wr_spad_mode,
+
     input wire [RD_OUT_W-1:0] rd_out_reg,
     input wire [WR_OUT_W-1:0] wr_out_reg,
     input wire [         5:0] rd_push,
@@ -85,6 +107,9 @@ module rtm_dma_sva #(
   localparam integer NUM_CH = 10;
   localparam [13:0] PAGE_END = 14'd4096;
   localparam integer QUEUE_DEPTH = 64;
+  localparam integer SPAD_ADDR_W = 14;
+  localparam integer SPAD_RD_LAT = 3;
+  localparam integer SPAD_OUT_W = 3;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -217,8 +242,6 @@ module rtm_dma_sva #(
   a_cmd_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_channel < NUM_CH[3:0] |-> !ch_busy[cmd_channel]);
-  a_cmd_no_scratchpad :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !cmd_target);
   a_cmd_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> cmd_rows != 12'd0 && cmd_row_bytes != 16'd0);
@@ -228,9 +251,89 @@ module rtm_dma_sva #(
   a_clear_drained :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> drained);
 
+  // Scratchpad requests never reach AXI
+  wire [7:0] ar_spad_mode = {2'b00, rd_spad_mode};
+  wire [3:0] aw_spad_mode = wr_spad_mode;
+  wire [1:0] aw_index = m_axi_awid[1:0] - 2'd2;
+
+  a_spad_no_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arid < 4'd8 |-> !ar_spad_mode[m_axi_arid[2:0]]);
+  a_spad_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && m_axi_awid >= 4'd6 && m_axi_awid < 4'd10 |-> !aw_spad_mode[aw_index]);
+
+  // Scratchpad quiet in reset, after abort and without the scratchpad
+  a_spad_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+  a_spad_halt_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt_reg |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+  a_spad_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && !clear |=> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+  a_spad_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) drained |-> rd_spad_pending == 6'd0);
+
+  // Builds without the scratchpad take no scratchpad command and drive no request
+  generate
+    if (SPAD_EN == 0) begin : g_no_spad
+      a_cmd_no_scratchpad :
+      assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !cmd_target);
+      a_spad_built :
+      assert property (@(posedge clk) m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+    end
+  endgenerate
+
   // Stream checkers on every read and write stream
   genvar c;
   generate
+    for (c = 0; c < NUM_RD; c = c + 1) begin : g_spad_rd
+      wire fire = m_spad_rd_valid[c] && m_spad_rd_ready[c];
+      reg [SPAD_OUT_W-1:0] out_reg;
+      reg [SPAD_RD_LAT-1:0] fire_pipe_reg;
+
+      // Count requests in flight until their response
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          out_reg       <= {SPAD_OUT_W{1'b0}};
+          fire_pipe_reg <= {SPAD_RD_LAT{1'b0}};
+        end else begin
+          fire_pipe_reg <= {fire_pipe_reg[SPAD_RD_LAT-2:0], fire};
+          out_reg <= out_reg + {{(SPAD_OUT_W - 1) {1'b0}}, fire} -
+              {{(SPAD_OUT_W - 1) {1'b0}}, m_spad_rd_resp[c] && out_reg != 0};
+        end
+      end
+
+      a_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_spad_rd_valid[c] && !m_spad_rd_ready[c] && !abort && !clear |=>
+          m_spad_rd_valid[c] && $stable(
+          m_spad_rd_addr[c*SPAD_ADDR_W+:SPAD_ADDR_W]
+      ));
+      a_resp_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n) m_spad_rd_resp[c] |-> out_reg != 0);
+      a_in_flight_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) out_reg <= SPAD_RD_LAT[SPAD_OUT_W-1:0]);
+      a_resp_latency :
+      assert property (@(posedge clk) disable iff (!rst_n) m_spad_rd_resp[c] == fire_pipe_reg[SPAD_RD_LAT-1]);
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_spad_push[c] |-> rd_push_ready[c]);
+      a_one_source :
+      assert property (@(posedge clk) disable iff (!rst_n) !(rd_spad_push[c] && rd_push[c]));
+    end
+
+    for (c = 0; c < NUM_WR; c = c + 1) begin : g_spad_wr
+      a_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_spad_wr_valid[c] && !m_spad_wr_ready[c] && !abort && !clear |=>
+          m_spad_wr_valid[c] && $stable(
+          m_spad_wr_addr[c*SPAD_ADDR_W+:SPAD_ADDR_W]
+      ) && $stable(
+          m_spad_wr_data[c*DATA_W+:DATA_W]
+      ));
+    end
+
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
       rtm_stream_sva #(
           .DATA_W    (DATA_W),
@@ -275,69 +378,84 @@ bind rtm_dma rtm_dma_sva #(
     .MAX_RD_OUT(MAX_RD_OUT),
     .MAX_WR_OUT(MAX_WR_OUT),
     .RD_OUT_W  (RD_OUT_W),
-    .WR_OUT_W  (WR_OUT_W)
+    .WR_OUT_W  (WR_OUT_W),
+    .SPAD_EN   (SPAD_EN)
 ) u_dma_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cmd_valid    (cmd_valid),
-    .cmd_channel  (cmd_channel),
-    .cmd_base     (cmd_base),
-    .cmd_row_bytes(cmd_row_bytes),
-    .cmd_rows     (cmd_rows),
-    .cmd_stride   (cmd_stride),
-    .cmd_target   (cmd_target),
-    .ch_busy      (ch_busy),
-    .clear        (clear),
-    .drained      (drained),
-    .m_rd_valid   (m_rd_valid),
-    .m_rd_ready   (m_rd_ready),
-    .m_rd_data    (m_rd_data),
-    .m_rd_eol     (m_rd_eol),
-    .m_rd_eof     (m_rd_eof),
-    .s_wr_valid   (s_wr_valid),
-    .s_wr_ready   (s_wr_ready),
-    .s_wr_data    (s_wr_data),
-    .s_wr_eol     (s_wr_eol),
-    .s_wr_eof     (s_wr_eof),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_awcache(m_axi_awcache),
-    .m_axi_awprot (m_axi_awprot),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_arcache(m_axi_arcache),
-    .m_axi_arprot (m_axi_arprot),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_rready (m_axi_rready),
-    .rd_out_reg   (rd_out_reg),
-    .wr_out_reg   (wr_out_reg),
-    .rd_push      (rd_push),
-    .rd_push_ready(rd_push_ready),
-    .rd_ret_take  (rd_ret_take),
-    .rd_ret_valid (rd_ret_valid),
-    .wr_push      (wr_push),
-    .wr_push_ready(wr_push_ready),
-    .wr_w_pop     (wr_w_pop),
-    .wr_w_valid   (wr_w_valid),
-    .wr_ret_take  (wr_ret_take),
-    .wr_ret_valid (wr_ret_valid),
-    .rd_row_beats (rd_row_beats),
-    .rd_rows      (rd_rows),
-    .wr_row_beats (wr_row_beats),
-    .wr_rows      (wr_rows)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cmd_valid      (cmd_valid),
+    .cmd_channel    (cmd_channel),
+    .cmd_base       (cmd_base),
+    .cmd_row_bytes  (cmd_row_bytes),
+    .cmd_rows       (cmd_rows),
+    .cmd_stride     (cmd_stride),
+    .cmd_target     (cmd_target),
+    .ch_busy        (ch_busy),
+    .abort          (abort),
+    .clear          (clear),
+    .drained        (drained),
+    .halt_reg       (halt_reg),
+    .m_rd_valid     (m_rd_valid),
+    .m_rd_ready     (m_rd_ready),
+    .m_rd_data      (m_rd_data),
+    .m_rd_eol       (m_rd_eol),
+    .m_rd_eof       (m_rd_eof),
+    .s_wr_valid     (s_wr_valid),
+    .s_wr_ready     (s_wr_ready),
+    .s_wr_data      (s_wr_data),
+    .s_wr_eol       (s_wr_eol),
+    .s_wr_eof       (s_wr_eof),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_awcache  (m_axi_awcache),
+    .m_axi_awprot   (m_axi_awprot),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_arcache  (m_axi_arcache),
+    .m_axi_arprot   (m_axi_arprot),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_rready   (m_axi_rready),
+    .m_spad_rd_valid(m_spad_rd_valid),
+    .m_spad_rd_ready(m_spad_rd_ready),
+    .m_spad_rd_addr (m_spad_rd_addr),
+    .m_spad_rd_resp (m_spad_rd_resp),
+    .m_spad_wr_valid(m_spad_wr_valid),
+    .m_spad_wr_ready(m_spad_wr_ready),
+    .m_spad_wr_addr (m_spad_wr_addr),
+    .m_spad_wr_data (m_spad_wr_data),
+    .rd_spad_push   (rd_spad_push),
+    .rd_spad_pending(rd_spad_pending),
+    .rd_spad_mode   (rd_spad_mode),
+    .wr_spad_mode   (wr_spad_mode),
+    .rd_out_reg     (rd_out_reg),
+    .wr_out_reg     (wr_out_reg),
+    .rd_push        (rd_push),
+    .rd_push_ready  (rd_push_ready),
+    .rd_ret_take    (rd_ret_take),
+    .rd_ret_valid   (rd_ret_valid),
+    .wr_push        (wr_push),
+    .wr_push_ready  (wr_push_ready),
+    .wr_w_pop       (wr_w_pop),
+    .wr_w_valid     (wr_w_valid),
+    .wr_ret_take    (wr_ret_take),
+    .wr_ret_valid   (wr_ret_valid),
+    .rd_row_beats   (rd_row_beats),
+    .rd_rows        (rd_rows),
+    .wr_row_beats   (wr_row_beats),
+    .wr_rows        (wr_rows)
 );

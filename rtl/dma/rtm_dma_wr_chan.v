@@ -1,7 +1,8 @@
 // DMA write channel
 
 module rtm_dma_wr_chan #(
-    parameter integer FIFO_DEPTH = 64
+    parameter integer FIFO_DEPTH = 64,
+    parameter integer SPAD_EN    = 1
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -9,6 +10,7 @@ module rtm_dma_wr_chan #(
     input  wire         halt,
     // command
     input  wire         start,
+    input  wire         target,
     input  wire [ 31:0] base,
     input  wire [ 15:0] row_bytes,
     input  wire [ 11:0] rows,
@@ -33,6 +35,11 @@ module rtm_dma_wr_chan #(
     input  wire         w_pop,
     output wire [ 31:0] tail_strb,
     output wire [  5:0] tail_bytes,
+    // scratchpad beats
+    output wire         spad_valid,
+    input  wire         spad_ready,
+    output wire [ 13:0] spad_addr,
+    output wire         spad_mode,
     // status
     output wire         busy,
     output wire         push,
@@ -49,6 +56,8 @@ module rtm_dma_wr_chan #(
   localparam integer BEATS_W = RTM_ROWB_W - 4;
   localparam integer FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam integer BURST_W = 5;
+  localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
+  localparam integer BEAT_SHIFT = 5;
 
   reg                       busy_reg;
   reg  [       BEATS_W-1:0] row_beats_reg;
@@ -56,16 +65,20 @@ module rtm_dma_wr_chan #(
   reg  [RTM_AXI_STRB_W-1:0] tail_strb_reg;
   reg  [               5:0] tail_bytes_reg;
   reg  [    FIFO_CNT_W-1:0] ready_beats_reg;
+  reg                       spad_reg;
+  reg  [               3:0] spad_beat_reg;
 
   wire [       BEATS_W-1:0] cmd_beats;
   wire [RTM_AXI_STRB_W-1:0] cmd_tail_strb;
   wire                      issue_valid;
   wire                      ret_last;
   wire [       BURST_W-1:0] issue_beats = {1'b0, issue_len} + 1'b1;
+  wire                      spad_fire = spad_valid & spad_ready;
+  wire                      spad_burst_end = spad_fire && (spad_beat_reg == issue_len);
 
   // Walker and FIFO outputs this channel does not need
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                      issue_last;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                      ret_row_end;
   wire [               3:0] ret_len;
   wire [    FIFO_CNT_W-1:0] fifo_count;
@@ -92,7 +105,7 @@ module rtm_dma_wr_chan #(
       .row_beats    (cmd_beats),
       .rows         (rows),
       .stride       (stride),
-      .take         (issue_take),
+      .take         (issue_take | spad_burst_end),
       .burst_valid  (issue_valid),
       .burst_addr   (issue_addr),
       .burst_len    (issue_len),
@@ -123,14 +136,38 @@ module rtm_dma_wr_chan #(
   );
 
   // Request AW only once the whole burst sits in the FIFO
-  assign issue_req = issue_valid && ({{(FIFO_CNT_W - BURST_W) {1'b0}}, issue_beats} <= ready_beats_reg);
+  assign issue_req = issue_valid && !spad_reg &&
+      ({{(FIFO_CNT_W - BURST_W) {1'b0}}, issue_beats} <= ready_beats_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       ready_beats_reg <= {FIFO_CNT_W{1'b0}};
     end else begin
       ready_beats_reg <= ready_beats_reg + {{(FIFO_CNT_W - 1) {1'b0}}, push} -
-          (issue_take ? {{(FIFO_CNT_W - BURST_W) {1'b0}}, issue_beats} : {FIFO_CNT_W{1'b0}});
+          (issue_take ? {{(FIFO_CNT_W - BURST_W) {1'b0}}, issue_beats} : {FIFO_CNT_W{1'b0}}) -
+          {{(FIFO_CNT_W - 1) {1'b0}}, spad_fire};
+    end
+  end
+
+  // Select the target for the whole command
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      spad_reg <= 1'b0;
+    end else if (start) begin
+      spad_reg <= target & (SPAD_EN != 0);
+    end
+  end
+
+  // Send each buffered beat to the scratchpad with its address
+  assign spad_valid = rst_n && spad_reg && issue_valid && w_valid && !halt;
+  assign spad_addr = issue_addr[BEAT_SHIFT+:SPAD_ADDR_W] + {{(SPAD_ADDR_W - 4) {1'b0}}, spad_beat_reg};
+  assign spad_mode = spad_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      spad_beat_reg <= 4'd0;
+    end else if (spad_fire) begin
+      spad_beat_reg <= spad_burst_end ? 4'd0 : spad_beat_reg + 1'b1;
     end
   end
 
@@ -149,18 +186,18 @@ module rtm_dma_wr_chan #(
       .s_ready(push_ready),
       .s_data (s_data),
       .m_valid(w_valid),
-      .m_ready(w_pop),
+      .m_ready(w_pop | spad_fire),
       .m_data (w_data),
       .count  (fifo_count)
   );
 
-  // Busy until the last write response
+  // Busy until the last write response, or the last scratchpad beat
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       busy_reg <= 1'b0;
     end else if (start) begin
       busy_reg <= 1'b1;
-    end else if (ret_take && ret_last) begin
+    end else if ((ret_take && ret_last) || (spad_burst_end && issue_last)) begin
       busy_reg <= 1'b0;
     end
   end

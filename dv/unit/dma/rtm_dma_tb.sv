@@ -14,6 +14,7 @@ module rtm_dma_tb;
   localparam longint RD_LAG = 1;
   localparam longint WR_LAG = 2;
   localparam longint ERR_LAG = 2;
+  localparam longint SPAD_WR_LAG = 1;
 
   localparam int IDLE = 0;
   localparam int RUNNING = 1;
@@ -91,84 +92,103 @@ module rtm_dma_tb;
   logic          m_axi_rlast;
   logic          m_axi_rvalid;
   logic          m_axi_rready;
+  logic [   5:0] m_spad_rd_valid;
+  logic [   5:0] m_spad_rd_ready;
+  logic [  83:0] m_spad_rd_addr;
+  logic [   5:0] m_spad_rd_resp;
+  logic [1535:0] m_spad_rd_data;
+  logic [   3:0] m_spad_wr_valid;
+  logic [   3:0] m_spad_wr_ready;
+  logic [  55:0] m_spad_wr_addr;
+  logic [1023:0] m_spad_wr_data;
 
   rtm_dma #(
       .MAX_WR_OUT(MAX_WR_OUT)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmd_valid    (cmd_valid),
-      .cmd_channel  (cmd_channel),
-      .cmd_base     (cmd_base),
-      .cmd_row_bytes(cmd_row_bytes),
-      .cmd_rows     (cmd_rows),
-      .cmd_stride   (cmd_stride),
-      .cmd_target   (cmd_target),
-      .ch_busy      (ch_busy),
-      .abort        (abort),
-      .clear        (clear),
-      .count_clear  (count_clear),
-      .drained      (drained),
-      .err_valid    (err_valid),
-      .err_channel  (err_channel),
-      .err_addr     (err_addr),
-      .err_resp     (err_resp),
-      .stray_pulse  (stray_pulse),
-      .rd_bytes     (rd_bytes),
-      .wr_bytes     (wr_bytes),
-      .cfg_attr     (cfg_attr),
-      .m_rd_valid   (m_rd_valid),
-      .m_rd_ready   (m_rd_ready),
-      .m_rd_data    (m_rd_data),
-      .m_rd_eol     (m_rd_eol),
-      .m_rd_eof     (m_rd_eof),
-      .s_wr_valid   (s_wr_valid),
-      .s_wr_ready   (s_wr_ready),
-      .s_wr_data    (s_wr_data),
-      .s_wr_eol     (s_wr_eol),
-      .s_wr_eof     (s_wr_eof),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awqos  (m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock (m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arqos  (m_axi_arqos),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd_valid      (cmd_valid),
+      .cmd_channel    (cmd_channel),
+      .cmd_base       (cmd_base),
+      .cmd_row_bytes  (cmd_row_bytes),
+      .cmd_rows       (cmd_rows),
+      .cmd_stride     (cmd_stride),
+      .cmd_target     (cmd_target),
+      .ch_busy        (ch_busy),
+      .abort          (abort),
+      .clear          (clear),
+      .count_clear    (count_clear),
+      .drained        (drained),
+      .err_valid      (err_valid),
+      .err_channel    (err_channel),
+      .err_addr       (err_addr),
+      .err_resp       (err_resp),
+      .stray_pulse    (stray_pulse),
+      .rd_bytes       (rd_bytes),
+      .wr_bytes       (wr_bytes),
+      .cfg_attr       (cfg_attr),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_ready     (m_rd_ready),
+      .m_rd_data      (m_rd_data),
+      .m_rd_eol       (m_rd_eol),
+      .m_rd_eof       (m_rd_eof),
+      .s_wr_valid     (s_wr_valid),
+      .s_wr_ready     (s_wr_ready),
+      .s_wr_data      (s_wr_data),
+      .s_wr_eol       (s_wr_eol),
+      .s_wr_eof       (s_wr_eof),
+      .m_spad_rd_valid(m_spad_rd_valid),
+      .m_spad_rd_ready(m_spad_rd_ready),
+      .m_spad_rd_addr (m_spad_rd_addr),
+      .m_spad_rd_resp (m_spad_rd_resp),
+      .m_spad_rd_data (m_spad_rd_data),
+      .m_spad_wr_valid(m_spad_wr_valid),
+      .m_spad_wr_ready(m_spad_wr_ready),
+      .m_spad_wr_addr (m_spad_wr_addr),
+      .m_spad_wr_data (m_spad_wr_data),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awqos    (m_axi_awqos),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arqos    (m_axi_arqos),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready)
   );
 
   // Testbench state
   rtm_dma_rng rng;
   rtm_dma_mem mem;
+  rtm_dma_spad spad;
   rtm_dma_consumer consumer[NUM_RD];
   rtm_dma_producer producer[NUM_WR];
   rtm_dma_desc cmd_q[$];
@@ -177,6 +197,11 @@ module rtm_dma_tb;
   longint reset_release = -1;
   longint stray_seen = 0;
   longint err_fired = -1;
+  longint abort_cycle = -1;
+  bit chan_spad[NUM_CH];
+  int spad_next_free;
+  string case_list[$];
+  bit case_matched[string];
   bit reset_request = 0;
   bit release_request = 0;
   bit abort_request = 0;
@@ -232,8 +257,18 @@ module rtm_dma_tb;
     mem.b_ready = m_axi_bready;
     mem.attr = cfg_attr;
 
-    // Step the subordinate, consumers and producers
+    spad.now = cycle_count;
+    spad.rd_valid = m_spad_rd_valid;
+    spad.wr_valid = m_spad_wr_valid;
+    for (int c = 0; c < NUM_RD; c++) spad.rd_addr[c] = m_spad_rd_addr[c*14+:14];
+    for (int w = 0; w < NUM_WR; w++) begin
+      spad.wr_addr[w] = m_spad_wr_addr[w*14+:14];
+      spad.wr_data[w] = m_spad_wr_data[w*256+:256];
+    end
+
+    // Step the subordinate, scratchpad, consumers and producers
     mem.step();
+    spad.step();
     for (int c = 0; c < NUM_RD; c++)
       consumer[c].step(m_rd_valid[c], m_rd_data[c*256+:256], m_rd_eol[c], m_rd_eof[c], cycle_count);
     for (int w = 0; w < NUM_WR; w++) producer[w].step(s_wr_ready[w]);
@@ -252,6 +287,10 @@ module rtm_dma_tb;
     m_axi_bvalid = mem.b_valid;
     m_axi_bid = mem.b_id;
     m_axi_bresp = mem.b_resp;
+    m_spad_rd_ready = spad.rd_ready;
+    m_spad_rd_resp = spad.rd_resp;
+    for (int c = 0; c < NUM_RD; c++) m_spad_rd_data[c*256+:256] = spad.rd_data[c];
+    m_spad_wr_ready = spad.wr_ready;
     for (int c = 0; c < NUM_RD; c++) m_rd_ready[c] = consumer[c].ready;
     for (int w = 0; w < NUM_WR; w++) begin
       s_wr_valid[w] = producer[w].valid;
@@ -272,12 +311,14 @@ module rtm_dma_tb;
       reset_release = cycle_count;
     end
     abort = abort_request;
+    if (abort_request) abort_cycle = cycle_count;
     clear = clear_request;
     count_clear = count_clear_request;
     abort_request = 0;
     count_clear_request = 0;
     if (clear_request) begin
       clear_request = 0;
+      abort_cycle   = -1;
       for (int c = 0; c < NUM_CH; c++) begin
         busy_state[c] = IDLE;
         busy_from[c]  = cycle_count;
@@ -293,8 +334,14 @@ module rtm_dma_tb;
       cmd_row_bytes = d.row_bytes[15:0];
       cmd_rows = d.rows[11:0];
       cmd_stride = d.stride;
-      cmd_target = 0;
-      mem.start(d);
+      cmd_target = d.target;
+      chan_spad[d.channel] = d.target;
+      if (d.target) begin
+        spad.start(d);
+        mem.desc[d.channel] = null;
+      end else begin
+        mem.start(d);
+      end
       if (d.channel < NUM_RD) consumer[d.channel].start(d);
       else producer[d.channel-FIRST_WR].start(d);
       busy_state[d.channel] = RUNNING;
@@ -304,7 +351,18 @@ module rtm_dma_tb;
 
   // Per-cycle checks against the testbench's own bookkeeping
   task automatic check_cycle();
+    if (rst_n !== 1'b1 && (m_spad_rd_valid !== 6'd0 || m_spad_wr_valid !== 4'd0))
+      fail($sformatf("scratchpad request in reset at cycle %0d", cycle_count));
     if (rst_n !== 1'b1 || reset_release < 0) return;
+
+    // No scratchpad request after an abort until clear
+    if (abort_cycle >= 0 && cycle_count > abort_cycle &&
+        (m_spad_rd_valid !== 6'd0 || m_spad_wr_valid !== 4'd0))
+      fail($sformatf("scratchpad request at cycle %0d after the abort", cycle_count));
+
+    // Drained only once every accepted scratchpad read has returned
+    if (drained === 1'b1 && spad.in_flight_before(cycle_count) != 0)
+      fail($sformatf("drained at cycle %0d with scratchpad reads in flight", cycle_count));
 
     if (cycle_count > reset_release && (m_axi_rready !== 1'b1 || m_axi_bready !== 1'b1))
       fail($sformatf("RREADY or BREADY low at cycle %0d", cycle_count));
@@ -329,7 +387,11 @@ module rtm_dma_tb;
           busy_state[c] = FINISHING;
           busy_until[c] = consumer[c].eof_cycle + RD_LAG;
         end
-        if (c >= FIRST_WR && mem.write_done_cycle[c-FIRST_WR] >= 0) begin
+        if (c >= FIRST_WR && chan_spad[c] && spad.write_done_cycle[c-FIRST_WR] >= 0) begin
+          busy_state[c] = FINISHING;
+          busy_until[c] = spad.write_done_cycle[c-FIRST_WR] + SPAD_WR_LAG;
+        end
+        if (c >= FIRST_WR && !chan_spad[c] && mem.write_done_cycle[c-FIRST_WR] >= 0) begin
           busy_state[c] = FINISHING;
           busy_until[c] = mem.write_done_cycle[c-FIRST_WR] + WR_LAG;
         end
@@ -354,6 +416,8 @@ module rtm_dma_tb;
     cmd_q.delete();
     cycle();
     mem.reset();
+    spad.reset();
+    abort_cycle = -1;
     for (int c = 0; c < NUM_RD; c++) consumer[c].reset();
     for (int w = 0; w < NUM_WR; w++) producer[w].reset();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -402,6 +466,7 @@ module rtm_dma_tb;
   function automatic bit channel_done(int c);
     if (busy_state[c] != IDLE) return 0;
     if (c < NUM_RD) return consumer[c].done;
+    if (chan_spad[c]) return producer[c-FIRST_WR].done && spad.write_done_cycle[c-FIRST_WR] >= 0;
     return producer[c-FIRST_WR].done && mem.write_done_cycle[c-FIRST_WR] >= 0;
   endfunction
 
@@ -946,13 +1011,436 @@ module rtm_dma_tb;
     end_case();
   endtask
 
+  // Split the +CASES list, an empty list runs every case
+  function automatic void parse_cases();
+    string list = "";
+    string name = "";
+    void'($value$plusargs("CASES=%s", list));
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (name.len() != 0) case_list.push_back(name);
+        name = "";
+      end else begin
+        name = {name, string'(list[i])};
+      end
+    end
+    if (case_list.size() != 0) $display("running only the cases %s", list);
+  endfunction
+
+  function automatic bit want(string name);
+    if (case_list.size() == 0) return 1;
+    foreach (case_list[i]) begin
+      if (case_list[i] == name) begin
+        case_matched[name] = 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Report names in +CASES that match no case
+  task automatic check_case_names();
+    foreach (case_list[i]) begin
+      if (!case_matched.exists(case_list[i])) begin
+        $display("ERROR: no case named %s", case_list[i]);
+        failed++;
+      end
+    end
+  endtask
+
+  // Scratchpad regions are handed out in order and wrap at the end
+  function automatic bit [31:0] spad_alloc(int bytes);
+    bit [31:0] base;
+    if (spad_next_free + bytes + 4096 > SPAD_BYTES) spad_next_free = 0;
+    base = 32'(spad_next_free + 32 * rng.range(0, 31));
+    spad_next_free = int'(base) + bytes + 32 * rng.range(1, 8);
+    spad_next_free = (spad_next_free + 31) & ~31;
+    return base;
+  endfunction
+
+  function automatic rtm_dma_desc spad_desc(int channel, int max_row_bytes, int max_rows);
+    rtm_dma_desc d = new;
+    d.channel = channel;
+    d.target  = 1;
+    if (rng.chance(25)) d.row_bytes = 32 * rng.range(1, max_row_bytes / 32);
+    else d.row_bytes = rng.range(1, max_row_bytes);
+    d.rows   = rng.range(1, max_rows);
+    d.stride = 32 * (d.beats_per_row() + rng.range(0, 3));
+    d.base   = spad_alloc(d.rows * d.stride);
+    return d;
+  endfunction
+
+  function automatic void set_spad_traffic(int ready);
+    spad.ready_percent = ready;
+    spad_next_free = 32 * rng.range(0, 64);
+  endfunction
+
+  // Start one transfer per chosen channel, on the scratchpad where spad_set says so
+  task automatic mixed_round(bit [NUM_CH-1:0] chosen, bit [NUM_CH-1:0] spad_set, int max_row_bytes,
+                             int max_rows);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (chosen[c]) begin
+        rtm_dma_desc d;
+        if (spad_set[c]) d = spad_desc(c, max_row_bytes, max_rows);
+        else d = random_desc(c, max_row_bytes, max_rows);
+        $display("  start %s", d.image());
+        repeat (rng.range(0, 3)) cmd_q.push_back(null);
+        cmd_q.push_back(d);
+      end
+    end
+    wait_channels(chosen, CASE_CYCLES);
+  endtask
+
+  // Every channel alone on the scratchpad
+  task automatic case_spad_each_channel();
+    begin_case("spad_each_channel");
+    set_traffic(20, 8, 70);
+    set_spad_traffic(60);
+    reset_all(3);
+    for (int c = 0; c < NUM_CH; c++) begin
+      mixed_round(10'(1 << c), '1, 3000, 12);
+      spad.check_writes(1);
+    end
+    if (mem.ar_fires != 0 || mem.aw_fires != 0)
+      fail($sformatf("AXI saw %0d AR and %0d AW for scratchpad commands", mem.ar_fires, mem.aw_fires
+           ));
+    check_counters();
+    end_case();
+  endtask
+
+  // AXI and scratchpad channels in the same pass with random stalls on both
+  task automatic case_spad_mixed();
+    begin_case("spad_mixed");
+    set_traffic(30, 24, 60);
+    set_spad_traffic(50);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int r = 0; r < 4; r++) begin
+      bit [NUM_CH-1:0] spad_set;
+      $display("  round %0d", r);
+      if (r == 0) spad_set = 10'b00_1111_1000;
+      else spad_set = 10'(rng.next());
+      mixed_round('1, spad_set, 3000, 16);
+      mem.check_writes(1);
+      spad.check_writes(1);
+      spad.written.delete();
+      spad.expected.delete();
+    end
+    check_counters();
+    end_case();
+  endtask
+
+  // One scratchpad read and one write with ready always high must move a beat a clock
+  task automatic case_spad_full_rate();
+    rtm_dma_desc rd;
+    rtm_dma_desc wr;
+    real rate_r;
+    real rate_w;
+    longint span_r;
+    longint span_w;
+    begin_case("spad_full_rate");
+    set_traffic(0, 1, 100);
+    set_spad_traffic(100);
+    reset_all(3);
+    rd = new;
+    rd.channel = 4;
+    rd.target = 1;
+    rd.row_bytes = 4096;
+    rd.rows = 16;
+    rd.stride = 4096 + 64;
+    rd.base = spad_alloc(rd.rows * rd.stride);
+    wr = new;
+    wr.channel = 7;
+    wr.target = 1;
+    wr.row_bytes = 4096;
+    wr.rows = 16;
+    wr.stride = 4096 + 64;
+    wr.base = spad_alloc(wr.rows * wr.stride);
+    cmd_q.push_back(rd);
+    cmd_q.push_back(wr);
+    wait_channels(10'b00_1001_0000, CASE_CYCLES);
+    span_r = spad.last_fire[4] - spad.first_fire[4] + 1;
+    span_w = spad.last_fire[7] - spad.first_fire[7] + 1;
+    rate_r = real'(spad.fires[4]) / real'(span_r);
+    rate_w = real'(spad.fires[7]) / real'(span_w);
+    $display(
+        "  read %0d beats in %0d cycles (%0.3f beats/clock), write %0d beats in %0d cycles (%0.3f beats/clock)",
+        spad.fires[4], span_r, rate_r, spad.fires[7], span_w, rate_w);
+    if (spad.fires[4] != longint'(rd.total_beats()) || spad.fires[7] != longint'(wr.total_beats()))
+      fail("beat counts do not match the transfers");
+    if (spad.fires[4] != span_r) fail($sformatf("read rate %0.3f, not one beat a clock", rate_r));
+    if (spad.fires[7] != span_w) fail($sformatf("write rate %0.3f, not one beat a clock", rate_w));
+    spad.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // Abort with scratchpad reads in flight, then drain, clear and run again
+  task automatic case_spad_abort();
+    longint ar_mark;
+    longint aw_mark;
+    longint returned[NUM_RD];
+    int in_flight;
+    longint start;
+    begin_case("spad_abort");
+    set_traffic(15, 40, 60);
+    set_spad_traffic(70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int c = 0; c < 3; c++) cmd_q.push_back(fixed_desc(c, 2048 + rng.range(0, 900), 16));
+    for (int c = 3; c < NUM_RD; c++) begin
+      rtm_dma_desc d = spad_desc(c, 3000, 16);
+      d.rows = 16;
+      cmd_q.push_back(d);
+    end
+    cmd_q.push_back(spad_desc(7, 2500, 10));
+    run_cycles(60);
+
+    // Abort in a cycle that has reads in flight on the scratchpad
+    start = cycle_count;
+    while (spad.in_flight_before(cycle_count + 1) < 2 && cycle_count - start < 1000) cycle();
+    in_flight = spad.reads.size();
+    if (in_flight == 0) fail("no scratchpad reads in flight at the abort");
+    $display("  abort with %0d scratchpad reads and %0d AXI read bursts in flight", in_flight,
+             mem.read_q.size());
+    abort_request = 1;
+    cycle();
+    for (int c = 0; c < NUM_RD; c++) returned[c] = spad.responses[c];
+    cycle();
+    ar_mark = mem.ar_fires;
+    aw_mark = mem.aw_fires;
+    wait_drained(CASE_CYCLES);
+    if (spad.reads.size() != 0) fail("drained with scratchpad reads still in flight");
+    run_cycles(50);
+
+    // Beats returned after the abort never reach a stream
+    for (int c = 3; c < NUM_RD; c++) begin
+      if (consumer[c].beats > returned[c])
+        fail($sformatf(
+             "read stream %0d took %0d beats, only %0d returned before the abort",
+             c,
+             consumer[c].beats,
+             returned[c]
+             ));
+      if (consumer[c].done) fail($sformatf("scratchpad read %0d completed despite the abort", c));
+    end
+    spad.check_writes(0);
+    finish_halt(ar_mark, aw_mark, 0);
+
+    // The scratchpad path works again after clear
+    spad.written.delete();
+    spad.expected.delete();
+    mixed_round(10'b00_1011_1000, '1, 2000, 6);
+    spad.check_writes(1);
+    end_case();
+  endtask
+
+  // Byte counters see AXI beats only
+  task automatic case_spad_byte_counters();
+    begin_case("spad_byte_counters");
+    set_traffic(10, 8, 80);
+    set_spad_traffic(80);
+    reset_all(3);
+    clear_counters();
+    mixed_round('1, '1, 2000, 8);
+    run_cycles(4);
+    if (rd_bytes !== 32'd0 || wr_bytes !== 32'd0)
+      fail($sformatf("scratchpad traffic counted: rd_bytes %0d wr_bytes %0d", rd_bytes, wr_bytes));
+    spad.check_writes(1);
+    mixed_round('1, 10'b01_0101_0101, 2000, 8);
+    mem.check_writes(1);
+    spad.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // Read and write windows of planes solved in column stripes
+  function automatic int stripe_count(int width, int core);
+    return (width + core - 1) / core;
+  endfunction
+
+  // Read window of stripe s in columns, as the interface specification gives it
+  function automatic void stripe_read(int s, int width, int chain_w, int stages, output int lo,
+                                      output int hi);
+    int core = chain_w - 2 * stages;
+    lo = s * core - stages;
+    if (lo < 0) lo = 0;
+    hi = (s + 1) * core + stages;
+    if (hi > width) hi = width;
+    hi = hi - 1;
+  endfunction
+
+  function automatic void stripe_core(int s, int width, int chain_w, int stages, output int lo,
+                                      output int hi);
+    int core = chain_w - 2 * stages;
+    lo = s * core;
+    hi = (s + 1) * core;
+    if (hi > width) hi = width;
+    hi = hi - 1;
+  endfunction
+
+  function automatic rtm_dma_desc window(int channel, bit target, bit [31:0] plane, int stride,
+                                         int bpp, int lo, int hi, int rows);
+    rtm_dma_desc d = new;
+    d.channel = channel;
+    d.target = target;
+    d.base = plane + 32'(lo * bpp);
+    d.row_bytes = (hi - lo + 1) * bpp;
+    d.rows = rows;
+    d.stride = 32'(stride);
+    if (d.base[4:0] != 0) fail($sformatf("stripe window %s does not start on a beat", d.image()));
+    return d;
+  endfunction
+
+  // Plane base in memory, placed so that its rows cross 4 KiB pages
+  function automatic bit [31:0] plane_alloc(int bytes);
+    bit [31:0] base = ((next_free + 2 * PAGE_BYTES) & ~32'(PAGE_BYTES - 1)) - 32 * rng.range(1, 40);
+    next_free = base + bytes + PAGE_BYTES;
+    return base;
+  endfunction
+
+  // Run stripe windows of random planes, reads and writes side by side
+  task automatic stripe_windows(bit mid_start, bit odd_end, int planes);
+    for (int p = 0; p < planes; p++) begin
+      int stages = 8 * rng.range(1, 3);
+      int chain_w = 2 * stages + 8 * rng.range(1, 8);
+      int bpp = rng.chance(50) ? 4 : 8;
+      int core = chain_w - 2 * stages;
+      int width = core * rng.range(2, 5);
+      int stride;
+      int rows = rng.range(3, 9);
+      int stripes;
+      bit [31:0] plane_rd;
+      bit [31:0] plane_wr;
+      if (odd_end) width += rng.range(1, core - 1);
+      stride = (bpp * width + 31) & ~31;
+      if (rng.chance(50)) stride += 32 * rng.range(1, 6);
+      stripes  = stripe_count(width, core);
+      plane_rd = plane_alloc(stride * rows);
+      plane_wr = plane_alloc(stride * rows);
+      $display(
+          "  plane %0d: width %0d, %0d bytes a pixel, stride %0d, CHAIN_W %0d, STAGES %0d, %0d stripes",
+          p, width, bpp, stride, chain_w, stages, stripes);
+      for (int s = 0; s < stripes; s++) begin
+        int rd_lo, rd_hi, co_lo, co_hi;
+        stripe_read(s, width, chain_w, stages, rd_lo, rd_hi);
+        stripe_core(s, width, chain_w, stages, co_lo, co_hi);
+        if (mid_start && rd_lo == 0) continue;
+        if (odd_end && rd_hi != width - 1) continue;
+        cmd_q.push_back(window(bpp == 4 ? 4 : 5, 0, plane_rd, stride, bpp, rd_lo, rd_hi, rows));
+        cmd_q.push_back(window(7, 0, plane_wr, stride, bpp, co_lo, co_hi, rows));
+        wait_channels((bpp == 4) ? 10'b00_1001_0000 : 10'b00_1010_0000, CASE_CYCLES);
+      end
+      mem.check_writes(1);
+    end
+  endtask
+
+  task automatic case_stripe(string name, bit mid_start, bit odd_end);
+    begin_case(name);
+    set_traffic(25, 16, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    stripe_windows(mid_start, odd_end, 6);
+    check_counters();
+    end_case();
+  endtask
+
+  // Rows that cross a 4 KiB page inside the window
+  task automatic case_stripe_cross_4k();
+    int crossings = 0;
+    begin_case("stripe_rows_cross_4k");
+    set_traffic(25, 16, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int p = 0; p < 6; p++) begin
+      int bpp = (p % 2 == 0) ? 4 : 8;
+      int lo = 8 * rng.range(1, 20);
+      int hi = lo + rng.range(40, 300);
+      int stride = ((bpp * (hi + 50) + 31) & ~31) + 32 * rng.range(0, 7);
+      int rows = 10;
+      bit [31:0] plane = plane_alloc(stride * rows);
+      rtm_dma_desc rd = window(bpp == 4 ? 4 : 5, 0, plane, stride, bpp, lo, hi, rows);
+      rtm_dma_desc wr = window(6 + p % 4, 0, plane_alloc(stride * rows), stride, bpp, lo, hi, rows);
+      for (int y = 0; y < rows; y++) begin
+        bit [31:0] first = rd.base + y * rd.stride;
+        bit [31:0] last = first + rd.row_bytes - 1;
+        if ((first >> 12) != (last >> 12)) crossings++;
+      end
+      $display("  start %s", rd.image());
+      $display("  start %s", wr.image());
+      cmd_q.push_back(rd);
+      cmd_q.push_back(wr);
+      wait_channels(10'(1 << rd.channel) | 10'(1 << wr.channel), CASE_CYCLES);
+    end
+    $display("  %0d read rows cross a 4 KiB page", crossings);
+    if (crossings == 0) fail("no row crossed a 4 KiB page");
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // Stripes of one plane written side by side, then the plane and the halos read back
+  task automatic case_stripe_plane(string name, bit target);
+    int stages = 8;
+    int chain_w = 48;
+    int core = chain_w - 2 * stages;
+    int width = 3 * core + 20;
+    int rows = 7;
+    int bpp;
+    int stride;
+    int stripes = stripe_count(width, core);
+    bit [31:0] plane;
+    beat_t image[int];
+    begin_case(name);
+    set_traffic(25, 16, 70);
+    set_spad_traffic(60);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int k = 0; k < 2; k++) begin
+      bpp = (k == 0) ? 4 : 8;
+      stride = (bpp * width + 31) & ~31;
+      plane = target ? spad_alloc(stride * rows) : plane_alloc(stride * rows);
+      $display("  plane of %0d x %0d, %0d bytes a pixel, stride %0d, %0d stripes", width, rows,
+               bpp, stride, stripes);
+
+      // Write the core columns of each stripe
+      for (int s = 0; s < stripes; s++) begin
+        int lo, hi;
+        stripe_core(s, width, chain_w, stages, lo, hi);
+        cmd_q.push_back(window(7, target, plane, stride, bpp, lo, hi, rows));
+        wait_channels(10'b00_1000_0000, CASE_CYCLES);
+      end
+      if (target) spad.check_writes(1);
+      else mem.check_writes(1);
+
+      // Read the whole plane and every halo window back
+      cmd_q.push_back(window(4, target, plane, stride, bpp, 0, width - 1, rows));
+      wait_channels(10'b00_0001_0000, CASE_CYCLES);
+      for (int s = 0; s < stripes; s++) begin
+        int lo, hi;
+        stripe_read(s, width, chain_w, stages, lo, hi);
+        cmd_q.push_back(window(5, target, plane, stride, bpp, lo, hi, rows));
+        wait_channels(10'b00_0010_0000, CASE_CYCLES);
+      end
+    end
+    check_counters();
+    end_case();
+  endtask
+
   initial begin
     void'($value$plusargs("SEED=%d", seed));
     $display("rtm_dma unit test, seed %0d", seed);
-    rng = new(seed);
-    mem = new(seed * 3 + 1);
-    for (int c = 0; c < NUM_RD; c++) consumer[c] = new(c, mem, seed * 7 + 64'(c));
-    for (int w = 0; w < NUM_WR; w++) producer[w] = new(w, mem, seed * 11 + 64'(w));
+    rng  = new(seed);
+    mem  = new(seed * 3 + 1);
+    spad = new(seed * 13 + 5);
+    for (int c = 0; c < NUM_RD; c++) begin
+      consumer[c] = new(c, mem, seed * 7 + 64'(c));
+      consumer[c].spad = spad;
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      producer[w] = new(w, mem, seed * 11 + 64'(w));
+      producer[w].spad = spad;
+    end
     next_free = 32'h1000_0000 + 32 * rng.range(0, 1000);
     rst_n = 0;
     cmd_valid = 0;
@@ -971,25 +1459,44 @@ module rtm_dma_tb;
     s_wr_data = '0;
     s_wr_eol = '0;
     s_wr_eof = '0;
+    m_spad_rd_ready = '0;
+    m_spad_rd_resp = '0;
+    m_spad_rd_data = '0;
+    m_spad_wr_ready = '0;
+    for (int c = 0; c < NUM_CH; c++) chan_spad[c] = 0;
+    parse_cases();
 
-    case_random("random_light", 10, 8, 90, 3000);
-    case_random("random_stalls", 35, 40, 50, 3000);
-    case_random("random_slow_consumers", 10, 16, 20, 3000);
-    case_random("random_short_rows", 10, 8, 90, 100);
-    case_error("r_error_first_beat", 1, 2, 2, 0, 0, 2'd2, '0);
-    case_error("r_error_mid_burst", 1, 4, 1, 0, 7, 2'd3, '0);
-    case_error("r_error_row_end", 1, 0, 2, 1, -1, 2'd2, '0);
-    case_error("b_error_mid_transfer", 0, 7, 3, 0, 0, 2'd2, '0);
-    case_error("b_error_row_end", 0, 9, 1, 1, 0, 2'd3, '0);
-    case_error("r_error_then_more_errors", 1, 1, 4, 0, 0, 2'd2, 10'b01_0000_1000);
-    case_abort();
-    case_stray();
-    case_stray_r_before_ar();
-    case_stray_b_on_aw("stray_b_on_aw", 4'b0010, 32);
-    case_stray_b_on_aw("stray_b_on_aw_all_channels", 4'b1111, 512);
-    case_reset();
-    case_throughput();
-    case_long_latency();
+    if (want("random_light")) case_random("random_light", 10, 8, 90, 3000);
+    if (want("random_stalls")) case_random("random_stalls", 35, 40, 50, 3000);
+    if (want("random_slow_consumers")) case_random("random_slow_consumers", 10, 16, 20, 3000);
+    if (want("random_short_rows")) case_random("random_short_rows", 10, 8, 90, 100);
+    if (want("r_error_first_beat")) case_error("r_error_first_beat", 1, 2, 2, 0, 0, 2'd2, '0);
+    if (want("r_error_mid_burst")) case_error("r_error_mid_burst", 1, 4, 1, 0, 7, 2'd3, '0);
+    if (want("r_error_row_end")) case_error("r_error_row_end", 1, 0, 2, 1, -1, 2'd2, '0);
+    if (want("b_error_mid_transfer")) case_error("b_error_mid_transfer", 0, 7, 3, 0, 0, 2'd2, '0);
+    if (want("b_error_row_end")) case_error("b_error_row_end", 0, 9, 1, 1, 0, 2'd3, '0);
+    if (want("r_error_then_more_errors"))
+      case_error("r_error_then_more_errors", 1, 1, 4, 0, 0, 2'd2, 10'b01_0000_1000);
+    if (want("abort_reads_in_flight")) case_abort();
+    if (want("stray_responses")) case_stray();
+    if (want("stray_r_before_ar")) case_stray_r_before_ar();
+    if (want("stray_b_on_aw")) case_stray_b_on_aw("stray_b_on_aw", 4'b0010, 32);
+    if (want("stray_b_on_aw_all_channels"))
+      case_stray_b_on_aw("stray_b_on_aw_all_channels", 4'b1111, 512);
+    if (want("reset_mid_traffic")) case_reset();
+    if (want("throughput")) case_throughput();
+    if (want("latency_200")) case_long_latency();
+    if (want("spad_each_channel")) case_spad_each_channel();
+    if (want("spad_mixed")) case_spad_mixed();
+    if (want("spad_full_rate")) case_spad_full_rate();
+    if (want("spad_abort")) case_spad_abort();
+    if (want("spad_byte_counters")) case_spad_byte_counters();
+    if (want("stripe_mid_row_start")) case_stripe("stripe_mid_row_start", 1, 0);
+    if (want("stripe_odd_end")) case_stripe("stripe_odd_end", 0, 1);
+    if (want("stripe_rows_cross_4k")) case_stripe_cross_4k();
+    if (want("stripe_plane_axi")) case_stripe_plane("stripe_plane_axi", 0);
+    if (want("stripe_plane_spad")) case_stripe_plane("stripe_plane_spad", 1);
+    check_case_names();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -17,6 +17,8 @@ package rtm_dma_tb_pkg;
   localparam int BEAT_BYTES = 32;
   localparam int PAGE_BYTES = 4096;
   localparam int MAX_REPORTS = 40;
+  localparam int SPAD_BYTES = 512 * 1024;
+  localparam int SPAD_RD_LAT = 3;
 
   typedef bit [255:0] beat_t;
 
@@ -97,6 +99,7 @@ package rtm_dma_tb_pkg;
   // Two-dimensional transfer
   class rtm_dma_desc;
     int channel;
+    bit target;
     bit [31:0] base;
     int row_bytes;
     int rows;
@@ -119,8 +122,15 @@ package rtm_dma_tb_pkg;
     endfunction
 
     function string image();
-      return $sformatf("ch%0d base=%h row_bytes=%0d rows=%0d stride=%0d", channel, base, row_bytes,
-                       rows, stride);
+      return $sformatf(
+          "ch%0d %s base=%h row_bytes=%0d rows=%0d stride=%0d",
+          channel,
+          target ? "spad" : "axi",
+          base,
+          row_bytes,
+          rows,
+          stride
+      );
     endfunction
   endclass
 
@@ -680,12 +690,193 @@ package rtm_dma_tb_pkg;
     endfunction
   endclass
 
+  // One scratchpad read between its handshake and its response
+  class rtm_dma_spad_read;
+    int channel;
+    longint accepted;
+    longint due;
+    beat_t data;
+  endclass
+
+  // Scratchpad with random ready per channel and a fixed read latency
+  class rtm_dma_spad;
+    int ready_percent = 100;
+    rtm_dma_rng rng;
+    longint now;
+
+    // Storage, whole beats by beat address
+    beat_t data[int];
+    beat_t written[int];
+    beat_t expected[int];
+
+    // Transfers and request cursors
+    rtm_dma_desc desc[NUM_CH];
+    int cursor_row[NUM_CH];
+    int cursor_beat[NUM_CH];
+    longint write_done_cycle[NUM_WR];
+    rtm_dma_spad_read reads[$];
+
+    // Statistics
+    longint fires[NUM_CH];
+    longint first_fire[NUM_CH];
+    longint last_fire[NUM_CH];
+    longint responses[NUM_RD];
+
+    // Manager outputs, copied in before each step
+    bit [NUM_RD-1:0] rd_valid;
+    bit [13:0] rd_addr[NUM_RD];
+    bit [NUM_WR-1:0] wr_valid;
+    bit [13:0] wr_addr[NUM_WR];
+    beat_t wr_data[NUM_WR];
+
+    // Scratchpad outputs, driven after each step
+    bit [NUM_RD-1:0] rd_ready;
+    bit [NUM_RD-1:0] rd_resp;
+    beat_t rd_data[NUM_RD];
+    bit [NUM_WR-1:0] wr_ready;
+
+    function new(bit [63:0] seed);
+      rng = new(seed);
+      data.delete();
+      reset();
+    endfunction
+
+    // Drop requests in flight and transfers, keep the contents
+    function void reset();
+      reads.delete();
+      written.delete();
+      expected.delete();
+      for (int c = 0; c < NUM_CH; c++) begin
+        desc[c] = null;
+        fires[c] = 0;
+        first_fire[c] = -1;
+        last_fire[c] = -1;
+      end
+      for (int c = 0; c < NUM_RD; c++) responses[c] = 0;
+      for (int w = 0; w < NUM_WR; w++) write_done_cycle[w] = -1;
+      rd_ready = '0;
+      rd_resp  = '0;
+      wr_ready = '0;
+      for (int c = 0; c < NUM_RD; c++) rd_data[c] = '0;
+    endfunction
+
+    function beat_t read_image(int beat_addr);
+      if (data.exists(beat_addr)) return data[beat_addr];
+      return init_beat(32'(beat_addr) ^ 32'h5350_0000);
+    endfunction
+
+    function void start(rtm_dma_desc d);
+      desc[d.channel] = d;
+      cursor_row[d.channel] = 0;
+      cursor_beat[d.channel] = 0;
+      if (d.channel >= FIRST_WR) write_done_cycle[d.channel-FIRST_WR] = -1;
+    endfunction
+
+    // Reads accepted before the given cycle and not yet answered
+    function int in_flight_before(longint cycle);
+      int n = 0;
+      foreach (reads[i]) if (reads[i].accepted < cycle) n++;
+      return n;
+    endfunction
+
+    // Check a request address against the testbench's walk, return 1 on the last beat
+    function bit follow(int channel, bit [13:0] addr, string kind);
+      rtm_dma_desc d = desc[channel];
+      bit [31:0] want;
+      if (d == null || cursor_row[channel] >= d.rows) begin
+        fail($sformatf("scratchpad %s ch%0d addr %h with no transfer left", kind, channel, addr));
+        return 0;
+      end
+      want = d.beat_addr(cursor_row[channel], cursor_beat[channel]) >> 5;
+      if (32'(addr) != want)
+        fail($sformatf(
+             "scratchpad %s ch%0d addr %h, expected %h (row %0d beat %0d)",
+             kind,
+             channel,
+             addr,
+             want,
+             cursor_row[channel],
+             cursor_beat[channel]
+             ));
+      fires[channel]++;
+      if (first_fire[channel] < 0) first_fire[channel] = now;
+      last_fire[channel] = now;
+      cursor_beat[channel]++;
+      if (cursor_beat[channel] == d.beats_per_row()) begin
+        cursor_beat[channel] = 0;
+        cursor_row[channel]++;
+      end
+      return cursor_row[channel] == d.rows;
+    endfunction
+
+    // One clock: writes, then responses due, then new read requests
+    function void step();
+      for (int w = 0; w < NUM_WR; w++) begin
+        wr_ready[w] = rng.chance(ready_percent);
+        if (wr_valid[w] && wr_ready[w]) begin
+          int a = int'(wr_addr[w]);
+          if (follow(FIRST_WR + w, wr_addr[w], "write")) write_done_cycle[w] = now;
+          data[a] = wr_data[w];
+          written[a] = wr_data[w];
+        end
+      end
+
+      rd_resp = '0;
+      for (int c = 0; c < NUM_RD; c++) rd_data[c] = rng.beat();
+      for (int i = 0; i < reads.size();) begin
+        if (reads[i].due == now) begin
+          rd_resp[reads[i].channel] = 1;
+          rd_data[reads[i].channel] = reads[i].data;
+          responses[reads[i].channel]++;
+          reads.delete(i);
+        end else begin
+          i++;
+        end
+      end
+
+      for (int c = 0; c < NUM_RD; c++) begin
+        rd_ready[c] = rng.chance(ready_percent);
+        if (rd_valid[c] && rd_ready[c]) begin
+          rtm_dma_spad_read r = new;
+          void'(follow(c, rd_addr[c], "read"));
+          r.channel = c;
+          r.accepted = now;
+          r.due = now + SPAD_RD_LAT;
+          r.data = read_image(int'(rd_addr[c]));
+          reads.push_back(r);
+        end
+      end
+    endfunction
+
+    // Written beats against the producers' record
+    function void check_writes(bit complete);
+      int bad = 0;
+      foreach (written[a]) begin
+        if (!expected.exists(a)) begin
+          if (bad++ < 5) fail($sformatf("scratchpad beat %h written outside every row", a));
+        end else if (expected[a] != written[a]) begin
+          if (bad++ < 5)
+            fail($sformatf("scratchpad beat %h written %h, expected %h", a, written[a], expected[a]
+                 ));
+        end
+      end
+      if (complete) begin
+        foreach (expected[a]) begin
+          if (!written.exists(a)) begin
+            if (bad++ < 5) fail($sformatf("scratchpad beat %h never written", a));
+          end
+        end
+      end
+    endfunction
+  endclass
+
   // Random consumer of one read stream, checks every beat
   class rtm_dma_consumer;
     int channel;
     int ready_percent = 70;
     rtm_dma_rng rng;
     rtm_dma_mem mem;
+    rtm_dma_spad spad;
     rtm_dma_desc desc;
     int row;
     int beat;
@@ -731,7 +922,8 @@ package rtm_dma_tb_pkg;
         fail($sformatf("read stream %0d delivered a beat with no transfer", channel));
         return;
       end
-      want = mem.read_image(desc.beat_addr(row, beat) >> 5);
+      if (desc.target) want = spad.read_image(int'(desc.beat_addr(row, beat) >> 5));
+      else want = mem.read_image(desc.beat_addr(row, beat) >> 5);
       want_eol = (beat == desc.beats_per_row() - 1);
       want_eof = want_eol && (row == desc.rows - 1);
       if (want_eol) want &= strobe_mask(tail_strobe(desc.tail_bytes()));
@@ -770,6 +962,7 @@ package rtm_dma_tb_pkg;
     int valid_percent = 70;
     rtm_dma_rng rng;
     rtm_dma_mem mem;
+    rtm_dma_spad spad;
     rtm_dma_desc desc;
     int row;
     int beat;
@@ -825,7 +1018,8 @@ package rtm_dma_tb_pkg;
       if (held && ready) begin
         bit [31:0] addr = desc.beat_addr(row, beat);
         int bytes = last_of_row ? desc.tail_bytes() : BEAT_BYTES;
-        for (int i = 0; i < bytes; i++) mem.expected[addr+i] = beat_data[i*8+:8];
+        if (desc.target) spad.expected[int'(addr>>5)] = beat_data;
+        else for (int i = 0; i < bytes; i++) mem.expected[addr+i] = beat_data[i*8+:8];
         held = 0;
         if (last_of_row) begin
           beat = 0;

@@ -7,6 +7,8 @@ VL_JOBS ?= 2
 DMA_UNIT_DIR := $(BUILD)/unit-dma
 DMA_UNIT_BIN := $(DMA_UNIT_DIR)/obj/Vrtm_dma_tb
 DMA_UNIT_SEED ?= 1
+# Comma list of case names to run, empty for every case
+DMA_CASES ?=
 DMA_UNIT_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
   formal/fifo/rtm_fifo_sva.sv formal/dma/rtm_dma_resp_sva.sv \
   $(shell cat rtl/dma/files.f rtl/dma/sva.f)
@@ -29,7 +31,8 @@ test-dma: $(DMA_UNIT_BIN)
 	@echo "test-dma: running seed $(DMA_UNIT_SEED)"
 	@rm -f $(DMA_UNIT_DIR)/test.status; \
 	( timeout 1800 $(DMA_UNIT_BIN) +SEED=$(DMA_UNIT_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(DMA_UNIT_SEED) 2>&1; echo $$? > $(DMA_UNIT_DIR)/test.status ) \
+	  +verilator+seed+$(DMA_UNIT_SEED) \
+	  $(if $(strip $(DMA_CASES)),+CASES=$(strip $(DMA_CASES))) 2>&1; echo $$? > $(DMA_UNIT_DIR)/test.status ) \
 	  | tee $(DMA_UNIT_DIR)/test.log; \
 	status=$$(cat $(DMA_UNIT_DIR)/test.status 2>/dev/null || echo 1); \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(DMA_UNIT_DIR)/test.log | tail -n 1); \

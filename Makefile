@@ -22,7 +22,7 @@ include $(wildcard formal/formal.mk)
 include $(wildcard syn/syn.mk)
 UNIT_TESTS := $(sort $(UNIT_TESTS))
 
-RTL_UNITS := csr seq dma pyr warp grad iter prop post
+RTL_UNITS := csr seq dma spad pyr warp grad iter prop post
 
 # Top-level testbench, built for the default build, for one without the
 # three-frame option (where the MODE descriptor error can occur) and for one
@@ -158,10 +158,9 @@ $(TOP_DIR)/%.run: $(CASE_DIR)/.done
 
 # Known failures: each is a line of the README's known issues. They still run
 # and are reported, but do not fail the target. One that passes is reported
-# so that its line can leave the list.
-# four_levels fails in builds with the scratchpad option, which is not built
-# yet: levels 3 and 4 go to the work buffer over AXI.
-TOP_KNOWN_FAIL += default/four_levels
+# so that its line can leave the list. The fragments under dv/tests/top add
+# their own.
+TOP_KNOWN_FAIL +=
 
 test-top: tb-build $(CASE_DIR)/.done
 	@$(MAKE) --no-print-directory -k $(addprefix $(TOP_DIR)/,$(addsuffix .run,$(TOP_RUNS))) || true

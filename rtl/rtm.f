@@ -9,6 +9,7 @@ rtl/common/rtm_stream_demux.v
 -f rtl/csr/files.f
 -f rtl/seq/files.f
 -f rtl/dma/files.f
+-f rtl/spad/files.f
 -f rtl/pyr/files.f
 -f rtl/warp/files.f
 -f rtl/grad/files.f

@@ -5,6 +5,7 @@ module rtm_top #(
     parameter integer LINE_W  = 960,
     parameter integer CHAIN_W = 960,
     parameter integer SPAD_EN = 1,
+    parameter integer SPAD_KIB = 512,
     parameter integer POST_EN = 1,
     parameter integer TRI_EN  = 1
 ) (
@@ -115,6 +116,21 @@ module rtm_top #(
   wire [               31:0] dma_rd_bytes;
   wire [               31:0] dma_wr_bytes;
   wire [               15:0] dma_attr;
+
+  // Scratchpad requests and read data. Builds without the scratchpad leave
+  // the requests unread, because the sequencer never aims a channel there.
+  localparam integer SPAD_AW = RTM_SPAD_ADDR_W;
+  wire [     RTM_NUM_RD-1:0] spad_rd_ready;
+  wire [     RTM_NUM_RD-1:0] spad_rd_resp;
+  wire [RTM_NUM_RD*BEAT_W-1:0] spad_rd_data;
+  wire [     RTM_NUM_WR-1:0] spad_wr_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     RTM_NUM_RD-1:0] spad_rd_valid;
+  wire [RTM_NUM_RD*SPAD_AW-1:0] spad_rd_addr;
+  wire [     RTM_NUM_WR-1:0] spad_wr_valid;
+  wire [RTM_NUM_WR*SPAD_AW-1:0] spad_wr_addr;
+  wire [RTM_NUM_WR*BEAT_W-1:0] spad_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pass control
   wire [    RTM_PCFG_W-1:0] pcfg;
@@ -254,9 +270,10 @@ module rtm_top #(
       .STAGES (STAGES),
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
-      .SPAD_EN(SPAD_EN),
-      .POST_EN(POST_EN),
-      .TRI_EN (TRI_EN)
+      .SPAD_EN (SPAD_EN),
+      .SPAD_KIB(SPAD_KIB),
+      .POST_EN (POST_EN),
+      .TRI_EN  (TRI_EN)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -305,7 +322,9 @@ module rtm_top #(
       .warp_clamped    (warp_clamped)
   );
 
-  rtm_dma u_dma (
+  rtm_dma #(
+      .SPAD_EN(SPAD_EN)
+  ) u_dma (
       .clk            (clk),
       .rst_n          (rst_n),
       .cmd_valid      (ch_cmd_valid),
@@ -374,8 +393,43 @@ module rtm_top #(
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready)
+      .m_axi_rready   (m_axi_rready),
+      .m_spad_rd_valid(spad_rd_valid),
+      .m_spad_rd_ready(spad_rd_ready),
+      .m_spad_rd_addr (spad_rd_addr),
+      .m_spad_rd_resp (spad_rd_resp),
+      .m_spad_rd_data (spad_rd_data),
+      .m_spad_wr_valid(spad_wr_valid),
+      .m_spad_wr_ready(spad_wr_ready),
+      .m_spad_wr_addr (spad_wr_addr),
+      .m_spad_wr_data (spad_wr_data)
   );
+
+  // Scratchpad for levels 3 and 4, tied off in builds without it
+  generate
+    if (SPAD_EN != 0) begin : g_spad
+      rtm_spad #(
+          .SPAD_KIB(SPAD_KIB)
+      ) u_spad (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .s_rd_valid(spad_rd_valid),
+          .s_rd_ready(spad_rd_ready),
+          .s_rd_addr (spad_rd_addr),
+          .m_rd_resp (spad_rd_resp),
+          .m_rd_data (spad_rd_data),
+          .s_wr_valid(spad_wr_valid),
+          .s_wr_ready(spad_wr_ready),
+          .s_wr_addr (spad_wr_addr),
+          .s_wr_data (spad_wr_data)
+      );
+    end else begin : g_no_spad
+      assign spad_rd_ready = {RTM_NUM_RD{1'b0}};
+      assign spad_rd_resp  = {RTM_NUM_RD{1'b0}};
+      assign spad_rd_data  = {(RTM_NUM_RD * BEAT_W) {1'b0}};
+      assign spad_wr_ready = {RTM_NUM_WR{1'b0}};
+    end
+  endgenerate
 
   // RD0 carries level 0 in PYR and the unwarped frame in SOLVE0
   rtm_stream_demux #(

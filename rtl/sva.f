@@ -2,6 +2,7 @@ rtl/common/rtm_stream_sva.sv
 -f rtl/csr/sva.f
 -f rtl/seq/sva.f
 -f rtl/dma/sva.f
+-f rtl/spad/sva.f
 -f rtl/pyr/sva.f
 -f rtl/warp/sva.f
 -f rtl/grad/sva.f

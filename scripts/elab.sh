@@ -5,7 +5,7 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 build=${BUILD:-build}/elab
-units=(csr seq dma pyr warp grad iter prop post)
+units=(csr seq dma spad pyr warp grad iter prop post)
 pass=0
 fail=0
 

@@ -9,9 +9,10 @@ builds=(
   "no_spad:-GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GPOST_EN=1 -GTRI_EN=1"
   "no_post:-GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=0 -GTRI_EN=1"
   "no_tri:-GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=0"
-  "pnr:-GSTAGES=8 -GLINE_W=240 -GCHAIN_W=240 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1"
+  "pnr:-GSTAGES=8 -GLINE_W=240 -GCHAIN_W=240 -GSPAD_EN=1 -GSPAD_KIB=32 -GPOST_EN=1 -GTRI_EN=1"
+  "striped:-GSTAGES=8 -GLINE_W=960 -GCHAIN_W=40 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1"
 )
-units=(csr seq dma pyr warp grad iter prop post)
+units=(csr seq dma spad pyr warp grad iter prop post)
 
 pass=0
 fail=0

@@ -4,6 +4,9 @@ class rtm_apb_agent;
   virtual rtm_apb_if vif;
   int unsigned max_wait = 1000;
 
+  // Serialises accesses from concurrent test threads
+  semaphore    lock = new(1);
+
   function new(virtual rtm_apb_if bus);
     vif = bus;
   endfunction
@@ -50,10 +53,12 @@ class rtm_apb_agent;
 
   task access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
               output bit slverr);
+    lock.get(1);
     @(posedge vif.clk);
     setup(write, addr, wdata, strb);
     @(posedge vif.clk);
     finish(rdata, slverr);
+    lock.put(1);
   endtask
 
   // Write and check PSLVERR against the expectation

@@ -8,6 +8,8 @@ class rtm_axi_mem;
     int unsigned beat;
     longint      ready_at;
     bit          err;
+    int unsigned err_beat;
+    bit [1:0]    err_resp;
   } burst_t;
 
   typedef struct {
@@ -24,6 +26,9 @@ class rtm_axi_mem;
   int unsigned stall_pct = 20;
   int unsigned stray_pct = 0;
 
+  // Share of read beats that may switch to another ID mid-burst
+  int unsigned interleave_pct = 100;
+
   // Expected AxCACHE and AxPROT of the running job
   bit          check_attr = 0;
   bit [15:0]   attr = 16'h0303;
@@ -31,6 +36,13 @@ class rtm_axi_mem;
   // Error injection: beat addresses answered with SLVERR
   bit          err_rd_addr[bit [31:0]];
   bit          err_wr_addr[bit [31:0]];
+
+  // Error injection: one burst of a channel, after skipping some of its bursts
+  int          err_id = -1;
+  int unsigned err_skip = 0;
+  bit [1:0]    err_resp = 2'b10;
+  bit          err_fired = 0;
+  bit [31:0]   err_fired_addr;
 
   // Traffic counters
   longint      now = 0;
@@ -56,6 +68,7 @@ class rtm_axi_mem;
   bit          r_active = 0;
   bit          r_stray = 0;
   bit [3:0]    r_id;
+  int          r_last_id = -1;
   bit          b_active = 0;
   bit          b_stray = 0;
   bit [3:0]    b_id;
@@ -84,6 +97,7 @@ class rtm_axi_mem;
     b_stray = 0;
     stray_r_id = -1;
     stray_b_id = -1;
+    r_last_id = -1;
     ar_wait = 0;
     aw_wait = 0;
     w_wait = 0;
@@ -119,6 +133,31 @@ class rtm_axi_mem;
   function bit write_idle(int id);
     foreach (aw_q[i]) if (aw_q[i].id == id[3:0]) return 0;
     return b_q[id].size() == 0 && !(vif.awvalid && vif.awid == id[3:0]);
+  endfunction
+
+  // Answer one later burst of a channel with an error response
+  function void arm_error(int id, int unsigned skip, bit [1:0] resp);
+    err_id = id;
+    err_skip = skip;
+    err_resp = resp;
+    err_fired = 0;
+  endfunction
+
+  function void disarm_error();
+    err_id = -1;
+  endfunction
+
+  // Decide whether the burst just accepted carries the armed error
+  function bit take_error(bit [3:0] id, bit [31:0] addr);
+    if (err_id != int'(id)) return 0;
+    if (err_skip != 0) begin
+      err_skip--;
+      return 0;
+    end
+    err_id = -1;
+    err_fired = 1;
+    err_fired_addr = addr;
+    return 1;
   endfunction
 
   function void inject_stray_r(int id);
@@ -176,6 +215,11 @@ class rtm_axi_mem;
     int ready_ids[$];
     foreach (rd_q[i]) if (rd_q[i].size() > 0 && rd_q[i][0].ready_at <= now) ready_ids.push_back(i);
     if (ready_ids.size() == 0) return -1;
+
+    // Finish the burst in progress unless this beat may interleave
+    if (r_last_id >= 0 && rd_q[r_last_id].size() > 0 && rd_q[r_last_id][0].beat != 0 &&
+        rd_q[r_last_id][0].ready_at <= now && $urandom_range(0, 99) >= interleave_pct)
+      return r_last_id;
     return ready_ids[$urandom_range(0, ready_ids.size() - 1)];
   endfunction
 
@@ -210,7 +254,8 @@ class rtm_axi_mem;
         rtm_dpi_mem_read_beat(addr, data);
         vif.rid   <= r_id;
         vif.rdata <= data;
-        vif.rresp <= err_rd_addr.exists(addr) ? 2'b10 : 2'b00;
+        if (head.err && head.beat == head.err_beat) vif.rresp <= head.err_resp;
+        else vif.rresp <= err_rd_addr.exists(addr) ? 2'b10 : 2'b00;
         vif.rlast <= head.beat == head.len;
       end
       vif.rvalid <= 1'b1;
@@ -273,7 +318,9 @@ class rtm_axi_mem;
       burst.len      = vif.arlen;
       burst.beat     = 0;
       burst.ready_at = latency();
-      burst.err      = 0;
+      burst.err      = take_error(vif.arid, vif.araddr);
+      burst.err_beat = $urandom_range(0, int'(vif.arlen));
+      burst.err_resp = err_resp;
       rd_q[vif.arid].push_back(burst);
       ar_count++;
     end
@@ -301,7 +348,13 @@ class rtm_axi_mem;
       burst.addr = vif.awaddr;
       burst.len  = vif.awlen;
       burst.beat = 0;
-      burst.err  = burst_has_error(vif.awaddr, vif.awlen);
+      burst.err_resp = 2'b10;
+      if (take_error(vif.awid, vif.awaddr)) begin
+        burst.err = 1;
+        burst.err_resp = err_resp;
+      end else begin
+        burst.err = burst_has_error(vif.awaddr, vif.awlen);
+      end
       aw_q.push_back(burst);
       aw_count++;
     end
@@ -324,7 +377,7 @@ class rtm_axi_mem;
         if (is_last) begin
           bresp_t response;
           response.id       = aw_q[0].id;
-          response.resp     = aw_q[0].err ? 2'b10 : 2'b00;
+          response.resp     = aw_q[0].err ? aw_q[0].err_resp : 2'b00;
           response.ready_at = latency();
           b_q[aw_q[0].id].push_back(response);
           void'(aw_q.pop_front());
@@ -366,6 +419,7 @@ class rtm_axi_mem;
         if (id >= 0) begin
           r_active = 1;
           r_id = 4'(id);
+          r_last_id = id;
         end
       end
     end

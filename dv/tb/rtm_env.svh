@@ -21,6 +21,9 @@ class rtm_env;
   bit [31:0]         next_free = 32'h0010_0000;
   bit [31:0]         next_tag = 32'h100;
 
+  // Set while a record is read and popped, so monitors skip the CQ registers
+  bit                popping = 0;
+
   function new(virtual rtm_sys_if sys_bus, virtual rtm_apb_if apb_bus, virtual rtm_axi_if axi_bus,
                int build_stages, int build_line_w, int build_chain_w, bit build_spad,
                bit build_post, bit build_tri);
@@ -36,6 +39,7 @@ class rtm_env;
     apb = new(apb_vif);
     mem = new(axi_vif);
     sb = new(sys, axi_vif, mem);
+    sb.set_build(build_stages, build_line_w, build_tri, build_post);
     void'($value$plusargs("CASES=%s", cases_dir));
     rtm_dpi_build(stages, line_w, chain_w, int'(spad_en), int'(post_en), int'(tri_en));
     rtm_dpi_mem_clear();
@@ -163,6 +167,7 @@ class rtm_env;
     bit [31:0] word;
     bit [RTM_CMPL_W-1:0] expected;
     rtm_job job;
+    popping = 1;
     for (int i = 0; i < RTM_CMPL_W / 32; i++) begin
       apb.read(12'(RTM_REG_CQ_TAG + 4 * i), word);
       record[32*i+:32] = word;
@@ -178,6 +183,7 @@ class rtm_env;
                                   job.describe()));
     end
     apb.write(RTM_REG_CMD, 32'd1 << RTM_CMD_POP);
+    popping = 0;
   endtask
 
   // Wait for one record, pop it and check its outcome and error code

@@ -30,10 +30,32 @@ class rtm_scoreboard;
   longint            last_rd_bytes = 0;
   longint            last_wr_bytes = 0;
 
+  // Build of the design under test
+  int                stages = 32;
+  int                line_w = 960;
+  bit                tri_en = 1;
+  bit                post_en = 1;
+
+  // Memory no slower than the model the deadline bound assumes
+  bit                memory_nominal = 0;
+
+  rtm_coverage       cov = new();
+  int unsigned       deadline_jobs = 0;
+  int unsigned       budget_jobs = 0;
+  longint            clamped_total = 0;
+  int unsigned       clamped_jobs = 0;
+
   function new(virtual rtm_sys_if sys_bus, virtual rtm_axi_if axi_bus, rtm_axi_mem memory);
     sys = sys_bus;
     axi = axi_bus;
     mem = memory;
+  endfunction
+
+  function void set_build(int build_stages, int build_line_w, bit build_tri, bit build_post);
+    stages = build_stages;
+    line_w = build_line_w;
+    tri_en = build_tri;
+    post_en = build_post;
   endfunction
 
   // Register a job that software has just pushed
@@ -139,13 +161,111 @@ class rtm_scoreboard;
                                   entry.job.describe(), record[RTM_CMPL_RD_BYTES_LSB+:32],
                                   record[RTM_CMPL_WR_BYTES_LSB+:32], last_rd_bytes, last_wr_bytes));
     end
-    rtm_report::note($sformatf("completed %s: outcome %0d, error 0x%02h, %0d cycles", entry.job.describe(),
-                               outcome_of(record), err_code_of(record), cycles));
+    check_error_code(entry.job, record);
+    if (outcome_of(record) == RTM_OUT_DONE) check_deadline(entry.job, record);
+    cov.sample_outcome(outcome_of(record), record[RTM_CMPL_STATUS_LSB+:32]);
+    if (record[RTM_CMPL_CLAMPED_LSB+:32] != 0) begin
+      clamped_jobs++;
+      clamped_total += longint'(record[RTM_CMPL_CLAMPED_LSB+:32]);
+    end
+    rtm_report::note($sformatf("completed %s: outcome %0d, error 0x%02h, %0d cycles, CQ_STATUS 0x%08h, passes 0x%08h, clamped %0d",
+                               entry.job.describe(), outcome_of(record), err_code_of(record), cycles,
+                               record[RTM_CMPL_STATUS_LSB+:32], record[RTM_CMPL_PASSES_LSB+:32],
+                               record[RTM_CMPL_CLAMPED_LSB+:32]));
     last_record = record;
     last_job_cycles = elapsed;
     records.push_back(record);
     record_jobs.push_back(entry.job);
     jobs_checked++;
+  endfunction
+
+  // An invalid descriptor ends with the first failing check of the table
+  function void check_error_code(rtm_job job, bit [RTM_CMPL_W-1:0] record);
+    int expected = rtm_expected_error(job, stages, line_w, tri_en, post_en);
+    if (expected == RTM_ERR_NONE) return;
+    rtm_report::check(outcome_of(record) == RTM_OUT_ERROR && err_code_of(record) == expected,
+                      $sformatf("%s: invalid descriptor ends with error 0x%02h, record shows outcome %0d error 0x%02h",
+                                job.describe(), expected, outcome_of(record), err_code_of(record)));
+    cov.sample_error(expected, 0);
+  endfunction
+
+  // Deadline rule against the nominal lengths. T is bounded from the record: a
+  // pass lasts at least one cycle a pixel (PYR four pixels a cycle), and the
+  // record's cycle count covers every pass.
+  function void check_deadline(rtm_job job, bit [RTM_CMPL_W-1:0] record);
+    rtm_plan plan = new(stages, job);
+    bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
+    longint cycles = longint'(record[RTM_CMPL_CYCLES_LSB+:32]);
+    longint budget = longint'(job.budget);
+    longint start_least = 0;
+    longint last_solve_least = -1;
+    longint writeout_least = 0;
+    longint job_nominal;
+    string what;
+
+    plan.from_record(record);
+    cov.sample_plan(plan, status);
+    if (status[RTM_CQS_DEADLINE]) deadline_jobs++;
+    if (budget == 0 || status[RTM_CQS_SEQ_START]) begin
+      rtm_report::check(!status[RTM_CQS_DEADLINE],
+                        $sformatf("%s: no DEADLINE without a budget or in a sequence start (CQ_STATUS 0x%08h)",
+                                  job.describe(), status));
+      return;
+    end
+    budget_jobs++;
+    job_nominal = plan.job_nominal();
+    what = $sformatf("%s budget %0d, nominal job %0d, %0d cycles, passes %s", job.describe(), budget,
+                     job_nominal, cycles, plan.describe());
+    rtm_report::note({"deadline check: ", what});
+
+    // Record fields of the refusal
+    foreach (plan.faults[i]) rtm_report::fail({what, ": ", plan.faults[i]});
+    if (plan.deadline)
+      rtm_report::check(status[RTM_CQS_NO_FLOW] == (plan.dl_level == job.levels && plan.dl_pass == 0),
+                        $sformatf("%s: NO_FLOW %0b with DL_LEVEL %0d DL_PASS %0d", what,
+                                  status[RTM_CQS_NO_FLOW], plan.dl_level, plan.dl_pass));
+
+    // Every launched pass passed its check: T_min + nominal + write-out fits the budget
+    foreach (plan.passes[i]) begin
+      rtm_pass_t pass = plan.passes[i];
+      if (pass.checked) begin
+        longint need = start_least + pass.nominal + plan.writeout_after(pass.kind, pass.level);
+        rtm_report::check(need <= budget,
+                          $sformatf("%s: %s at level %0d launched although T >= %0d, N >= %0d and R = %0d exceed the budget",
+                                    what, rtm_plan::kind_name(pass.kind), pass.level, start_least,
+                                    pass.nominal, plan.writeout_after(pass.kind, pass.level)));
+        if (pass.kind == RTM_PASS_SOLVE && plan.deadline && pass.level == plan.dl_level)
+          last_solve_least = start_least;
+      end else if (i != 0) begin
+        writeout_least += pass.least;
+      end
+      start_least += pass.least;
+    end
+
+    // The refused pass failed its check: T_max + N_max + R exceeds the budget
+    if (plan.deadline && plan.faults.size() == 0) begin
+      longint time_max = cycles - writeout_least + cycle_slack;
+      longint length_max = plan.refused.nominal;
+      longint need;
+      if (plan.refused.kind == RTM_PASS_SOLVE && last_solve_least >= 0 &&
+          time_max - last_solve_least > length_max)
+        length_max = time_max - last_solve_least;
+      need = time_max + length_max + plan.writeout_after(plan.refused.kind, plan.refused.level);
+      rtm_report::check(need > budget,
+                        $sformatf("%s: %s at level %0d refused although T <= %0d, N <= %0d and R = %0d fit the budget",
+                                  what, rtm_plan::kind_name(plan.refused.kind), plan.refused.level,
+                                  time_max, length_max,
+                                  plan.writeout_after(plan.refused.kind, plan.refused.level)));
+    end
+
+    // With memory that sustains the pass rates
+    if (memory_nominal) begin
+      longint level1_pass = plan.nominal(RTM_PASS_SOLVE, 1);
+      rtm_report::check(budget < job_nominal || !status[RTM_CQS_DEADLINE],
+                        $sformatf("%s: no DEADLINE with the budget at or above the nominal job length", what));
+      rtm_report::check(cycles <= budget + level1_pass,
+                        $sformatf("%s: job within the budget plus one level-1 pass of %0d", what, level1_pass));
+    end
   endfunction
 
   task run();

@@ -54,6 +54,9 @@ package rtm_tb_pkg;
   `include "rtm_apb_agent.svh"
   `include "rtm_axi_mem.svh"
   `include "rtm_job.svh"
+  `include "rtm_plan.svh"
+  `include "rtm_job_random.svh"
+  `include "rtm_coverage.svh"
   `include "rtm_scoreboard.svh"
   `include "rtm_env.svh"
 

@@ -1,0 +1,112 @@
+// Cover points of the top-level test plan
+
+`ifdef RTM_COVERAGE
+covergroup rtm_cg_pass with function sample(int kind, int level);
+  cp_kind: coverpoint kind {
+    bins first_solve = {RTM_PASS_SOLVE0};
+    bins solve = {RTM_PASS_SOLVE};
+    bins final_pass = {RTM_PASS_FINAL};
+    bins prop = {RTM_PASS_PROP};
+    bins zero = {RTM_PASS_ZERO};
+  }
+  cp_level: coverpoint level {bins level[] = {[1:4]};}
+  kind_by_level: cross cp_kind, cp_level;
+endgroup
+
+covergroup rtm_cg_outcome with function sample(int outcome, int flags);
+  cp_outcome: coverpoint outcome {
+    bins done = {RTM_OUT_DONE};
+    bins error = {RTM_OUT_ERROR};
+    bins aborted = {RTM_OUT_ABORTED};
+  }
+  cp_flags: coverpoint flags {
+    bins flow = {0};
+    bins sequence_start = {1};
+    bins deadline_with_flow = {2};
+    bins deadline_no_flow = {3};
+  }
+endgroup
+
+covergroup rtm_cg_error with function sample(int code, int channel);
+  cp_code: coverpoint code {
+    bins size = {RTM_ERR_SIZE};
+    bins levels = {RTM_ERR_LEVELS};
+    bins align = {RTM_ERR_ALIGN};
+    bins cap = {RTM_ERR_CAP};
+    bins mode = {RTM_ERR_MODE};
+    bins kernel = {RTM_ERR_KERNEL};
+    bins alpha = {RTM_ERR_ALPHA};
+    bins axi_read = {RTM_ERR_AXI_READ};
+    bins axi_write = {RTM_ERR_AXI_WRITE};
+  }
+  cp_channel: coverpoint channel {bins channel[] = {[0:9]};}
+endgroup
+
+covergroup rtm_cg_deadline with function sample(int kind, int level);
+  cp_kind: coverpoint kind {
+    bins first_solve = {RTM_PASS_SOLVE0};
+    bins solve = {RTM_PASS_SOLVE};
+    bins final_pass = {RTM_PASS_FINAL};
+    bins prop = {RTM_PASS_PROP};
+    bins zero = {RTM_PASS_ZERO};
+  }
+  cp_level: coverpoint level {bins level[] = {[1:4]};}
+  kind_by_level: cross cp_kind, cp_level;
+endgroup
+
+covergroup rtm_cg_queue with function sample(int count, bit refused);
+  cp_count: coverpoint count {
+    bins empty = {0};
+    bins partly = {[1:7]};
+    bins full = {8};
+  }
+  cp_refused: coverpoint refused;
+  count_by_refused: cross cp_count, cp_refused;
+endgroup
+
+covergroup rtm_cg_early with function sample(int level);
+  cp_level: coverpoint level {bins level[] = {[1:4]};}
+endgroup
+`endif
+
+class rtm_coverage;
+`ifdef RTM_COVERAGE
+  rtm_cg_pass     pass_cg = new();
+  rtm_cg_outcome  outcome_cg = new();
+  rtm_cg_error    error_cg = new();
+  rtm_cg_deadline deadline_cg = new();
+  rtm_cg_queue    queue_cg = new();
+  rtm_cg_early    early_cg = new();
+`endif
+
+  // Sample a done record through its rebuilt pass list
+  function void sample_plan(rtm_plan plan, bit [31:0] status);
+`ifdef RTM_COVERAGE
+    foreach (plan.passes[i])
+      if (plan.passes[i].kind != RTM_PASS_PYR) pass_cg.sample(plan.passes[i].kind, plan.passes[i].level);
+    if (plan.deadline) deadline_cg.sample(plan.refused.kind, plan.refused.level);
+    for (int l = 1; l <= 4; l++) if (status[RTM_CQS_EARLY_LSB+l-1]) early_cg.sample(l);
+`endif
+  endfunction
+
+  function void sample_outcome(int outcome, bit [31:0] status);
+`ifdef RTM_COVERAGE
+    int flags = 0;
+    if (status[RTM_CQS_SEQ_START]) flags = 1;
+    else if (status[RTM_CQS_DEADLINE]) flags = status[RTM_CQS_NO_FLOW] ? 3 : 2;
+    outcome_cg.sample(outcome, flags);
+`endif
+  endfunction
+
+  function void sample_error(int code, int channel);
+`ifdef RTM_COVERAGE
+    error_cg.sample(code, channel);
+`endif
+  endfunction
+
+  function void sample_queue(int count, bit refused);
+`ifdef RTM_COVERAGE
+    queue_cg.sample(count, refused);
+`endif
+  endfunction
+endclass

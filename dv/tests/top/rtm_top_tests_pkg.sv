@@ -20,6 +20,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_three_frame.svh"
   `include "rtm_test_deadline_reset.svh"
   `include "rtm_test_early_stop.svh"
+  `include "rtm_test_random.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -90,6 +91,10 @@ package rtm_top_tests_pkg;
       end
       "early_stop_first_pass": begin
         rtm_test_early_stop test = new(env);
+        return test;
+      end
+      rtm_test_random::match(name): begin
+        rtm_test_random test = new(env, name);
         return test;
       end
       default: return null;

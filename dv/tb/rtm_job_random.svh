@@ -39,7 +39,6 @@ class rtm_job_random extends rtm_job;
   string            motion = "translate";
 
   constraint c_mode {
-    !build_tri -> tri_mode == 0;
     tri_mode dist {0 := 3, 1 := 1};
   }
 
@@ -105,7 +104,7 @@ class rtm_job_random extends rtm_job;
     width = size_widths[size_index];
     height = size_heights[size_index];
     levels = int'(level_count);
-    three_frame = tri_mode;
+    three_frame = tri_mode && build_tri;
     caps = '{8'(cap1), 8'(cap2), 8'(cap3), 8'(cap4)};
 
     case (thresh_kind)

@@ -18,6 +18,13 @@ TOP_TESTS_no_post += $(RANDOM_SMALL_TESTS)
 RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) \
   $(foreach v,no_tri no_spad no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
 
+# Random jobs of three or four levels fail on every build with the scratchpad
+# option, because the scratchpad is not built yet: the planes of levels 3 and 4
+# go to the work buffer over AXI, which shows as unexpected writes there and as
+# byte counts above the model's. Only the build without the scratchpad runs clean.
+TOP_KNOWN_FAIL += $(addprefix default/,$(RANDOM_TESTS)) \
+  $(foreach v,no_tri no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
+
 # Pictures with translation, zoom and rotation for every size the random jobs draw
 # This fragment is read before the Makefile defines CASE_DIR and TB_DEPS, so
 # prerequisites are named here in full

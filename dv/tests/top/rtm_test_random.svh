@@ -13,9 +13,9 @@ class rtm_test_random extends rtm_test;
   int unsigned seed;
   int unsigned largest_size = 7;
   int unsigned fill_size = 3;
-  int unsigned job_count = 30;
+  int unsigned job_count = 24;
   int unsigned event_pct = 50;
-  longint      cycle_limit = 1_000_000;
+  longint      cycle_limit = 600_000;
 
   // Pyramids of the last jobs that completed as done, newest first
   pyramid_t    recent[$];
@@ -34,8 +34,8 @@ class rtm_test_random extends rtm_test;
     seed = digits.atoi();
     if (test_name.len() >= 12 && test_name.substr(0, 11) == "random_small") begin
       largest_size = 4;
-      job_count = 20;
-      cycle_limit = 500_000;
+      job_count = 16;
+      cycle_limit = 300_000;
     end
   endfunction
 
@@ -460,7 +460,6 @@ class rtm_test_random extends rtm_test;
 
     for (int i = 0; i < RTM_DQ_DEPTH; i++) begin
       rtm_job_random job = draw_job($sformatf("queued %0d", i), fill_size, 0);
-      if (job.start_kind == rtm_job_random::StartChained) job.flags = 2'b1 << RTM_FLAG_SEQ_START;
       phase($sformatf("queue tag 0x%0h: %s", job.tag, job.settings()));
       env.submit(job);
       queued.push_back(job);

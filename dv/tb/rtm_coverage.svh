@@ -4,7 +4,7 @@
 covergroup rtm_cg_pass with function sample(int kind, int level);
   cp_kind: coverpoint kind {
     bins first_solve = {RTM_PASS_SOLVE0};
-    bins solve = {RTM_PASS_SOLVE};
+    bins later_solve = {RTM_PASS_SOLVE};
     bins final_pass = {RTM_PASS_FINAL};
     bins prop = {RTM_PASS_PROP};
     bins zero = {RTM_PASS_ZERO};
@@ -45,7 +45,7 @@ endgroup
 covergroup rtm_cg_deadline with function sample(int kind, int level);
   cp_kind: coverpoint kind {
     bins first_solve = {RTM_PASS_SOLVE0};
-    bins solve = {RTM_PASS_SOLVE};
+    bins later_solve = {RTM_PASS_SOLVE};
     bins final_pass = {RTM_PASS_FINAL};
     bins prop = {RTM_PASS_PROP};
     bins zero = {RTM_PASS_ZERO};

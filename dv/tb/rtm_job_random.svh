@@ -140,7 +140,12 @@ class rtm_job_random extends rtm_job;
     end
     second_fault = $urandom_range(0, 7);
 
-    motion = $urandom_range(0, 2) == 0 ? "zoom" : ($urandom_range(0, 1) == 0 ? "rotate" : "translate");
+    case ($urandom_range(0, 3))
+      0: motion = "zoom";
+      1: motion = "rotate";
+      2: motion = "lift";
+      default: motion = "translate";
+    endcase
   endfunction
 
   // Break the descriptor after its buffers are placed, possibly twice

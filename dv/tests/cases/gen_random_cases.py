@@ -13,11 +13,14 @@ from gen_cases import motion_field, render, texture  # noqa: E402
 # Sizes the random job class draws from; keep in step with rtm_job_random
 SIZES = [(7, 7), (13, 15), (27, 25), (49, 51), (66, 34), (101, 75), (128, 96), (190, 142)]
 
-# Motion between consecutive frames at level 0
+# Motion between consecutive frames at level 0. The large vertical shift of
+# "lift" moves samples out of the warp line cache, so that the clamped count
+# is not zero on the taller pictures.
 MOTIONS = [
-    ("translate", {"tx": 2.5, "ty": -1.5}),
-    ("zoom", {"scale": 1.03}),
-    ("rotate", {"degrees": 2.0}),
+    ("translate", "translate", {"tx": 2.5, "ty": -1.5}),
+    ("zoom", "zoom", {"scale": 1.03}),
+    ("rotate", "rotate", {"degrees": 2.0}),
+    ("lift", "translate", {"tx": 0.0, "ty": 60.0}),
 ]
 
 
@@ -41,7 +44,7 @@ def main():
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     written = 0
-    for index, (kind, params) in enumerate(MOTIONS):
+    for index, (name, kind, params) in enumerate(MOTIONS):
         for width, height in SIZES:
             # Normalise every frame of a sequence alike, from frame 0
             seed = args.seed + 10 * index
@@ -53,10 +56,10 @@ def main():
             for frame in range(args.frames):
                 src_x, src_y, _, _ = motion_field(kind, width, height, frame_params(kind, params, frame))
                 pixels = render(f, src_x, src_y, args.noise, rng, norm)
-                path = out / f"{kind}_{width}x{height}_f{frame}.raw"
+                path = out / f"{name}_{width}x{height}_f{frame}.raw"
                 pixels.astype("<u2").tofile(path)
                 written += 1
-            print(f"gen_random_cases: {kind} {params} {width}x{height}, {args.frames} frames")
+            print(f"gen_random_cases: {name} {params} {width}x{height}, {args.frames} frames")
     print(f"gen_random_cases: {written} frames written to {out}")
     return 0
 

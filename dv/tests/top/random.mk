@@ -40,10 +40,13 @@ $(RANDOM_CASE_DIR)/.done: $(RANDOM_CASE_GEN) dv/tests/cases/gen_cases.py
 $(addprefix $(TOP_DIR)/,$(addsuffix .run,$(RANDOM_RUNS))): $(RANDOM_CASE_DIR)/.done
 test-top: $(RANDOM_CASE_DIR)/.done
 
-# Coverage build of the default variant: covergroups and --coverage-user, kept
-# apart from the test builds so that they stay fast
+# Coverage build: covergroups and --coverage-user, kept apart from the test
+# builds so that they stay fast. A failing run stops on a fatal error and writes no
+# coverage data, so the build without the scratchpad is the default until the
+# scratchpad is built.
 COVER_DIR := $(BUILD)/top_cover
 COVER_SEEDS ?= $(RANDOM_SEEDS)
+COVER_VARIANT ?= no_spad
 
 .PHONY: coverage-random
 
@@ -52,7 +55,7 @@ $(COVER_DIR)/obj/Vrtm_tb: $(RANDOM_TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.
 	$(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --coverage-user +define+RTM_COVERAGE \
 	  --top-module rtm_tb -Mdir $(COVER_DIR)/obj -o Vrtm_tb \
-	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_default) \
+	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$(COVER_VARIANT)) \
 	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS))
@@ -66,6 +69,7 @@ coverage-random: $(COVER_DIR)/obj/Vrtm_tb $(TOP_DIR)/cases/.done $(RANDOM_CASE_D
 	    +verilator+coverage+file+$(COVER_DIR)/random_$$seed.dat > $(COVER_DIR)/random_$$seed.log 2>&1 \
 	    || echo "coverage-random: seed $$seed failed, see $(COVER_DIR)/random_$$seed.log"; \
 	done
+	@ls $(COVER_DIR)/random_*.dat > /dev/null 2>&1 || { echo "coverage-random: no run wrote coverage data"; exit 1; }
 	verilator_coverage --write $(COVER_DIR)/merged.dat $(COVER_DIR)/random_*.dat
 	@grep "^C '.*v_covergroup" $(COVER_DIR)/merged.dat | \
 	  sed -E "s/^C '.*h([^']*)' ([0-9]+)$$/\2 \1/" | sort -k2 > $(COVER_DIR)/bins.txt

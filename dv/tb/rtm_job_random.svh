@@ -88,6 +88,9 @@ class rtm_job_random extends rtm_job;
       end
       pick -= weights[i];
     end
+    // The large vertical shift clamps warp samples only on the taller pictures
+    if (motion == "lift" && largest_size >= 6 && $urandom_range(0, 1)) size_index = 6 + $urandom_range(0, 1);
+
     for (int l = 1; l <= 4; l++)
       if (rtm_level_width(size_widths[size_index], l) >= 4 &&
           rtm_level_height(size_heights[size_index], l) >= 4)
@@ -100,6 +103,12 @@ class rtm_job_random extends rtm_job;
   endfunction
 
   function void post_randomize();
+    case ($urandom_range(0, 3))
+      0: motion = "zoom";
+      1: motion = "rotate";
+      2: motion = "lift";
+      default: motion = "translate";
+    endcase
     draw_size();
     width = size_widths[size_index];
     height = size_heights[size_index];
@@ -140,12 +149,6 @@ class rtm_job_random extends rtm_job;
     end
     second_fault = $urandom_range(0, 7);
 
-    case ($urandom_range(0, 3))
-      0: motion = "zoom";
-      1: motion = "rotate";
-      2: motion = "lift";
-      default: motion = "translate";
-    endcase
   endfunction
 
   // Break the descriptor after its buffers are placed, possibly twice

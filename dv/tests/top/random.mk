@@ -2,7 +2,7 @@
 
 # Seeds of the default build, and of the builds without three-frame mode, without
 # the scratchpad and without the post option
-RANDOM_SEEDS ?= 1 2
+RANDOM_SEEDS ?= 1 2 3
 RANDOM_OTHER_SEEDS ?= 1
 
 TOP_VARIANTS += no_post
@@ -72,6 +72,6 @@ coverage-random: $(COVER_DIR)/obj/Vrtm_tb $(TOP_DIR)/cases/.done $(RANDOM_CASE_D
 	@ls $(COVER_DIR)/random_*.dat > /dev/null 2>&1 || { echo "coverage-random: no run wrote coverage data"; exit 1; }
 	verilator_coverage --write $(COVER_DIR)/merged.dat $(COVER_DIR)/random_*.dat
 	@grep "^C '.*v_covergroup" $(COVER_DIR)/merged.dat | \
-	  sed -E "s/^C '.*h([^']*)' ([0-9]+)$$/\2 \1/" | sort -k2 > $(COVER_DIR)/bins.txt
+	  sed -E "s/^C '.*\x01h\x02([^\x01']*)[^ ]*' ([0-9]+)$$/\2 \1/" | sort -k2 > $(COVER_DIR)/bins.txt
 	@echo "coverage-random: $$(awk '$$1 > 0' $(COVER_DIR)/bins.txt | wc -l) of $$(wc -l < $(COVER_DIR)/bins.txt) bins hit, list in $(COVER_DIR)/bins.txt"
 	@awk '$$1 == 0 {print "coverage-random: bin not hit " $$2}' $(COVER_DIR)/bins.txt

@@ -13,9 +13,9 @@ class rtm_test_random extends rtm_test;
   int unsigned seed;
   int unsigned largest_size = 7;
   int unsigned fill_size = 3;
-  int unsigned job_count = 24;
+  int unsigned job_count = 60;
   int unsigned event_pct = 50;
-  longint      cycle_limit = 600_000;
+  longint      cycle_limit = 2_000_000;
 
   // Pyramids of the last jobs that completed as done, newest first
   pyramid_t    recent[$];
@@ -34,8 +34,8 @@ class rtm_test_random extends rtm_test;
     seed = digits.atoi();
     if (test_name.len() >= 12 && test_name.substr(0, 11) == "random_small") begin
       largest_size = 4;
-      job_count = 16;
-      cycle_limit = 300_000;
+      job_count = 40;
+      cycle_limit = 1_000_000;
     end
   endfunction
 
@@ -162,9 +162,16 @@ class rtm_test_random extends rtm_test;
     nominal = plan.job_nominal();
     case (job.budget_kind)
       rtm_job_random::BudgetTight: begin
-        case ($urandom_range(0, 3))
+        case ($urandom_range(0, 4))
           0: job.budget = 1;
           1: job.budget = 32'(plan.nominal(RTM_PASS_PYR, 0) + $urandom_range(0, 4000));
+          2: begin
+            // Cut among the level-1 passes
+            longint solve_length = plan.nominal(RTM_PASS_SOLVE, 1);
+            int passes = job.caps[0] > 1 ? $urandom_range(1, int'(job.caps[0]) - 1) : 1;
+            longint cut = nominal - passes * solve_length + $urandom_range(0, int'(solve_length));
+            job.budget = 32'(cut > 1 ? cut : 1);
+          end
           default: job.budget = 32'($urandom_range(1, int'(nominal * 8 / 10)));
         endcase
       end
@@ -234,7 +241,7 @@ class rtm_test_random extends rtm_test;
     env.read_status(status);
     rtm_report::check(!status[RTM_STATUS_HALTED],
                       $sformatf("%s: halt left (STATUS 0x%08h)", what, status));
-    env.sb.cov.sample_error(code, channel);
+    if (code >= RTM_ERR_AXI_READ) env.sb.cov.sample_error(code, channel);
   endtask
 
   // Wait until the memory has read bursts in flight or the job has ended
@@ -256,6 +263,7 @@ class rtm_test_random extends rtm_test;
       if (!monitor_on) continue;
       held_after = env.sb.records.size();
       monitor_reads++;
+      env.sb.cov.sample_queue(int'(status[RTM_STATUS_DQ_COUNT_LSB+:4]), 0);
       rtm_report::check(status[31:12] == 0 && status[RTM_STATUS_DQ_COUNT_LSB+:4] <= RTM_DQ_DEPTH &&
                         status[RTM_STATUS_CQ_COUNT_LSB+:4] <= 8,
                         $sformatf("STATUS 0x%08h read while running has legal counts", status));

@@ -3,7 +3,7 @@
 # Seeds of the default build, and of the builds without three-frame mode, without
 # the scratchpad and without the post option
 RANDOM_SEEDS ?= 1 2 3
-RANDOM_OTHER_SEEDS ?= 1
+RANDOM_OTHER_SEEDS ?= 1 2
 
 TOP_VARIANTS += no_post
 TOP_PARAMS_no_post := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=0 -GTRI_EN=1
@@ -19,9 +19,13 @@ RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) \
   $(foreach v,no_tri no_spad no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
 
 # Random jobs of three or four levels fail on every build with the scratchpad
-# option, because the scratchpad is not built yet: the planes of levels 3 and 4
-# go to the work buffer over AXI, which shows as unexpected writes there and as
-# byte counts above the model's. Only the build without the scratchpad runs clean.
+# option, because the top level does not use the scratchpad yet: the planes of
+# levels 3 and 4 go to the work buffer over AXI, which shows as unexpected writes
+# there and as byte counts above the model's. Only the build without the
+# scratchpad runs clean. default/random_2 also fails the nominal-length check:
+# with 200 cycles of memory latency the PYR pass of a 7 x 7 or 13 x 15 picture
+# runs past its nominal length, and jobs with a budget at the nominal job length
+# end with DEADLINE.
 TOP_KNOWN_FAIL += $(addprefix default/,$(RANDOM_TESTS)) \
   $(foreach v,no_tri no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
 

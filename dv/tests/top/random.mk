@@ -22,7 +22,8 @@ RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) \
 # option, because the top level does not use the scratchpad yet: the planes of
 # levels 3 and 4 go to the work buffer over AXI, which shows as unexpected writes
 # there and as byte counts above the model's. Only the build without the
-# scratchpad runs clean. default/random_2 also fails the nominal-length check:
+# scratchpad runs clean. default/random_2 and no_tri/random_small_2 also fail
+# the nominal-length check:
 # with 200 cycles of memory latency the PYR pass of a 7 x 7 or 13 x 15 picture
 # runs past its nominal length, and jobs with a budget at the nominal job length
 # end with DEADLINE.

@@ -5,4 +5,8 @@ rtl/seq/rtm_seq_pass.v
 rtl/seq/rtm_seq_check.v
 rtl/seq/rtm_seq_record.v
 rtl/seq/rtm_seq_deadline.v
+rtl/seq/rtm_seq_stripe.v
+rtl/seq/rtm_seq_timer.v
+rtl/seq/rtm_seq_report.v
+rtl/seq/rtm_seq_ctrl.v
 rtl/seq/rtm_seq.v

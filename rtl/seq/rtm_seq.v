@@ -94,9 +94,6 @@ module rtm_seq #(
   localparam [4:0] S_ACC_SPLIT = 5'd21;
 
   localparam [1:0] SETTLE_CYCLES = 2'd2;
-  localparam CORE_RAW = CHAIN_W - 2 * STAGES;
-  localparam [11:0] CORE_STEP = (CORE_RAW > 0) ? CORE_RAW[11:0] : 12'd1;
-  localparam integer ACC_SUM_W = RTM_ACC_W + 8;
 
   reg [4:0] state_reg;
 
@@ -128,7 +125,6 @@ module rtm_seq #(
   reg [15:0] p1_reg;
   reg [15:0] d1_reg;
   reg [15:0] gain_reg;
-  reg [15:0] attr_reg;
 
   // Pass progress
   reg [2:0] kind_reg;
@@ -136,13 +132,6 @@ module rtm_seq #(
   reg [7:0] count_reg;
   reg writeout_reg;
   reg [1:0] settle_reg;
-  reg [31:0] pass_cycles_reg;
-  reg [31:0] solve_cycles_reg;
-
-  // Stripe progress of a striped SOLVE pass
-  reg [11:0] stripe_start_reg;
-  reg stripe_more_reg;
-  reg [ACC_SUM_W-1:0] acc_total_reg;
 
   // Record fields
   reg [1:0] outcome_reg;
@@ -154,34 +143,7 @@ module rtm_seq #(
   reg [7:0] dl_pass_reg;
   reg [3:0] early_reg;
   reg [31:0] passes_reg;
-  reg [31:0] cycles_reg;
-  reg counting_reg;
-  reg [31:0] clamped_reg;
-  reg [31:0] rd_bytes_reg;
-  reg [31:0] wr_bytes_reg;
-
-  // Error capture
-  reg err_valid_reg;
-  reg [7:0] err_code_reg;
-  reg [3:0] err_channel_reg;
-  reg [1:0] err_resp_reg;
-  reg [31:0] err_addr_reg;
   reg aborting_reg;
-
-  // Early stop compare halves
-  reg stop_hi_lt_reg;
-  reg stop_hi_eq_reg;
-  reg stop_lo_lt_reg;
-
-  // Outputs held in registers
-  reg [RTM_PCFG_W-1:0] pcfg_reg;
-  reg route_rd0_pyr_reg;
-  reg route_g_mem_reg;
-  reg pass_start_reg;
-  reg dp_clear_reg;
-  reg dma_abort_reg;
-  reg dma_clear_reg;
-  reg dma_count_clear_reg;
 
   // Abort and AXI errors end a running job through the drain
   wire job_running = (state_reg != S_IDLE) && (state_reg != S_DRAIN) &&
@@ -190,7 +152,6 @@ module rtm_seq #(
   wire cmpl_sent = m_cmpl_valid & m_cmpl_ready;
   wire abort_job = job_running & abort_cmd;
   wire axi_fail = job_running & dma_err_valid & ~abort_cmd;
-  wire capture_axi = dma_err_valid & ~err_valid_reg;
   wire pass_done = (settle_reg == 2'd0) && (ch_busy == {RTM_NUM_CH{1'b0}});
   wire pass_finished = (state_reg == S_WAIT) && pass_done;
 
@@ -257,42 +218,42 @@ module rtm_seq #(
   wire striped_here = level_striped[here];
   wire stripe_pass = (kind_reg == RTM_PASS_SOLVE) && striped_here;
 
-  // Register the stripe window, which settles a clock after a stripe or level change
-  wire window_last;
+  // Step through the stripes of a SOLVE pass and sum their change
+  wire [11:0] stripe_start;
+  wire stripe_more;
+  wire stripes_left;
   wire [11:0] window_read_start;
   wire [11:0] window_read_width;
   wire [11:0] window_core_width;
   wire [11:0] window_core_lo;
   wire [11:0] window_core_hi;
-  reg window_last_reg;
-  reg [11:0] window_read_start_reg;
-  reg [11:0] window_read_width_reg;
-  reg [11:0] window_core_width_reg;
-  reg [11:0] window_core_lo_reg;
-  reg [11:0] window_core_hi_reg;
+  wire stop_early;
 
-  rtm_seq_window #(
+  rtm_seq_stripe #(
       .STAGES (STAGES),
       .CHAIN_W(CHAIN_W)
-  ) u_window (
+  ) u_stripe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .restart   (take),
+      .step      ((state_reg == S_PASS_END) && (kind_reg == RTM_PASS_SOLVE)),
+      .striped   (stripe_pass),
       .width     (w_here),
-      .core_start(stripe_start_reg),
-      .last      (window_last),
+      .core_start(stripe_start),
+      .more      (stripe_more),
+      .left      (stripes_left),
       .read_start(window_read_start),
       .read_width(window_read_width),
       .core_width(window_core_width),
       .core_lo   (window_core_lo),
-      .core_hi   (window_core_hi)
+      .core_hi   (window_core_hi),
+      .clear     (state_reg == S_PLAN),
+      .add       ((state_reg == S_ACC_WAIT) && iter_acc_valid),
+      .change    (iter_acc_sum),
+      .split     (state_reg == S_ACC_SPLIT),
+      .limit     (limit_here),
+      .stop      (stop_early)
   );
-
-  always @(posedge clk) begin
-    window_last_reg       <= window_last;
-    window_read_start_reg <= window_read_start;
-    window_read_width_reg <= window_read_width;
-    window_core_width_reg <= window_core_width;
-    window_core_lo_reg    <= window_core_lo;
-    window_core_hi_reg    <= window_core_hi;
-  end
 
   // Pick the du planes of a striped level. Odd SOLVE passes write du(l) and
   // even ones the second plane, and each reads what the one before wrote.
@@ -317,10 +278,10 @@ module rtm_seq #(
       .tri_mode        (tri_reg),
       .busy            (pass_busy),
       .stripe          (stripe_pass),
-      .read_start      (window_read_start_reg),
-      .read_width      (window_read_width_reg),
-      .core_start      (stripe_start_reg),
-      .core_width      (window_core_width_reg),
+      .read_start      (window_read_start),
+      .read_width      (window_read_width),
+      .core_start      (stripe_start),
+      .core_width      (window_core_width),
       .du_skip         (du_skip),
       .du_read_second  (du_read_second),
       .du_write_second (du_write_second),
@@ -360,7 +321,6 @@ module rtm_seq #(
   wire is_iterating_kind = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE) ||
                            (kind_reg == RTM_PASS_FINAL);
   wire leaves_du = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE);
-  wire stripes_left = stripe_pass && !window_last_reg;
   wire counted_kind = is_iterating_kind && !stripes_left;
   wire [7:0] count_next = count_reg + 8'd1;
   wire coarsest_here = (level_reg == nlevels_reg);
@@ -451,7 +411,21 @@ module rtm_seq #(
       .prev_known(prev_known)
   );
 
+  // Measure pass lengths, SOLVE passes for the deadline
+  wire [31:0] solve_cycles;
+
+  rtm_seq_timer u_timer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pass_begin  ((state_reg == S_LAUNCH) && (stripe_start == 12'd0)),
+      .restart     (take || ((state_reg == S_PASS_END) && !is_iterating_kind)),
+      .solve_end   ((state_reg == S_PASS_END) && (kind_reg == RTM_PASS_SOLVE) && !stripes_left),
+      .final_end   ((state_reg == S_PASS_END) && (kind_reg == RTM_PASS_FINAL)),
+      .solve_cycles(solve_cycles)
+  );
+
   // Sum the deadline terms of the planned pass
+  wire [31:0] job_cycles;
   wire dl_refused;
 
   rtm_seq_deadline u_deadline (
@@ -461,10 +435,10 @@ module rtm_seq #(
       .add_zero   (state_reg == S_DL_ADD2),
       .add_elapsed(state_reg == S_DL_ADD3),
       .nominal    (dl_nominal),
-      .measured   ((kind_reg == RTM_PASS_SOLVE) ? solve_cycles_reg : 32'd0),
+      .measured   ((kind_reg == RTM_PASS_SOLVE) ? solve_cycles : 32'd0),
       .rest       (dl_rest),
       .zero_below (dl_zero_below),
-      .elapsed    (cycles_reg),
+      .elapsed    (job_cycles),
       .budget     (budget_reg),
       .refused    (dl_refused)
   );
@@ -626,7 +600,7 @@ module rtm_seq #(
         // Sum the change of every stripe, then test the whole pass
         S_ACC_WAIT: begin
           if (iter_acc_valid) begin
-            state_reg <= stripe_more_reg ? S_SETUP : S_ACC_SPLIT;
+            state_reg <= stripe_more ? S_SETUP : S_ACC_SPLIT;
           end
         end
         S_ACC_SPLIT: state_reg <= S_ACC_CMP;
@@ -634,7 +608,7 @@ module rtm_seq #(
         // Stop the level early, close it at a cap of 1 or run the next pass
         S_ACC_CMP: begin
           state_reg <= S_PLAN;
-          if (stop_hi_lt_reg || (stop_hi_eq_reg && stop_lo_lt_reg)) begin
+          if (stop_early) begin
             kind_reg        <= RTM_PASS_PROP;
             early_reg[here] <= 1'b1;
           end else if (count_reg == cap_here) begin
@@ -684,14 +658,6 @@ module rtm_seq #(
 
   // Capture the job
   always @(posedge clk) begin
-    if (!rst_n) begin
-      attr_reg <= RTM_RST_AXI_ATTR[15:0];
-    end else if (take) begin
-      attr_reg <= s_desc_data[RTM_DESC_ATTR_LSB+:16];
-    end
-  end
-
-  always @(posedge clk) begin
     if (take) begin
       tag_reg         <= s_desc_data[RTM_DESC_TAG_LSB+:32];
       flags_reg       <= s_desc_data[RTM_DESC_FLAGS_LSB+:2];
@@ -723,66 +689,7 @@ module rtm_seq #(
     end
   end
 
-  // Step to the next stripe at the end of each one
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stripe_start_reg <= 12'd0;
-      stripe_more_reg  <= 1'b0;
-    end else if (take) begin
-      stripe_start_reg <= 12'd0;
-      stripe_more_reg  <= 1'b0;
-    end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE) begin
-      stripe_start_reg <= stripes_left ? stripe_start_reg + CORE_STEP : 12'd0;
-      stripe_more_reg  <= stripes_left;
-    end
-  end
-
-  // Sum the change over the stripes of a pass
-  localparam integer SCALED_W = ACC_SUM_W + 5;
-  localparam integer HALF_W = SCALED_W / 2;
-
-  always @(posedge clk) begin
-    if (state_reg == S_PLAN) begin
-      acc_total_reg <= {ACC_SUM_W{1'b0}};
-    end else if (state_reg == S_ACC_WAIT && iter_acc_valid) begin
-      acc_total_reg <= acc_total_reg + {{(ACC_SUM_W - RTM_ACC_W) {1'b0}}, iter_acc_sum};
-    end
-  end
-
-  // Split the early-stop compare over two clocks
-  wire [SCALED_W-1:0] acc_scaled = {acc_total_reg, 5'd0};
-  wire [SCALED_W-1:0] limit_wide = {{(SCALED_W - 48) {1'b0}}, limit_here};
-
-  always @(posedge clk) begin
-    if (state_reg == S_ACC_SPLIT) begin
-      stop_hi_lt_reg <= acc_scaled[SCALED_W-1:HALF_W] < limit_wide[SCALED_W-1:HALF_W];
-      stop_hi_eq_reg <= acc_scaled[SCALED_W-1:HALF_W] == limit_wide[SCALED_W-1:HALF_W];
-      stop_lo_lt_reg <= acc_scaled[HALF_W-1:0] < limit_wide[HALF_W-1:0];
-    end
-  end
-
-  // Measure pass lengths, SOLVE passes for the deadline
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pass_cycles_reg  <= 32'd0;
-      solve_cycles_reg <= 32'd0;
-    end else begin
-      if (state_reg == S_LAUNCH && stripe_start_reg == 12'd0) begin
-        pass_cycles_reg <= 32'd1;
-      end else if (pass_cycles_reg != 32'hFFFF_FFFF) begin
-        pass_cycles_reg <= pass_cycles_reg + 32'd1;
-      end
-      if (take || (state_reg == S_PASS_END && !is_iterating_kind)) begin
-        solve_cycles_reg <= 32'd0;
-      end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_SOLVE && !stripes_left) begin
-        solve_cycles_reg <= pass_cycles_reg;
-      end else if (state_reg == S_PASS_END && kind_reg == RTM_PASS_FINAL) begin
-        solve_cycles_reg <= 32'd0;
-      end
-    end
-  end
-
-  // Count job cycles up to the last write response
+  // Stop counting job cycles at the last write response
   wire last_pass = (kind_reg == RTM_PASS_PYR) ? seq_start_reg :
                    (!leaves_du && (kind_reg != RTM_PASS_GRAD) && (level_reg == 3'd1));
   wire stop_count = (pass_finished && last_pass) ||
@@ -791,166 +698,97 @@ module rtm_seq #(
                      level_reg == nlevels_reg) ||
                     (state_reg == S_CLEAR);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      counting_reg <= 1'b0;
-      cycles_reg   <= 32'd0;
-    end else if (take) begin
-      counting_reg <= 1'b1;
-      cycles_reg   <= 32'd0;
-    end else if (counting_reg) begin
-      if (cycles_reg != 32'hFFFF_FFFF) begin
-        cycles_reg <= cycles_reg + 32'd1;
-      end
-      if (stop_count) begin
-        counting_reg <= 1'b0;
-      end
-    end
-  end
+  // Build the completion record and hold the first error
+  wire warp_pass_end = (state_reg == S_PASS_END) &&
+                       (kind_reg == RTM_PASS_SOLVE0 || kind_reg == RTM_PASS_GRAD);
 
-  // Sum clamped samples at the end of every warping pass
-  always @(posedge clk) begin
-    if (take) begin
-      clamped_reg <= 32'd0;
-    end else if (state_reg == S_PASS_END &&
-                 (kind_reg == RTM_PASS_SOLVE0 || kind_reg == RTM_PASS_GRAD)) begin
-      clamped_reg <= clamped_reg + warp_clamped;
-    end
-  end
+  rtm_seq_report u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take           (take),
+      .stop           (stop_count),
+      .warp_end       (warp_pass_end),
+      .reporting      (state_reg == S_REPORT),
+      .check_fail     (state_reg == S_VERDICT && bad_any),
+      .check_code     (bad_code),
+      .tag            (tag_reg),
+      .outcome        (outcome_reg),
+      .code           (code_reg),
+      .seq_start      (seq_start_reg),
+      .no_flow        (no_flow_reg),
+      .deadline       (deadline_reg),
+      .dl_level       (dl_level_reg),
+      .dl_pass        (dl_pass_reg),
+      .early          (early_reg),
+      .passes         (passes_reg),
+      .cycles         (job_cycles),
+      .record         (m_cmpl_data),
+      .warp_clamped   (warp_clamped),
+      .dma_rd_bytes   (dma_rd_bytes),
+      .dma_wr_bytes   (dma_wr_bytes),
+      .dma_err_valid  (dma_err_valid),
+      .dma_err_channel(dma_err_channel),
+      .dma_err_addr   (dma_err_addr),
+      .dma_err_resp   (dma_err_resp),
+      .err_clear_cmd  (err_clear_cmd),
+      .err_valid      (err_valid),
+      .err_code       (err_code),
+      .err_channel    (err_channel),
+      .err_resp       (err_resp),
+      .err_addr       (err_addr)
+  );
 
-  // Sample the traffic counters as the record is built
-  always @(posedge clk) begin
-    if (state_reg != S_REPORT) begin
-      rd_bytes_reg <= dma_rd_bytes;
-      wr_bytes_reg <= dma_wr_bytes;
-    end
-  end
-
-  // Hold the first error until software clears it
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg   <= 1'b0;
-      err_code_reg    <= RTM_ERR_NONE;
-      err_channel_reg <= 4'd0;
-      err_resp_reg    <= 2'd0;
-      err_addr_reg    <= 32'd0;
-    end else if (capture_axi) begin
-      err_valid_reg   <= 1'b1;
-      err_code_reg    <= (dma_err_channel < RTM_CH_WR0) ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE;
-      err_channel_reg <= dma_err_channel;
-      err_resp_reg    <= dma_err_resp;
-      err_addr_reg    <= dma_err_addr;
-    end else if (state_reg == S_VERDICT && bad_any && !err_valid_reg) begin
-      err_valid_reg   <= 1'b1;
-      err_code_reg    <= bad_code;
-      err_channel_reg <= 4'd0;
-      err_resp_reg    <= 2'd0;
-      err_addr_reg    <= 32'd0;
-    end else if (err_clear_cmd) begin
-      err_valid_reg   <= 1'b0;
-      err_code_reg    <= RTM_ERR_NONE;
-      err_channel_reg <= 4'd0;
-      err_resp_reg    <= 2'd0;
-      err_addr_reg    <= 32'd0;
-    end
-  end
-
-  // Build the pass configuration ahead of pass_start
+  // Drive the pass configuration and the control pulses
   wire pcfg_load = (state_reg == S_SETUP);
-  wire [11:0] pass_width = (kind_reg == RTM_PASS_PYR) ? width_reg :
-                           stripe_pass ? window_read_width_reg : w_here;
-  wire pass_du_zero = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_GRAD) || du_skip;
-  wire g_from_memory = (kind_reg != RTM_PASS_SOLVE0) && (kind_reg != RTM_PASS_GRAD);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pcfg_reg          <= {RTM_PCFG_W{1'b0}};
-      route_rd0_pyr_reg <= 1'b0;
-      route_g_mem_reg   <= 1'b0;
-    end else if (pcfg_load) begin
-      pcfg_reg                          <= {RTM_PCFG_W{1'b0}};
-      pcfg_reg[RTM_PCFG_KIND_LSB+:3]    <= kind_reg;
-      pcfg_reg[RTM_PCFG_LEVEL_LSB+:3]   <= level_reg;
-      pcfg_reg[RTM_PCFG_WIDTH_LSB+:12]  <= pass_width;
-      pcfg_reg[RTM_PCFG_HEIGHT_LSB+:12] <= (kind_reg == RTM_PASS_PYR) ? height_reg : h_here;
-      pcfg_reg[RTM_PCFG_NLEVELS_LSB+:3] <= nlevels_reg;
-      pcfg_reg[RTM_PCFG_TRI_BIT]        <= tri_reg;
-      pcfg_reg[RTM_PCFG_COARSEST_BIT]   <= (kind_reg != RTM_PASS_PYR) && (level_reg == nlevels_reg);
-      pcfg_reg[RTM_PCFG_OUTPUT_BIT]     <= (level_reg == 3'd1);
-      pcfg_reg[RTM_PCFG_DU_ZERO_BIT]    <= pass_du_zero;
-      pcfg_reg[RTM_PCFG_G_READ_BIT]     <= (kind_reg == RTM_PASS_PROP) && (level_reg == 3'd1);
-      pcfg_reg[RTM_PCFG_K0_LSB+:9]      <= k0_reg;
-      pcfg_reg[RTM_PCFG_K1_LSB+:8]      <= k1_reg;
-      pcfg_reg[RTM_PCFG_K2_LSB+:8]      <= k2_reg;
-      pcfg_reg[RTM_PCFG_P0_LSB+:16]     <= p0_reg;
-      pcfg_reg[RTM_PCFG_P1_LSB+:16]     <= p1_reg;
-      pcfg_reg[RTM_PCFG_D1_LSB+:16]     <= d1_reg;
-      pcfg_reg[RTM_PCFG_ALPHA2_LSB+:16] <= alpha2_reg;
-      pcfg_reg[RTM_PCFG_GAIN_LSB+:16]   <= gain_reg;
-      route_rd0_pyr_reg                 <= (kind_reg == RTM_PASS_PYR);
-      route_g_mem_reg                   <= g_from_memory;
-
-      if (stripe_pass) begin
-        pcfg_reg[RTM_PCFG_STRIPED_BIT]     <= 1'b1;
-        pcfg_reg[RTM_PCFG_SX0_LSB+:12]     <= window_read_start_reg;
-        pcfg_reg[RTM_PCFG_SW_LSB+:12]      <= window_core_width_reg;
-        pcfg_reg[RTM_PCFG_CORE_LO_LSB+:12] <= window_core_lo_reg;
-        pcfg_reg[RTM_PCFG_CORE_HI_LSB+:12] <= window_core_hi_reg;
-      end
-    end
-  end
-
-  // Register the control pulses
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pass_start_reg      <= 1'b0;
-      dp_clear_reg        <= 1'b0;
-      dma_abort_reg       <= 1'b0;
-      dma_clear_reg       <= 1'b0;
-      dma_count_clear_reg <= 1'b0;
-    end else begin
-      pass_start_reg      <= (state_reg == S_LAUNCH) && !abort_job && !axi_fail;
-      dp_clear_reg        <= (state_reg == S_START) || (state_reg == S_CLEAR);
-      dma_abort_reg       <= abort_job || axi_fail;
-      dma_clear_reg       <= (state_reg == S_CLEAR);
-      dma_count_clear_reg <= (state_reg == S_START);
-    end
-  end
-
-  // Pack the completion record
-  wire [31:0] status_word;
-
-  assign status_word[RTM_CQS_OUTCOME_LSB+:2] = outcome_reg;
-  assign status_word[RTM_CQS_SEQ_START] = seq_start_reg;
-  assign status_word[RTM_CQS_NO_FLOW] = no_flow_reg;
-  assign status_word[RTM_CQS_DEADLINE] = deadline_reg;
-  assign status_word[RTM_CQS_DL_LEVEL_LSB+:3] = dl_level_reg;
-  assign status_word[RTM_CQS_EARLY_LSB+:8] = {4'd0, early_reg};
-  assign status_word[RTM_CQS_DL_PASS_LSB+:8] = dl_pass_reg;
-  assign status_word[RTM_CQS_ERR_CODE_LSB+:8] = code_reg;
+  rtm_seq_ctrl u_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take           (take),
+      .attr           (s_desc_data[RTM_DESC_ATTR_LSB+:16]),
+      .start          (state_reg == S_START),
+      .load           (pcfg_load),
+      .launch         (state_reg == S_LAUNCH),
+      .clear          (state_reg == S_CLEAR),
+      .cancel         (abort_job | axi_fail),
+      .kind           (kind_reg),
+      .level          (level_reg),
+      .nlevels        (nlevels_reg),
+      .tri_mode       (tri_reg),
+      .width          (width_reg),
+      .height         (height_reg),
+      .level_width    (w_here),
+      .level_height   (h_here),
+      .stripe         (stripe_pass),
+      .du_skip        (du_skip),
+      .read_start     (window_read_start),
+      .read_width     (window_read_width),
+      .core_width     (window_core_width),
+      .core_lo        (window_core_lo),
+      .core_hi        (window_core_hi),
+      .k0             (k0_reg),
+      .k1             (k1_reg),
+      .k2             (k2_reg),
+      .p0             (p0_reg),
+      .p1             (p1_reg),
+      .d1             (d1_reg),
+      .alpha2         (alpha2_reg),
+      .gain           (gain_reg),
+      .pcfg           (pcfg),
+      .route_rd0_pyr  (route_rd0_pyr),
+      .route_g_mem    (route_g_mem),
+      .pass_start     (pass_start),
+      .dp_clear       (dp_clear),
+      .dma_abort      (dma_abort),
+      .dma_clear      (dma_clear),
+      .dma_count_clear(dma_count_clear),
+      .dma_attr       (dma_attr)
+  );
 
   assign m_cmpl_valid = (state_reg == S_REPORT);
-  assign m_cmpl_data = {
-    clamped_reg, wr_bytes_reg, rd_bytes_reg, cycles_reg, passes_reg, status_word, tag_reg
-  };
-
-  assign s_desc_ready = (state_reg == S_IDLE) && !err_valid_reg && !abort_cmd;
+  assign s_desc_ready = (state_reg == S_IDLE) && !err_valid && !abort_cmd;
   assign busy = (state_reg != S_IDLE);
-  assign halted = err_valid_reg;
+  assign halted = err_valid;
   assign aborting = aborting_reg;
-  assign err_valid = err_valid_reg;
-  assign err_code = err_code_reg;
-  assign err_channel = err_channel_reg;
-  assign err_resp = err_resp_reg;
-  assign err_addr = err_addr_reg;
-  assign dma_abort = dma_abort_reg;
-  assign dma_clear = dma_clear_reg;
-  assign dma_count_clear = dma_count_clear_reg;
-  assign dma_attr = attr_reg;
-  assign pcfg = pcfg_reg;
-  assign pass_start = pass_start_reg;
-  assign dp_clear = dp_clear_reg;
-  assign route_rd0_pyr = route_rd0_pyr_reg;
-  assign route_g_mem = route_g_mem_reg;
 
 endmodule

@@ -18,17 +18,10 @@ TOP_TESTS_no_post += $(RANDOM_SMALL_TESTS)
 RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) \
   $(foreach v,no_tri no_spad no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
 
-# Random jobs of three or four levels fail on every build with the scratchpad
-# option, because the top level does not use the scratchpad yet: the planes of
-# levels 3 and 4 go to the work buffer over AXI, which shows as unexpected writes
-# there and as byte counts above the model's. Only the build without the
-# scratchpad runs clean. default/random_2 and no_tri/random_small_2 also fail
-# the nominal-length check:
-# with 200 cycles of memory latency the PYR pass of a 7 x 7 or 13 x 15 picture
-# runs past its nominal length, and jobs with a budget at the nominal job length
-# end with DEADLINE.
-TOP_KNOWN_FAIL += $(addprefix default/,$(RANDOM_TESTS)) \
-  $(foreach v,no_tri no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
+# no_post/random_small_2 fails the nominal-length check: with 200 cycles of
+# memory latency the PYR pass of a 7 x 7 picture runs past its nominal length,
+# so a job whose budget is at the nominal job length ends with DEADLINE.
+TOP_KNOWN_FAIL += no_post/random_small_2
 
 # Pictures with translation, zoom and rotation for every size the random jobs draw
 # This fragment is read before the Makefile defines CASE_DIR and TB_DEPS, so
@@ -47,8 +40,8 @@ test-top: $(RANDOM_CASE_DIR)/.done
 
 # Coverage build: covergroups and --coverage-user, kept apart from the test
 # builds so that they stay fast. A failing run stops on a fatal error and writes no
-# coverage data, so the build without the scratchpad is the default until the
-# scratchpad is built.
+# coverage data, so the coverage build is the one without the scratchpad, whose
+# random runs pass.
 COVER_DIR := $(BUILD)/top_cover
 COVER_SEEDS ?= $(RANDOM_SEEDS)
 COVER_VARIANT ?= no_spad

@@ -1,6 +1,8 @@
 // DMA unit testbench
 
-module rtm_dma_tb;
+module rtm_dma_tb #(
+    parameter int SPAD_EN = 1
+);
 
   import rtm_dma_tb_pkg::*;
 
@@ -103,7 +105,8 @@ module rtm_dma_tb;
   logic [1023:0] m_spad_wr_data;
 
   rtm_dma #(
-      .MAX_WR_OUT(MAX_WR_OUT)
+      .MAX_WR_OUT(MAX_WR_OUT),
+      .SPAD_EN   (SPAD_EN)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),

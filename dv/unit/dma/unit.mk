@@ -18,13 +18,16 @@ UNIT_TESTS += test-dma
 
 .PHONY: test-dma
 
+# The testbench's clock task is inlined at every call site, which gives about
+# 30 MB of C++. At -O0 it compiles in a fifth of the CPU time of -O1, and the
+# slower simulation still ends within two minutes.
 $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f rtl/dma/sva.f
 	@mkdir -p $(DMA_UNIT_DIR)
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique \
 	  --top-module rtm_dma_tb -Mdir $(DMA_UNIT_DIR)/obj -o Vrtm_dma_tb \
 	  +incdir+rtl $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
-	  -CFLAGS -O1
+	  -CFLAGS -O0
 
 # Run the simulation and pass only on its own clean summary line
 test-dma: $(DMA_UNIT_BIN)

@@ -20,6 +20,14 @@ package rtm_top_tests_pkg;
   `include "rtm_test_three_frame.svh"
   `include "rtm_test_deadline_reset.svh"
   `include "rtm_test_early_stop.svh"
+  `include "rtm_test_directed.svh"
+  `include "rtm_test_zero_gradient.svh"
+  `include "rtm_test_flow_off_image.svh"
+  `include "rtm_test_level_135_rows.svh"
+  `include "rtm_test_tri_corners.svh"
+  `include "rtm_test_stripes.svh"
+  `include "rtm_test_spad.svh"
+  `include "rtm_test_targets.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -90,6 +98,74 @@ package rtm_top_tests_pkg;
       end
       "early_stop_first_pass": begin
         rtm_test_early_stop test = new(env);
+        return test;
+      end
+      "zero_gradient": begin
+        rtm_test_zero_gradient test = new(env);
+        return test;
+      end
+      "flow_off_image": begin
+        rtm_test_flow_off_image test = new(env);
+        return test;
+      end
+      "level_135_rows": begin
+        rtm_test_level_135_rows test = new(env);
+        return test;
+      end
+      "tri_early_stop_first_pass": begin
+        rtm_test_tri_early_stop test = new(env);
+        return test;
+      end
+      "tri_abort": begin
+        rtm_test_tri_abort test = new(env);
+        return test;
+      end
+      "tri_reset_mid_pass": begin
+        rtm_test_tri_reset_mid_pass test = new(env);
+        return test;
+      end
+      "stripe_levels": begin
+        rtm_test_stripe_levels test = new(env);
+        return test;
+      end
+      "stripe_early_stop": begin
+        rtm_test_stripe_early_stop test = new(env);
+        return test;
+      end
+      "stripe_deadline": begin
+        rtm_test_stripe_deadline test = new(env);
+        return test;
+      end
+      "stripe_abort_reset": begin
+        rtm_test_stripe_abort_reset test = new(env);
+        return test;
+      end
+      "stripe_vs_unstriped": begin
+        rtm_test_stripe_vs_unstriped test = new(env);
+        return test;
+      end
+      "spad_regions": begin
+        rtm_test_spad_regions test = new(env);
+        return test;
+      end
+      "stripe_spad": begin
+        rtm_test_stripe_spad test = new(env);
+        return test;
+      end
+      "target_three_frame": begin
+        rtm_test_target_three_frame test = new(env);
+        return test;
+      end
+      "target_deadline": begin
+        rtm_test_target_deadline test = new(env, 0);
+        return test;
+      end
+      "target_deadline_slow": begin
+        rtm_test_target_deadline test = new(env, 1);
+        return test;
+      end
+      "target_stripe_spad": begin
+        rtm_test_target_stripe_spad test = new(env);
         return test;
       end
       default: return null;

@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Frames for the directed top-level tests: flat patches, zoom, noise and odd sizes."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+# Textured sequences, one per size, shifted by (1.25, -0.5) pixels a frame
+TEXTURE_SIZES = [(960, 540), (194, 40), (166, 56), (344, 56), (322, 40)]
+FLAT_SIZE = (128, 96)
+CONST_SIZE = (64, 48)
+ZOOM_SIZE = (128, 96)
+NOISE_SIZE = (128, 96)
+FRAMES = 3
+
+
+def texture(xs, ys, seed):
+    rng = np.random.default_rng(seed)
+    image = np.zeros(np.broadcast(xs, ys).shape)
+    bound = 0.0
+    for period in (80.0, 40.0, 20.0, 11.0, 6.0):
+        for _ in range(3):
+            bound += period ** 0.5
+            angle = rng.uniform(0.0, np.pi)
+            phase = rng.uniform(0.0, 2.0 * np.pi)
+            freq = 2.0 * np.pi / period
+            image += np.sin(freq * (np.cos(angle) * xs + np.sin(angle) * ys) + phase) * period ** 0.5
+    return 0.5 + image / (2.0 * bound)
+
+
+def to_luma(image):
+    return np.clip(np.rint(40.0 + image * 940.0), 0, 1023).astype("<u2")
+
+
+def grid(width, height):
+    ys, xs = np.mgrid[0:height, 0:width].astype(np.float64)
+    return xs, ys
+
+
+def shifted(width, height, frame, seed):
+    xs, ys = grid(width, height)
+    return to_luma(texture(xs - 1.25 * frame, ys + 0.5 * frame, seed))
+
+
+def flat_patches(width, height, frame, seed):
+    # Cover the same rectangles with one level in every frame, so their gradients vanish at every level
+    pixels = shifted(width, height, frame, seed)
+    pixels[16:80, 24:88] = 500
+    pixels[0:40, width - 40:width] = 900
+    pixels[height - 24:height, 0:48] = 60
+    return pixels
+
+
+def zoom(width, height, frame, seed):
+    # Scale about the centre by 6 % a frame, so the flow points out of every border
+    xs, ys = grid(width, height)
+    cx, cy = (width - 1) / 2.0, (height - 1) / 2.0
+    scale = 1.06 ** frame
+    return to_luma(texture(cx + (xs - cx) / scale, cy + (ys - cy) / scale, seed))
+
+
+def noise(width, height, frame, seed):
+    # Draw unrelated frames, so that a small alpha gives flow far beyond the cache window
+    rng = np.random.default_rng(seed * 100 + frame)
+    return rng.integers(0, 1024, size=(height, width)).astype("<u2")
+
+
+def write(out, name, width, height, frame, pixels):
+    path = os.path.join(out, f"{name}_{width}x{height}_f{frame}.raw")
+    pixels.astype("<u2").tofile(path)
+    print(f"directed_cases: wrote {path}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--seed", type=int, default=11)
+    args = parser.parse_args()
+
+    os.makedirs(args.out, exist_ok=True)
+    count = 0
+    for frame in range(FRAMES):
+        for width, height in TEXTURE_SIZES:
+            write(args.out, "dtex", width, height, frame, shifted(width, height, frame, args.seed))
+            count += 1
+        write(args.out, "flat", *FLAT_SIZE, frame, flat_patches(*FLAT_SIZE, frame, args.seed))
+        write(args.out, "const", *CONST_SIZE, frame, np.full(CONST_SIZE[::-1], 517, dtype="<u2"))
+        write(args.out, "zoom", *ZOOM_SIZE, frame, zoom(*ZOOM_SIZE, frame, args.seed))
+        write(args.out, "noise", *NOISE_SIZE, frame, noise(*NOISE_SIZE, frame, args.seed))
+        count += 4
+    print(f"directed_cases: {count} frames written")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -11,6 +11,7 @@ class rtm_test_directed extends rtm_test_record_base;
 
   request_t requests[$];
   bit       logging = 0;
+  bit       watching = 0;
 
   function new(rtm_env test_env);
     super.new(test_env);
@@ -31,10 +32,11 @@ class rtm_test_directed extends rtm_test_record_base;
   endtask
 
   function void start_logging();
-    if (!logging) begin
+    if (!watching) begin
       fork
         watch_requests();
       join_none
+      watching = 1;
     end
     requests.delete();
     logging = 1;

@@ -26,7 +26,7 @@ class rtm_test_level_135_rows extends rtm_test_directed;
     rtm_report::check(rtm_level_height(Height, 2) == 135 && rtm_level_width(Width, 2) == 240,
                       "level 2 of 960 x 540 is 240 x 135");
     busy_memory();
-    run_caps("SOLVE0, SOLVE and FINAL at level 2", '{8'd1, 8'd3, 8'd2, 8'd0}, 16'd0, 3);
+    run_caps("SOLVE0, SOLVE and FINAL at level 2", '{8'd0, 8'd3, 8'd2, 8'd0}, 16'd0, 3);
     run_caps("early stop and PROP at level 2", '{8'd0, 8'd2, 8'd0, 8'd0}, 16'hFFFF, 1);
     rtm_report::check(early_mask() == 4'b0010,
                       $sformatf("early stop flagged at level 2 alone (EARLY 0x%0h)", early_mask()));

@@ -121,10 +121,17 @@ class rtm_test_stripe_deadline extends rtm_test_stripe_base;
     rtm_report::note($sformatf("nominal starts: level 4 %0d, 3 %0d, 2 %0d, 1 %0d, end %0d",
                                start[4], start[3], start[2], start[1], start[0]));
 
-    // Budgets from the middle of level 3 to the end of level 1
+    // Refusals spread over levels 3 to 1: a check adds one pass and the write-out to its time
     for (int l = 3; l >= 1; l--) begin
       longint span = (l > 1 ? start[l-1] : start[0]) - start[l];
-      for (int k = 1; k <= 3; k++) budgets.push_back(start[l] + span * k / 4);
+      longint write_out = 0;
+      for (int finer = l; finer >= 1; finer--)
+        write_out += copy_nominal(rtm_level_width(job.width, finer),
+                                  rtm_level_height(job.height, finer));
+      for (int k = 1; k <= 3; k++)
+        budgets.push_back(start[l] + span * k / 4 + write_out +
+                          striped_solve_nominal(rtm_level_width(job.width, l),
+                                                rtm_level_height(job.height, l)));
     end
 
     foreach (budgets[i]) begin

@@ -74,11 +74,12 @@ class rtm_test_target_deadline extends rtm_test_full_size;
       required_memory();
     end
 
-    // Budget at the nominal middle of level 2
+    // Refuse in the nominal middle of level 2: a check there adds one pass and the write-out
     job = tex_job("deadline", 1920, 1080, 4, 1);
     job.caps = '{8'd4, 8'd8, 8'd16, 8'd16};
     budget = pyr_nominal(job) + level_nominal(job, 4) + level_nominal(job, 3) +
-        level_nominal(job, 2) / 2;
+        level_nominal(job, 2) / 2 + iterate_nominal(480, 270) + copy_nominal(480, 270) +
+        copy_nominal(960, 540);
     job.budget = 32'(budget);
     slack = longest_level1_pass(job);
     phase($sformatf("default job, budget %0d cycles, memory latency %0d, %0d %% stalls", budget,

@@ -91,15 +91,18 @@ class rtm_test_target_deadline extends rtm_test_full_size;
     overrun = last_cycles() - budget;
     rtm_report::note($sformatf("%s: budget %0d, job %0d cycles, overrun %0d against the bound's %0d",
                                name, budget, last_cycles(), overrun, slack));
-    rtm_report::check(status[RTM_CQS_DEADLINE] && status[RTM_CQS_DL_LEVEL_LSB+:3] inside {1, 2},
-                      $sformatf("%s: cut at level 1 or 2 (CQ_STATUS 0x%08h)", name, status));
-    if (slow)
+    rtm_report::check(status[RTM_CQS_DEADLINE],
+                      $sformatf("%s: the budget ended the job (CQ_STATUS 0x%08h)", name, status));
+    if (slow) begin
       rtm_report::note($sformatf("%s: characterization only, the bound assumes the required memory",
                                  name));
-    else
+    end else begin
+      rtm_report::check(status[RTM_CQS_DL_LEVEL_LSB+:3] inside {1, 2},
+                        $sformatf("%s: cut at level 1 or 2 (CQ_STATUS 0x%08h)", name, status));
       rtm_report::check(last_cycles() <= budget + slack,
                         $sformatf("%s: %0d cycles within budget %0d plus %0d", name,
                                   last_cycles(), budget, slack));
+    end
   endtask
 endclass
 

@@ -207,20 +207,29 @@ mutants-draw:
 ci:
 	@rm -rf $(BUILD)/ci
 	@mkdir -p $(BUILD)/ci
+	@date +%s > $(BUILD)/ci/start
 	@$(MAKE) --no-print-directory -k $(addprefix ci-run-,$(CI_TARGETS)) || true
 	@pass=0; fail=0; \
+	echo "ci: target, result, wall and CPU seconds"; \
 	for name in $(CI_TARGETS); do \
 	  result=$$(cat $(BUILD)/ci/$$name.result 2>/dev/null || echo fail); \
+	  read -r wall user system < $(BUILD)/ci/$$name.time 2>/dev/null || { wall=-; user=0; system=0; }; \
+	  cpu=$$(awk -v u="$$user" -v s="$$system" 'BEGIN { printf "%.0f", u + s }'); \
+	  printf 'ci:   %-24s %-4s %8s s wall %8s s CPU\n' "$$name" "$$result" "$$wall" "$$cpu"; \
 	  if [ "$$result" = pass ]; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "FAIL $$name"; fi; \
 	done; \
+	echo "ci: whole run $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) )) s wall"; \
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Time each target with the shell keyword, which counts the CPU time of
+# every child process as well
 ci-run-%:
 	@echo "ci: $* started"
-	@if $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
-	then echo pass > $(BUILD)/ci/$*.result; \
-	else echo fail > $(BUILD)/ci/$*.result; fi
-	@echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result)"
+	@TIMEFORMAT='%0R %U %S'; \
+	{ time $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; } 2> $(BUILD)/ci/$*.time \
+	  && echo pass > $(BUILD)/ci/$*.result || echo fail > $(BUILD)/ci/$*.result
+	@read -r wall user system < $(BUILD)/ci/$*.time; \
+	echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result) in $$wall s"
 	@cat $(BUILD)/ci/$*.log

@@ -126,6 +126,47 @@ module tb_csr #(
     if (err_clear_cmd) clear_pulses <= clear_pulses + 1;
   end
 
+  // Case selection by +CASES=a,b
+  string case_names[$];
+  bit    case_seen[string];
+
+  function automatic void read_cases();
+    string list;
+    int first;
+    if (!$value$plusargs("CASES=%s", list)) return;
+    first = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (i > first) case_names.push_back(list.substr(first, i - 1));
+        first = i + 1;
+      end
+    end
+    $display("%s: running only %0d named cases", "tb_csr", case_names.size());
+  endfunction
+
+  function automatic bit selected(input string name);
+    if (case_names.size() == 0) return 1'b1;
+    foreach (case_names[i]) begin
+      if (case_names[i] == name) begin
+        case_seen[name] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Count every named case that does not exist as a failure
+  function automatic int unknown_cases();
+    int count = 0;
+    foreach (case_names[i]) begin
+      if (!case_seen.exists(case_names[i])) begin
+        $display("ERROR: no case named %s", case_names[i]);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -804,20 +845,26 @@ module tb_csr #(
     check(pready == 1'b0, "PREADY low in reset");
     rst_n <= 1'b1;
     model_reset();
-    test_reset_values();
-    test_unmapped();
-    test_access_types();
-    test_cmd_strobe();
-    test_push_capture();
-    test_full_queue();
-    test_completion_queue();
-    test_abort();
-    test_interrupts();
-    test_set_over_clear();
-    test_status_inputs();
-    test_reset_in_traffic();
+    read_cases();
+    if (selected("reset_values")) test_reset_values();
+    if (selected("unmapped")) test_unmapped();
+    if (selected("access_types")) test_access_types();
+    if (selected("cmd_strobe")) test_cmd_strobe();
+    if (selected("push_capture")) test_push_capture();
+    if (selected("full_queue")) test_full_queue();
+    if (selected("completion_queue")) test_completion_queue();
+    if (selected("abort")) test_abort();
+    if (selected("interrupts")) test_interrupts();
+    if (selected("set_over_clear")) test_set_over_clear();
+    if (selected("status_inputs")) test_status_inputs();
+    if (selected("reset_in_traffic")) test_reset_in_traffic();
     do_reset(3);
-    test_reset_values();
+    if (selected("reset_values")) test_reset_values();
+    failed += unknown_cases();
+    if (case_names.size() > 0 && passed == 0) begin
+      $display("ERROR: the named cases made no check");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -4,9 +4,10 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 CSR_SEED ?= 1
+CSR_CASES ?=
 
 CSR_DIR := $(BUILD)/unit-csr
-CSR_BUILDS := default pnr_bare
+CSR_BUILDS ?= default pnr_bare
 CSR_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
 CSR_PARAMS_pnr_bare := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=120 -GSPAD_EN=0 -GPOST_EN=0 -GTRI_EN=0
 CSR_SRCS := rtl/common/rtm_ram_1r1w.v rtl/common/rtm_fifo.v \
@@ -29,7 +30,7 @@ test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))
 	for name in $(CSR_BUILDS); do \
 	  echo "test-csr: $$name started"; \
 	  timeout 600 $(CSR_DIR)/$$name/Vtb_csr +verilator+rand+reset+2 \
-	    +verilator+seed+$(CSR_SEED) > $(CSR_DIR)/$$name.log 2>&1 || true; \
+	    +verilator+seed+$(CSR_SEED) $(if $(CSR_CASES),+CASES=$(CSR_CASES)) > $(CSR_DIR)/$$name.log 2>&1 || true; \
 	  grep -E '^(test|FAIL|ERROR)|%Error|Assertion' $(CSR_DIR)/$$name.log || true; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CSR_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(CSR_DIR)/$$name.log; then \

@@ -134,6 +134,47 @@ module tb_pyr #(
   end
 
   // Send the level-0 beats
+  // Case selection by +CASES=a,b
+  string case_names[$];
+  bit    case_seen[string];
+
+  function automatic void read_cases();
+    string list;
+    int first;
+    if (!$value$plusargs("CASES=%s", list)) return;
+    first = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (i > first) case_names.push_back(list.substr(first, i - 1));
+        first = i + 1;
+      end
+    end
+    $display("%s: running only %0d named cases", "tb_pyr", case_names.size());
+  endfunction
+
+  function automatic bit selected(input string name);
+    if (case_names.size() == 0) return 1'b1;
+    foreach (case_names[i]) begin
+      if (case_names[i] == name) begin
+        case_seen[name] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Count every named case that does not exist as a failure
+  function automatic int unknown_cases();
+    int count = 0;
+    foreach (case_names[i]) begin
+      if (!case_seen.exists(case_names[i])) begin
+        $display("ERROR: no case named %s", case_names[i]);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   task automatic drive_in();
     while (in_q.size() > 0) begin
       beat_t beat;
@@ -186,6 +227,7 @@ module tb_pyr #(
     int lh;
     longint ideal;
     int groups;
+    if (!selected(name)) return;
     errors_before = errors();
     gap_pct = gaps;
     stall_pct = stalls;
@@ -311,6 +353,7 @@ module tb_pyr #(
   task automatic run_idle(string name);
     int errors_before;
     int taken;
+    if (!selected(name)) return;
     errors_before = errors();
     taken = 0;
     $display("case %s: SOLVE0 pass offered level-0 beats", name);
@@ -336,6 +379,7 @@ module tb_pyr #(
 
   // Abandon a pass partway and clear
   task automatic run_clear_midway(int w, int h, bit use_reset = 1'b0);
+    if (!selected(use_reset ? "reset_midway" : "clear_midway")) return;
     $display("case %s_midway: %0dx%0d cut partway", use_reset ? "reset" : "clear", w, h);
     gap_pct   = 0;
     stall_pct = 30;
@@ -386,6 +430,7 @@ module tb_pyr #(
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+    read_cases();
 
     run_case("default_64x48", 64, 48, 4, 102, 63, 14, 10, 20);
     random_kernel(k0, k1, k2);
@@ -410,6 +455,11 @@ module tb_pyr #(
     run_clear_midway(64, 16, 1'b1);
     run_case("after_reset", 48, 10, 4, 102, 63, 14, 0, 0);
 
+    failed += unknown_cases();
+    if (case_names.size() > 0 && passed == 0) begin
+      $display("ERROR: the named cases made no check");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

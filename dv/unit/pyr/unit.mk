@@ -4,6 +4,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 PYR_SEED ?= 1
+PYR_CASES ?=
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/pyr/unit.mk)
@@ -11,7 +12,7 @@ include dv/model/model.mk
 endif
 
 PYR_DIR := $(BUILD)/unit-pyr
-PYR_BUILDS := line960 line240
+PYR_BUILDS ?= line960 line240
 PYR_PARAMS_line960 := -GLINE_W=960
 PYR_PARAMS_line240 := -GLINE_W=240
 PYR_RTL := $(shell cat rtl/pyr/files.f 2>/dev/null)
@@ -39,6 +40,7 @@ test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))
 	for name in $(PYR_BUILDS); do \
 	  echo "test-pyr: $$name started"; \
 	  if timeout 600 $(PYR_DIR)/$$name/Vtb_pyr +SEED=$(PYR_SEED) +verilator+rand+reset+2 \
+	      $(if $(PYR_CASES),+CASES=$(PYR_CASES)) \
 	      +verilator+seed+$(PYR_SEED) 2>&1 | tee $(PYR_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PYR_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(PYR_DIR)/$$name.log; then \

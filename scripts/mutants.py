@@ -7,6 +7,7 @@ import csv
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -17,6 +18,7 @@ CONTROL_UNITS = ["csr", "seq", "dma"]
 DATAPATH_UNITS = ["pyr", "warp", "grad", "iter", "prop", "post", "spad"]
 FIELDS = ["id", "unit", "file", "line", "old", "new", "operator", "target", "waiver"]
 RANDOM_SOURCE = "dv/mutants/random_source.bin"
+RETIRED = "dv/mutants/retired.csv"
 MAX_WAIVERS = 2
 
 # Lines that only declare or connect
@@ -189,25 +191,40 @@ def draw(args):
         sys.exit("mutants: the table has rows; give --count to add more")
     ensure_random_source(source)
 
-    missing = [u for u in CONTROL_UNITS + DATAPATH_UNITS[:-1] if not unit_files(u)]
+    units = args.units or CONTROL_UNITS + DATAPATH_UNITS
+    unknown = [u for u in units if u not in CONTROL_UNITS + DATAPATH_UNITS]
+    if unknown:
+        sys.exit("mutants: ERROR unknown units: %s" % " ".join(unknown))
+    required = units if args.units else CONTROL_UNITS + DATAPATH_UNITS[:-1]
+    missing = [u for u in required if not unit_files(u)]
     if missing:
         sys.exit("mutants: ERROR no RTL yet for units: %s" % " ".join(missing))
 
     # Split the pool into control and datapath lines
     taken = {(r["file"], int(r["line"])) for r in rows}
     control, datapath = {}, {}
-    for unit, path, number, text in candidates(CONTROL_UNITS + DATAPATH_UNITS):
+    for unit, path, number, text in candidates(units):
         if (path, number) in taken:
             continue
         key = "%s:%d" % (path, number)
         pool = control if unit in CONTROL_UNITS or CONTROL_WORDS.search(text) else datapath
         pool[key] = (unit, path, number, text)
-    print("mutants: %d control and %d datapath candidate lines" % (len(control), len(datapath)))
+    print("mutants: %d control and %d datapath candidate lines in %s" % (
+        len(control), len(datapath), " ".join(units)))
+    if len(control) + len(datapath) < count:
+        sys.exit("mutants: ERROR only %d candidate lines for %d rows" % (
+            len(control) + len(datapath), count))
 
-    picked = shuf_pick(sorted(control), count // 2, source)
-    picked += shuf_pick(sorted(datapath), count - count // 2, source)
+    # Take half from each pool, the rest from the other pool when one runs short
+    want_control = min(count // 2, len(control))
+    want_datapath = min(count - want_control, len(datapath))
+    want_control = count - want_datapath
+    picked = shuf_pick(sorted(control), want_control, source)
+    picked += shuf_pick(sorted(datapath), want_datapath, source)
     targets = unit_targets()
-    next_id = 1 + max([int(r["id"][1:]) for r in rows] or [0])
+    # Never reuse the number of a row that left the table
+    retired = read_table(os.path.join(ROOT, RETIRED))
+    next_id = 1 + max([int(r["id"][1:]) for r in rows + retired] or [0])
     for key in picked:
         unit, path, number, text = control.get(key) or datapath[key]
         options = mutations(text)
@@ -224,6 +241,47 @@ def draw(args):
     return 0
 
 
+def locate(lines, row):
+    """Line number of the row's old text: the recorded one, or its only other match."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
+def relocate(args):
+    table = os.path.join(ROOT, args.table)
+    rows = read_table(table)
+    kept = []
+    moved = gone = 0
+    for row in rows:
+        lines = read_lines(os.path.join(ROOT, row["file"]))
+        number = locate(lines, row) if lines is not None else None
+        if number is None:
+            gone += 1
+            action = "dropped" if args.drop_gone else "kept, fix by hand"
+            print("mutants: %s %s:%s line gone (%s)" % (row["id"], row["file"], row["line"], action))
+            if not args.drop_gone:
+                kept.append(row)
+            continue
+        if number != int(row["line"]):
+            moved += 1
+            print("mutants: %s %s line %s -> %d" % (row["id"], row["file"], row["line"], number))
+            row["line"] = str(number)
+        kept.append(row)
+    write_table(table, kept)
+    print("mutants: %d rows, %d moved, %d with their line gone" % (len(kept), moved, gone))
+    return 1 if gone and not args.drop_gone else 0
+
+
 def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
@@ -234,18 +292,34 @@ def copy_tree(dest):
 KILL_PATTERNS = [re.compile(r"\b\d+ passed, [1-9]\d* failed"), re.compile(r"Assertion failed")]
 
 
-def run_target(tree, target, timeout, log_path, make_args=()):
+def split_target(text):
+    """Make target and its variables, as in 'test-seq SEQ_BUILDS=default'."""
+    words = shlex.split(text)
+    if not words or not all("=" in w for w in words[1:]):
+        raise ValueError("bad target %r" % text)
+    return words[0], words[1:]
+
+
+def target_folder(text):
+    """Build folder name of one target string."""
+    slug = re.sub(r"[^\w.-]+", "_", text)[:60]
+    return "%s-%s" % (slug, hashlib.sha1(text.encode()).hexdigest()[:8])
+
+
+def run_target(tree, text, timeout, log_path, make_args=()):
+    target, variables = split_target(text)
     start = time.time()
+    command = ["make", "--no-print-directory", "-C", tree, target, "BUILD=build"] + variables + \
+        list(make_args)
     try:
-        result = subprocess.run(["make", "--no-print-directory", "-C", tree, target, "BUILD=build"] +
-                                list(make_args),
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=timeout)
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=timeout)
         output, code, timed_out = result.stdout, result.returncode, False
     except subprocess.TimeoutExpired as expired:
         output = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
         code, timed_out = None, True
     with open(log_path, "w") as handle:
+        handle.write("$ %s\n" % " ".join(shlex.quote(w) for w in command))
         handle.write(output)
     return code, timed_out, output, time.time() - start
 
@@ -260,21 +334,31 @@ def classify(code, timed_out, output):
     return "error"
 
 
-def run_one(row, build, timeout, make_args):
+def run_baseline(text, tree, build, timeout, make_args):
+    log = os.path.join(build, "baseline-%s.log" % target_folder(text))
+    code, timed_out, _, seconds = run_target(tree, text, timeout, log,
+                                             list(make_args) + ["BUILD=build/" + target_folder(text)])
+    return code == 0 and not timed_out, seconds
+
+
+def run_one(row, build, timeout, make_args, keep_tree):
     tree = os.path.join(build, row["id"])
     copy_tree(tree)
     path = os.path.join(tree, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        return row, "line_gone", 0.0
+    lines = read_lines(path)
+    number = locate(lines, row) if lines is not None else None
+    if number is None:
+        return "line_gone", 0.0, None
     lines[number - 1] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     code, timed_out, output, seconds = run_target(tree, row["target"], timeout,
                                                   os.path.join(build, row["id"] + ".log"), make_args)
-    return row, classify(code, timed_out, output), seconds
+    result = classify(code, timed_out, output)
+    # Remove the copy after its run, because each one holds a full testbench build
+    if not keep_tree:
+        shutil.rmtree(tree, ignore_errors=True)
+    return result, seconds, number
 
 
 def run(args):
@@ -291,59 +375,108 @@ def run(args):
             return 1
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids]
+    for row in rows:
+        try:
+            split_target(row["target"])
+        except ValueError as error:
+            print("mutants: ERROR %s: %s" % (row["id"], error))
+            print("0 passed, 1 failed")
+            return 1
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
     failed = 0
     passed = 0
 
-    # Every target must pass on the unmutated tree first
+    # Every target string must pass on the unmutated tree. Its baseline runs
+    # in the same pool as the mutants, so the pool never waits on it, and the
+    # mutants of a target whose baseline fails are not judged.
     baseline = os.path.join(build, "baseline")
     copy_tree(baseline)
-    # Run the baselines side by side, each in its own build folder
-    def run_baseline(target):
-        print("mutants: baseline %s" % target, flush=True)
-        return target, run_target(baseline, target, args.timeout,
-                                  os.path.join(build, "baseline-%s.log" % target),
-                                  list(args.make_args) + ["BUILD=build/" + target])
-
     targets = sorted({r["target"] for r in rows})
+    print("mutants: %d rows, %d baselines, %d at a time" % (len(rows), len(targets), args.jobs),
+          flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for target, (code, timed_out, output, seconds) in pool.map(run_baseline, targets):
-            if code != 0 or timed_out:
-                print("mutants: baseline %s FAILED, its mutants cannot be judged" % target)
-                failed += 1
-                rows = [r for r in rows if r["target"] != target]
+        baselines = {t: pool.submit(run_baseline, t, baseline, build, args.timeout, args.make_args)
+                     for t in targets}
+        mutants = {pool.submit(run_one, row, build, args.timeout, args.make_args,
+                               args.keep_trees): row
+                   for row in rows}
+        done = {}
+        for future in concurrent.futures.as_completed(list(baselines.values()) + list(mutants)):
+            if future in mutants:
+                row = mutants[future]
+                result, seconds, number = future.result()
+                done[row["id"]] = (row, result, seconds, number)
+                print("mutants: %s %s finished %s in %.0f s" % (row["id"], row["target"], result,
+                                                               seconds), flush=True)
             else:
-                print("mutants: baseline %s passed in %.0f s" % (target, seconds), flush=True)
+                target = [t for t, f in baselines.items() if f is future][0]
+                ok, seconds = future.result()
+                print("mutants: baseline %s %s in %.0f s" % (target, "passed" if ok else "FAILED",
+                                                             seconds), flush=True)
 
-    # Apply each mutant to its own copy
+    # Judge every row in table order
+    for target in targets:
+        ok, _ = baselines[target].result()
+        if not ok:
+            print("mutants: baseline %s FAILED, its mutants cannot be judged" % target)
+            failed += 1
     waivers = 0
     known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, build, args.timeout, args.make_args) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, result, seconds = future.result()
-            note = ""
-            if result == "killed":
-                passed += 1
-            elif result == "survived" and row.get("waiver"):
-                waivers += 1
-                passed += 1
-                note = " (waived: %s)" % row["waiver"]
-            elif row["id"] in args.known:
-                known += 1
-                note = " (not killed, listed in the README known issues)"
-            else:
-                failed += 1
-            print("mutants: %s %s %s:%s %s %s in %.0f s%s" % (
-                row["id"], row["unit"], row["file"], row["line"], row["target"], result, seconds,
-                note), flush=True)
+    print("mutants: summary")
+    for row in rows:
+        row, result, seconds, number = done[row["id"]]
+        if not baselines[row["target"]].result()[0]:
+            continue
+        note = ""
+        if number is not None and number != int(row["line"]):
+            note += " (line moved from %s)" % row["line"]
+        if result == "killed":
+            passed += 1
+        elif result == "survived" and row.get("waiver"):
+            waivers += 1
+            passed += 1
+            note += " (waived: %s)" % row["waiver"]
+        elif row["id"] in args.known:
+            known += 1
+            note += " (not killed, listed in the README known issues)"
+        else:
+            failed += 1
+        print("mutants:   %s %-5s %s:%s %-9s %5.0f s  %s%s" % (
+            row["id"], row["unit"], row["file"], number or row["line"], result, seconds,
+            row["target"], note), flush=True)
     if waivers > MAX_WAIVERS:
         print("mutants: ERROR %d waived survivors, at most %d allowed" % (waivers, MAX_WAIVERS))
         failed += 1
     print("mutants: %d listed as known issues" % known)
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
+
+
+def apply(args):
+    rows = [r for r in read_table(os.path.join(ROOT, args.table)) if r["id"] == args.id]
+    if not rows:
+        sys.exit("mutants: ERROR no row %s" % args.id)
+    row = rows[0]
+    lines = read_lines(os.path.join(ROOT, row["file"]))
+    number = locate(lines, row) if lines is not None else None
+    if number is None:
+        sys.exit("mutants: ERROR the line of %s is gone" % row["id"])
+    lines[number - 1] = row["new"]
+    text = "\n".join(lines)
+
+    # Rename the module so that the copy can sit next to the original
+    if args.rename:
+        old, new = args.rename.split("=", 1)
+        text, count = re.subn(r"^module\s+%s\b" % re.escape(old), "module " + new, text, flags=re.M)
+        if count != 1:
+            sys.exit("mutants: ERROR module %s not found in %s" % (old, row["file"]))
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    with open(args.out, "w") as handle:
+        handle.write(text)
+    print("mutants: %s applied to a copy of %s line %d in %s" % (row["id"], row["file"], number,
+                                                                 args.out))
+    return 0
 
 
 def list_candidates(args):
@@ -363,6 +496,7 @@ def main():
     draw_parser.add_argument("--table", default="dv/mutants/table.csv")
     draw_parser.add_argument("--random-source", default=RANDOM_SOURCE)
     draw_parser.add_argument("--count", type=int)
+    draw_parser.add_argument("--units", nargs="*", help="draw from these units only")
 
     run_parser = commands.add_parser("run", help="apply every row to a copy and run its test")
     run_parser.add_argument("--table", default="dv/mutants/table.csv")
@@ -372,14 +506,29 @@ def main():
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--make-args", nargs="*", default=[], help="extra make arguments")
+    run_parser.add_argument("--keep-trees", action="store_true",
+                            help="keep each mutant's copy of the tree after its run")
     run_parser.add_argument("--known", nargs="*", default=[],
                             help="mutants not killed that are listed as known issues, reported without failing")
+
+    relocate_parser = commands.add_parser(
+        "relocate", help="move each row to the only line that holds its old text")
+    relocate_parser.add_argument("--table", default="dv/mutants/table.csv")
+    relocate_parser.add_argument("--drop-gone", action="store_true",
+                                 help="remove the rows whose line is gone")
+
+    apply_parser = commands.add_parser("apply", help="write one row's mutated copy of its file")
+    apply_parser.add_argument("--table", default="dv/mutants/table.csv")
+    apply_parser.add_argument("--id", required=True)
+    apply_parser.add_argument("--out", required=True)
+    apply_parser.add_argument("--rename", help="OLD=NEW module name in the copy")
 
     list_parser = commands.add_parser("list", help="print the candidate lines and faults")
     list_parser.add_argument("--units", nargs="*")
 
     args = parser.parse_args()
-    handlers = {"draw": draw, "run": run, "list": list_candidates}
+    handlers = {"draw": draw, "run": run, "relocate": relocate, "apply": apply,
+                "list": list_candidates}
     return handlers[args.command](args)
 
 

@@ -64,9 +64,11 @@ MUTANT_JOBS ?= 1
 # the README's known issues. They are reported but do not fail the target.
 MUTANT_KNOWN_SURVIVORS ?= M24 M33 M35
 
-# Continuous integration
-CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top coefficients accuracy formal \
-  $(if $(strip $(MUTANT_UNITS)),mutants)
+# Continuous integration, the longest targets first so that they start on
+# the first free cores
+CI_TARGETS ?= $(if $(strip $(MUTANT_UNITS)),mutants) test-top formal \
+  $(filter test-seq test-iter test-warp,$(UNIT_TESTS)) \
+  $(filter-out test-seq test-iter test-warp,$(UNIT_TESTS)) accuracy lint elab coefficients
 
 .PHONY: help lint elab test test-top target-default mutants mutants-draw ci \
   check-rtl-lists tb-build top-cases

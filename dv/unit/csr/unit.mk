@@ -18,12 +18,13 @@ UNIT_TESTS += test-csr
 
 .PHONY: test-csr
 
+# Compile at -O0: a run takes under a second, so the C++ compile dominates
 $(CSR_DIR)/%/Vtb_csr: $(CSR_SRCS) dv/unit/csr/unit.mk rtl/rtm_defs.vh
 	@mkdir -p $(CSR_DIR)/$*
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_csr -Mdir $(CSR_DIR)/$* -o Vtb_csr +incdir+rtl \
-	  $(CSR_PARAMS_$*) -CFLAGS -O1 $(CSR_SRCS)
+	  $(CSR_PARAMS_$*) -CFLAGS -O0 $(CSR_SRCS)
 
 test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))
 	@pass=0; fail=0; \

@@ -25,6 +25,7 @@ UNIT_TESTS += test-pyr
 
 .PHONY: test-pyr
 
+# Compile at -O0: a run takes about a second, so the C++ compile dominates
 $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/pyr/unit.mk rtl/rtm_defs.vh
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(PYR_DIR)/$*
@@ -32,7 +33,7 @@ $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_pyr -Mdir $(PYR_DIR)/$* -o Vtb_pyr +incdir+rtl \
 	  $(PYR_PARAMS_$*) $(PYR_SRCS) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
 	  $(addprefix $(CURDIR)/,$(PYR_CPP))
 
 test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))

@@ -62,7 +62,7 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
-MUTANT_KNOWN_SURVIVORS ?= M24 M33 M35
+MUTANT_KNOWN_SURVIVORS ?= M24 M35
 
 # Continuous integration, the longest targets first so that they start on
 # the first free cores
@@ -70,7 +70,7 @@ CI_TARGETS ?= $(if $(strip $(MUTANT_UNITS)),mutants) test-top formal \
   $(filter test-seq test-iter test-warp,$(UNIT_TESTS)) \
   $(filter-out test-seq test-iter test-warp,$(UNIT_TESTS)) accuracy lint elab coefficients
 
-.PHONY: help lint elab test test-top target-default mutants mutants-draw ci \
+.PHONY: help lint elab test test-top target-default mutants mutants-draw mutants-relocate ci \
   check-rtl-lists tb-build top-cases
 
 help:
@@ -82,6 +82,8 @@ help:
 	@echo "  target-default  full-size default job, latency and traffic (not part of test)"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
 	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
+	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad)"
+	@echo "  mutants-relocate  move rows whose line moved, by their old text"
 	@echo "  formal          SymbiYosys proofs (formal/)"
 	@echo "  coefficients    default filter coefficients against their derivation"
 	@echo "  accuracy        fixed-point against double model, small sequences"
@@ -203,7 +205,12 @@ mutants:
 	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) \
+	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
+
+# Move rows whose line moved to the only line that still holds their old text
+mutants-relocate:
+	$(PYTHON) scripts/mutants.py relocate --table $(MUTANT_TABLE)
 
 # Continuous integration over every target, one log each
 ci:

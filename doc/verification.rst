@@ -81,26 +81,54 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds the drawn one-line faults: the file and line,
-old and new text, the operator and the test that must catch each one.
-``scripts/mutants.py draw`` picked the lines with ``shuf`` from a committed
-random source, half of them in control logic. Rows leave the table only when
-their mutant does not build or their line is gone, and every later draw adds
-rows:
+``dv/mutants/table.csv`` holds the drawn one-line faults. They are deliberate
+test bugs: each one is applied to a copy of the tree and never to the product.
+A row gives the file and line, the old and new text, the operator and the
+target that must catch the fault. The target is a make target followed by
+make variables, so that a row can name the smallest build and the cases that
+kill its mutant, for example ``test-csr CSR_BUILDS=default
+CSR_CASES=interrupts``. The unit testbenches take ``<UNIT>_BUILDS`` to pick
+build variants and ``<UNIT>_CASES=a,b`` to run the named cases only. In the
+csr and pyr testbenches, a named case that does not exist, or a selection that
+makes no check, fails the run.
+
+``make mutants`` runs the table. Every distinct target string first runs on an
+unmutated copy, and strings that differ only in their case lists share one
+build. Each mutant then runs its own target on its own copy, which is removed
+afterwards, so every mutant builds its unit testbench once, in the variant its
+target names. The baselines and the mutants share ``MUTANT_JOBS`` workers. A
+mutant counts as killed only when its target reports a failed check or an
+assertion. A build error or a time-out is not a kill.
+
+When a row's recorded line no longer holds its old text, the runner uses the
+only line of the same file that does, and reports the move. ``make
+mutants-relocate`` writes the new line numbers into the table. When no line or
+more than one line holds the text, the row's line is gone. The row then leaves
+the table and is listed with its reason in ``dv/mutants/retired.csv``, whose
+numbers are never reused. The old and new texts of a row never change.
+
+``scripts/mutants.py draw`` picks lines with ``shuf`` from the committed
+random source, half of them in control logic, and takes each fault from its
+fixed list of operators. You add rows for one unit with ``make mutants-draw
+MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
+
+Rows that left the table:
 
 - M29 (warp sampler) does not build, because Verilator treats the width
   warning of its mutant as an error. M31 was drawn in its place.
 - M20 and M27 (solver stage) lost their lines when the stage products were
-  split for timing. M32 and M33 were drawn in their place. The line of M22
-  moved within the same file with its text unchanged, and its line number was
-  updated.
+  split for timing. M32 and M33 were drawn in their place.
 - M16, M17, M18 and M28 changed case labels of the generated reciprocal seed
   table. The duplicated label and the uncovered case fail the lint checks of
   the unit build, so none of them builds. Generated tables have since been
   left out of the draw, and M34 to M37 were drawn in their place.
 - M37 (flow upsampler) does not build, for the same width warning as M29.
-  Its replacement has not been drawn yet, so the table holds 29 rows.
+  M38 was drawn in its place.
 
 Waived survivors are M11 and M21, whose registers are reloaded at every pass
-start before use. The mutants that are not killed and not waived are listed
-in ``MUTANT_KNOWN_SURVIVORS`` of the Makefile and in the README known issues.
+start before use. M33 makes the loop of the warp sampler's delay pipeline
+endless. A simulation of it hangs at time zero, before the cycle watchdog can
+act, so its row names ``elab``: the Yosys elaboration check stops on the
+mutated loop with ``unroll limit of 4000 exhausted``. The mutants that are not
+killed and not waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of the Makefile
+and in the README known issues.

@@ -334,11 +334,24 @@ def classify(code, timed_out, output):
     return "error"
 
 
-def run_baseline(text, tree, build, timeout, make_args):
-    log = os.path.join(build, "baseline-%s.log" % target_folder(text))
-    code, timed_out, _, seconds = run_target(tree, text, timeout, log,
-                                             list(make_args) + ["BUILD=build/" + target_folder(text)])
-    return code == 0 and not timed_out, seconds
+def build_key(text):
+    """The target string without its case lists: strings with one key share a build."""
+    target, variables = split_target(text)
+    return " ".join([target] + [v for v in variables if not v.split("=", 1)[0].endswith("_CASES")])
+
+
+def run_baselines(texts, tree, build, timeout, make_args):
+    """Run target strings that share a build one after another in one build folder."""
+    folder = "build/" + target_folder(build_key(texts[0]))
+    results = {}
+    for text in texts:
+        log = os.path.join(build, "baseline-%s.log" % target_folder(text))
+        code, timed_out, _, seconds = run_target(tree, text, timeout, log,
+                                                 list(make_args) + ["BUILD=" + folder])
+        results[text] = (code == 0 and not timed_out, seconds)
+        print("mutants: baseline %s %s in %.0f s" % (text, "passed" if results[text][0] else "FAILED",
+                                                     seconds), flush=True)
+    return results
 
 
 def run_one(row, build, timeout, make_args, keep_tree):
@@ -387,22 +400,26 @@ def run(args):
     failed = 0
     passed = 0
 
-    # Every target string must pass on the unmutated tree. Its baseline runs
-    # in the same pool as the mutants, so the pool never waits on it, and the
-    # mutants of a target whose baseline fails are not judged.
+    # Every target string must pass on the unmutated tree. The baselines share
+    # the pool with the mutants, and the mutants of a target string whose
+    # baseline fails are not judged.
     baseline = os.path.join(build, "baseline")
     copy_tree(baseline)
     targets = sorted({r["target"] for r in rows})
-    print("mutants: %d rows, %d baselines, %d at a time" % (len(rows), len(targets), args.jobs),
-          flush=True)
+    groups = {}
+    for text in targets:
+        groups.setdefault(build_key(text), []).append(text)
+    print("mutants: %d rows, %d baselines in %d builds, %d at a time" % (
+        len(rows), len(targets), len(groups), args.jobs), flush=True)
+    baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = {t: pool.submit(run_baseline, t, baseline, build, args.timeout, args.make_args)
-                     for t in targets}
+        pending = [pool.submit(run_baselines, texts, baseline, build, args.timeout, args.make_args)
+                   for texts in groups.values()]
         mutants = {pool.submit(run_one, row, build, args.timeout, args.make_args,
                                args.keep_trees): row
                    for row in rows}
         done = {}
-        for future in concurrent.futures.as_completed(list(baselines.values()) + list(mutants)):
+        for future in concurrent.futures.as_completed(pending + list(mutants)):
             if future in mutants:
                 row = mutants[future]
                 result, seconds, number = future.result()
@@ -410,14 +427,11 @@ def run(args):
                 print("mutants: %s %s finished %s in %.0f s" % (row["id"], row["target"], result,
                                                                seconds), flush=True)
             else:
-                target = [t for t, f in baselines.items() if f is future][0]
-                ok, seconds = future.result()
-                print("mutants: baseline %s %s in %.0f s" % (target, "passed" if ok else "FAILED",
-                                                             seconds), flush=True)
+                baselines.update(future.result())
 
     # Judge every row in table order
     for target in targets:
-        ok, _ = baselines[target].result()
+        ok, _ = baselines[target]
         if not ok:
             print("mutants: baseline %s FAILED, its mutants cannot be judged" % target)
             failed += 1
@@ -426,13 +440,18 @@ def run(args):
     print("mutants: summary")
     for row in rows:
         row, result, seconds, number = done[row["id"]]
-        if not baselines[row["target"]].result()[0]:
+        if not baselines[row["target"]][0]:
             continue
         note = ""
         if number is not None and number != int(row["line"]):
             note += " (line moved from %s)" % row["line"]
-        if result == "killed":
+        if result == "line_gone":
+            failed += 1
+            note += " (no line holds its old text: retire the row)"
+        elif result == "killed":
             passed += 1
+            if row["id"] in args.known:
+                note += " (listed as a known issue but killed: take it off the list)"
         elif result == "survived" and row.get("waiver"):
             waivers += 1
             passed += 1

@@ -282,10 +282,10 @@ def relocate(args):
     return 1 if gone and not args.drop_gone else 0
 
 
-def copy_tree(dest):
+def copy_tree(dest, source=ROOT):
     if os.path.exists(dest):
         shutil.rmtree(dest)
-    shutil.copytree(ROOT, dest, symlinks=True,
+    shutil.copytree(source, dest, symlinks=True,
                     ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
 
 
@@ -356,7 +356,7 @@ def run_baselines(texts, tree, build, timeout, make_args):
 
 def run_one(row, build, timeout, make_args, keep_tree):
     tree = os.path.join(build, row["id"])
-    copy_tree(tree)
+    copy_tree(tree, os.path.join(build, "source"))
     path = os.path.join(tree, row["file"])
     lines = read_lines(path)
     number = locate(lines, row) if lines is not None else None
@@ -403,8 +403,10 @@ def run(args):
     # Every target string must pass on the unmutated tree. The baselines share
     # the pool with the mutants, and the mutants of a target string whose
     # baseline fails are not judged.
+    # Copy the tree once, so that edits during the run do not reach it
+    copy_tree(os.path.join(build, "source"))
     baseline = os.path.join(build, "baseline")
-    copy_tree(baseline)
+    copy_tree(baseline, os.path.join(build, "source"))
     targets = sorted({r["target"] for r in rows})
     groups = {}
     for text in targets:

@@ -200,11 +200,19 @@ def draw(args):
     if missing:
         sys.exit("mutants: ERROR no RTL yet for units: %s" % " ".join(missing))
 
-    # Split the pool into control and datapath lines
+    # Split the pool into control and datapath lines. A line whose text is
+    # not unique in its file is left out, because the row could not follow it
+    # when lines above it move, and so is the line of a retired row.
     taken = {(r["file"], int(r["line"])) for r in rows}
+    retired = read_table(os.path.join(ROOT, RETIRED))
+    retired_text = {(r["file"], r["old"]) for r in retired}
+    copies = {}
+    for path in {c[1] for c in candidates(units)}:
+        for text in read_lines(os.path.join(ROOT, path)):
+            copies[(path, text)] = copies.get((path, text), 0) + 1
     control, datapath = {}, {}
     for unit, path, number, text in candidates(units):
-        if (path, number) in taken:
+        if (path, number) in taken or (path, text) in retired_text or copies[(path, text)] != 1:
             continue
         key = "%s:%d" % (path, number)
         pool = control if unit in CONTROL_UNITS or CONTROL_WORDS.search(text) else datapath
@@ -223,7 +231,6 @@ def draw(args):
     picked += shuf_pick(sorted(datapath), want_datapath, source)
     targets = unit_targets()
     # Never reuse the number of a row that left the table
-    retired = read_table(os.path.join(ROOT, RETIRED))
     next_id = 1 + max([int(r["id"][1:]) for r in rows + retired] or [0])
     for key in picked:
         unit, path, number, text = control.get(key) or datapath[key]

@@ -381,6 +381,16 @@ def run_one(row, build, timeout, make_args, keep_tree):
     return result, seconds, number
 
 
+def run_proof(row, build, timeout):
+    _, variables = split_target(row["target"])
+    params = " ".join("-set %s %s" % tuple(v.split("=", 1)) for v in variables)
+    start = time.time()
+    proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params)
+    result = "equivalent" if proved else ("line_gone" if detail == "line gone" else "not_proved")
+    lines = read_lines(os.path.join(ROOT, row["file"]))
+    return result, time.time() - start, locate(lines, row) if lines else None
+
+
 def run(args):
     rows = read_table(os.path.join(ROOT, args.table))
     if not rows:
@@ -414,7 +424,8 @@ def run(args):
     copy_tree(os.path.join(build, "source"))
     baseline = os.path.join(build, "baseline")
     copy_tree(baseline, os.path.join(build, "source"))
-    targets = sorted({r["target"] for r in rows})
+    tests = [r for r in rows if split_target(r["target"])[0] != "eqy"]
+    targets = sorted({r["target"] for r in tests})
     groups = {}
     for text in targets:
         groups.setdefault(build_key(text), []).append(text)
@@ -426,7 +437,9 @@ def run(args):
                    for texts in groups.values()]
         mutants = {pool.submit(run_one, row, build, args.timeout, args.make_args,
                                args.keep_trees): row
-                   for row in rows}
+                   for row in tests}
+        mutants.update({pool.submit(run_proof, row, build, args.timeout): row
+                        for row in rows if row not in tests})
         done = {}
         for future in concurrent.futures.as_completed(pending + list(mutants)):
             if future in mutants:
@@ -449,7 +462,7 @@ def run(args):
     print("mutants: summary")
     for row in rows:
         row, result, seconds, number = done[row["id"]]
-        if not baselines[row["target"]][0]:
+        if row in tests and not baselines[row["target"]][0]:
             continue
         note = ""
         if number is not None and number != int(row["line"]):
@@ -457,6 +470,9 @@ def run(args):
         if result == "line_gone":
             failed += 1
             note += " (no line holds its old text: retire the row)"
+        elif result == "equivalent":
+            passed += 1
+            note += " (proved equivalent to the original)"
         elif result == "killed":
             passed += 1
             if row["id"] in args.known:
@@ -505,6 +521,62 @@ def apply(args):
     print("mutants: %s applied to a copy of %s line %d in %s" % (row["id"], row["file"], number,
                                                                  args.out))
     return 0
+
+
+def module_name(path):
+    with open(path) as handle:
+        match = re.search(r"^module\s+(\w+)", handle.read(), re.M)
+    return match.group(1) if match else None
+
+
+def prove(row, build, timeout, params=""):
+    """Prove a mutant equivalent to the original with eqy: True, False or None on error."""
+    work = os.path.join(build, row["id"])
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    lines = read_lines(os.path.join(ROOT, row["file"]))
+    number = locate(lines, row) if lines is not None else None
+    if number is None:
+        return None, "line gone"
+    lines[number - 1] = row["new"]
+    gate = os.path.join(work, os.path.basename(row["file"]))
+    with open(gate, "w") as handle:
+        handle.write("\n".join(lines))
+
+    # Read every common file and the unit's own list, the mutated copy in place of its file
+    common = sorted(os.path.join("rtl", "common", n) for n in os.listdir(os.path.join(ROOT, "rtl", "common"))
+                    if n.endswith(".v"))
+    with open(os.path.join(ROOT, "rtl", row["unit"], "files.f")) as handle:
+        unit = handle.read().split()
+    gold_files = [os.path.join(ROOT, f) for f in common + unit]
+    gate_files = [gate if f == row["file"] else os.path.join(ROOT, f) for f in common + unit]
+    with open(os.path.join(ROOT, "formal", "equiv", "mutant.eqy")) as handle:
+        template = handle.read()
+    config = template.format(include=os.path.join(ROOT, "rtl"), gold_files=" ".join(gold_files),
+                             gate_files=" ".join(gate_files), top=module_name(gate),
+                             params=params or "")
+    if not params:
+        config = "\n".join(l for l in config.split("\n") if not l.startswith("chparam"))
+    config_path = os.path.join(work, "mutant.eqy")
+    with open(config_path, "w") as handle:
+        handle.write(config)
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config_path],
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=timeout, cwd=work)
+    except subprocess.TimeoutExpired:
+        return False, "time-out"
+    except FileNotFoundError:
+        return None, "eqy not found"
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(result.stdout)
+    verdicts = [v for v in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                if os.path.exists(os.path.join(work, "eqy", v))]
+    verdict = verdicts[0] if verdicts else "MISSING"
+    if result.returncode == 0 and verdict == "PASS":
+        return True, "proved equivalent by eqy"
+    return False, "eqy status %s, exit %d" % (verdict, result.returncode)
 
 
 def list_candidates(args):

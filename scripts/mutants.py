@@ -19,6 +19,7 @@ DATAPATH_UNITS = ["pyr", "warp", "grad", "iter", "prop", "post", "spad"]
 FIELDS = ["id", "unit", "file", "line", "old", "new", "operator", "target", "waiver"]
 RANDOM_SOURCE = "dv/mutants/random_source.bin"
 RETIRED = "dv/mutants/retired.csv"
+RETIRED_FIELDS = ["id", "unit", "file", "line", "old", "new", "operator", "reason"]
 MAX_WAIVERS = 2
 
 # Lines that only declare or connect
@@ -268,15 +269,20 @@ def relocate(args):
     table = os.path.join(ROOT, args.table)
     rows = read_table(table)
     kept = []
+    dropped = []
     moved = gone = 0
     for row in rows:
         lines = read_lines(os.path.join(ROOT, row["file"]))
         number = locate(lines, row) if lines is not None else None
         if number is None:
+            copies = lines.count(row["old"]) if lines is not None else 0
+            reason = "old text on %d lines of the file" % copies if copies else "line gone"
             gone += 1
-            action = "dropped" if args.drop_gone else "kept, fix by hand"
-            print("mutants: %s %s:%s line gone (%s)" % (row["id"], row["file"], row["line"], action))
-            if not args.drop_gone:
+            action = "retired" if args.drop_gone else "kept, fix by hand"
+            print("mutants: %s %s:%s %s (%s)" % (row["id"], row["file"], row["line"], reason, action))
+            if args.drop_gone:
+                dropped.append(dict(row, reason=reason))
+            else:
                 kept.append(row)
             continue
         if number != int(row["line"]):
@@ -285,6 +291,17 @@ def relocate(args):
             row["line"] = str(number)
         kept.append(row)
     write_table(table, kept)
+
+    # Record the retired rows, so that their numbers and lines are not drawn again
+    if dropped:
+        path = os.path.join(ROOT, RETIRED)
+        retired = read_table(path) + dropped
+        retired.sort(key=lambda r: int(r["id"][1:]))
+        with open(path, "w", newline="") as handle:
+            writer = csv.DictWriter(handle, fieldnames=RETIRED_FIELDS, lineterminator="\n")
+            writer.writeheader()
+            for row in retired:
+                writer.writerow({key: row.get(key, "") for key in RETIRED_FIELDS})
     print("mutants: %d rows, %d moved, %d with their line gone" % (len(kept), moved, gone))
     return 1 if gone and not args.drop_gone else 0
 

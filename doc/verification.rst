@@ -112,23 +112,33 @@ random source, half of them in control logic, and takes each fault from its
 fixed list of operators. You add rows for one unit with ``make mutants-draw
 MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
 
-Rows that left the table:
+A row whose target is ``eqy`` is not simulated. The runner writes the
+mutated copy of its file and proves it equivalent to the original with eqy,
+at the parameters the row gives (``eqy LINE_W=8`` elaborates the row's
+module with ``LINE_W`` set to 8). A proof that fails or does not finish counts
+as a survivor.
 
-- M29 (warp sampler) does not build, because Verilator treats the width
-  warning of its mutant as an error. M31 was drawn in its place.
+Rows that left the table are listed in ``dv/mutants/retired.csv``:
+
+- M29 (warp sampler) and M37 (flow upsampler) do not build, because Verilator
+  treats the width warning of their mutants as an error.
 - M20 and M27 (solver stage) lost their lines when the stage products were
-  split for timing. M32 and M33 were drawn in their place.
+  split for timing.
 - M16, M17, M18 and M28 changed case labels of the generated reciprocal seed
-  table. The duplicated label and the uncovered case fail the lint checks of
-  the unit build, so none of them builds. Generated tables have since been
-  left out of the draw, and M34 to M37 were drawn in their place.
-- M37 (flow upsampler) does not build, for the same width warning as M29.
-  M38 was drawn in its place.
+  table and fail the lint checks of the unit build. Generated tables have
+  since been left out of the draw.
+- M26 (post) lost its line when post began to write G alone.
+- M10 and M35 (sequencer), M11 (solver chain) and M30 (gradient) moved, and
+  their old text now stands on several lines of the same file, so the runner
+  cannot tell which line is theirs. The draw now takes only lines whose text
+  is unique in their file.
 
-Waived survivors are M11 and M21, whose registers are reloaded at every pass
-start before use. M33 makes the loop of the warp sampler's delay pipeline
-endless. A simulation of it hangs at time zero, before the cycle watchdog can
-act, so its row names ``elab``: the Yosys elaboration check stops on the
-mutated loop with ``unroll limit of 4000 exhausted``. The mutants that are not
-killed and not waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of the Makefile
-and in the README known issues.
+M21 is waived, because its register is reloaded at every pass start before
+use. M41 raises the saturation bound of the solver stage from greater-than to
+greater-or-equal, which gives the same value at the bound, and eqy proves it
+equivalent at ``LINE_W=8``. M33 makes the loop of the warp sampler's delay
+pipeline endless. A simulation of it hangs at time zero, before the cycle
+watchdog can act, so its row names ``elab``: the Yosys elaboration check stops
+on the mutated loop with ``unroll limit of 4000 exhausted``. The mutants that
+are not killed, proved or waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of
+the Makefile and in the README known issues.

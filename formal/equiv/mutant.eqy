@@ -1,3 +1,4 @@
+# Mutant against the original design
 [gold]
 read_verilog -sv -I{include} {gold_files}
 chparam {params} {top}

@@ -200,6 +200,7 @@ endif
 # Mutants
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+	  --baseline-build $(abspath $(BUILD)) \
 	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
 	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
@@ -233,6 +234,10 @@ ci:
 
 # Time each target with the shell keyword, which counts the CPU time of
 # every child process as well
+# Start the mutants after the unit tests and elab, so that their baselines reuse
+# those builds instead of building them again
+ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
+
 ci-run-%:
 	@echo "ci: $* started"
 	@TIMEFORMAT='%0R %U %S'; \

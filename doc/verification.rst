@@ -92,9 +92,11 @@ build variants and ``<UNIT>_CASES=a,b`` to run the named cases only. In the
 csr and pyr testbenches, a named case that does not exist, or a selection that
 makes no check, fails the run.
 
-``make mutants`` runs the table. Every distinct target string first runs on an
-unmutated copy, and strings that differ only in their case lists share one
-build. Each mutant then runs its own target on its own copy, which is removed
+``make mutants`` runs the table. Every distinct target string first runs on
+the unmutated tree, in its own build folder, so that the baselines reuse the
+unit test builds, and strings that differ only in their case lists share one
+build. In ``make ci`` the mutants start after the unit tests and ``elab`` for
+this reason. Each mutant then runs its own target on its own copy, which is removed
 afterwards, so every mutant builds its unit testbench once, in the variant its
 target names. The baselines and the mutants share ``MUTANT_JOBS`` workers. A
 mutant counts as killed only when its target reports a failed check or an

@@ -364,9 +364,9 @@ def build_key(text):
     return " ".join([target] + [v for v in variables if not v.split("=", 1)[0].endswith("_CASES")])
 
 
-def run_baselines(texts, tree, build, timeout, make_args):
+def run_baselines(texts, tree, build, timeout, make_args, folder=None):
     """Run target strings that share a build one after another in one build folder."""
-    folder = "build/" + target_folder(build_key(texts[0]))
+    folder = folder or "build/" + target_folder(build_key(texts[0]))
     results = {}
     for text in texts:
         log = os.path.join(build, "baseline-%s.log" % target_folder(text))
@@ -437,10 +437,15 @@ def run(args):
     # Every target string must pass on the unmutated tree. The baselines share
     # the pool with the mutants, and the mutants of a target string whose
     # baseline fails are not judged.
-    # Copy the tree once, so that edits during the run do not reach it
+    # Copy the tree once, so that edits during the run do not reach it. The
+    # baselines run in that copy too, or in the tree itself with its own build
+    # folder when one is given, so that they reuse the unit test builds.
     copy_tree(os.path.join(build, "source"))
-    baseline = os.path.join(build, "baseline")
-    copy_tree(baseline, os.path.join(build, "source"))
+    if args.baseline_build:
+        baseline = ROOT
+    else:
+        baseline = os.path.join(build, "baseline")
+        copy_tree(baseline, os.path.join(build, "source"))
     tests = [r for r in rows if split_target(r["target"])[0] != "eqy"]
     targets = sorted({r["target"] for r in tests})
     groups = {}
@@ -450,7 +455,8 @@ def run(args):
         len(rows), len(targets), len(groups), args.jobs), flush=True)
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(run_baselines, texts, baseline, build, args.timeout, args.make_args)
+        pending = [pool.submit(run_baselines, texts, baseline, build, args.timeout, args.make_args,
+                               args.baseline_build)
                    for texts in groups.values()]
         mutants = {pool.submit(run_one, row, build, args.timeout, args.make_args,
                                args.keep_trees): row
@@ -623,6 +629,8 @@ def main():
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--make-args", nargs="*", default=[], help="extra make arguments")
+    run_parser.add_argument("--baseline-build",
+                            help="run the baselines in the tree itself with this build folder")
     run_parser.add_argument("--keep-trees", action="store_true",
                             help="keep each mutant's copy of the tree after its run")
     run_parser.add_argument("--known", nargs="*", default=[],

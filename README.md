@@ -156,9 +156,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 | Deadline bound | Swept only at 128 x 96 inside `four_levels`, where it passes on the build without the scratchpad. The full-size point and the run with slower memory (design review R11) are not run. |
 | Three-frame mode | Tested at 64 x 48 only (`test-top`, `three_frame`). No full-size three-frame run. |
 | CI time | `make ci` takes longer than the ten-minute aim. In a run of `.ci/run` on a clean clone on this 8-core machine, lint, elab, the unit tests and `test-top` finished in about 13 minutes, and the formal proofs and the mutant runs (each mutant rebuilds its unit testbench) take the whole run past half an hour. The whole run was not timed to its end. |
-| Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It needs an equivalence proof, and the two waivers that the mutant rules allow are taken by M11 and M21 for the same reason. It is listed in `MUTANT_KNOWN_SURVIVORS` and reported by `make mutants` without failing it. |
-| Mutant M33 is not killed | It turns the loop of the warp sampler's delay pipeline (`rtl/warp/rtm_warp_sample.v`) into one that never ends, so the simulation hangs at time zero, where the cycle watchdog cannot act, and the run ends on its wall-clock limit, which does not count as a kill. It is listed in `MUTANT_KNOWN_SURVIVORS` and reported by `make mutants` without failing it. |
-| Mutant M35 survives | It sets the error channel of a descriptor error to 1 instead of 0 in the sequencer, and `test-seq` does not check that field for descriptor errors. A check is to be added. It is listed in `MUTANT_KNOWN_SURVIVORS`. |
-| Mutant table has 29 rows | M37 does not build and left the table. Its replacement is not drawn yet. |
+| Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change (at `STAGES=1` and `CHAIN_W=4` eqy made 3,519 partitions and reported some of them not equivalent), and a SymbiYosys miter of the whole unit at that size did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS` and reported by `make mutants` without failing it. |
+| Mutant rows retired by the merges | After the merges of the sequencer, solver chain, gradient and post changes, the old text of M10, M11, M30 and M35 stands on several lines of its file, so the runner cannot tell which line is theirs, and the line of M26 is gone. They left the table for `dv/mutants/retired.csv`, and M39 to M43 were drawn in their place. M11 held one of the two waivers. M35 was to be killed by the new check of the error channel in `test-seq`, which was never run against it. |
 | Full-size target run not in CI | `make target-default` runs outside `make ci` because it takes several minutes. |
 

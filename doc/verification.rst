@@ -93,7 +93,7 @@ csr and pyr testbenches, a named case that does not exist, or a selection that
 makes no check, fails the run.
 
 ``make mutants`` runs the table. Every distinct target string first runs on
-the unmutated tree, in its own build folder, so that the baselines reuse the
+the unmutated tree in its build folder, so that the baselines reuse the
 unit test builds, and strings that differ only in their case lists share one
 build. In ``make ci`` the mutants start after the unit tests and ``elab`` for
 this reason. Each mutant then runs its own target on its own copy, which is removed

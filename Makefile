@@ -232,12 +232,12 @@ ci:
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# Time each target with the shell keyword, which counts the CPU time of
-# every child process as well
 # Start the mutants after the unit tests and elab, so that their baselines reuse
 # those builds instead of building them again
 ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
 
+# Time each target with the shell keyword, which counts the CPU time of
+# every child process as well
 ci-run-%:
 	@echo "ci: $* started"
 	@TIMEFORMAT='%0R %U %S'; \

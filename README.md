@@ -99,7 +99,7 @@ stalls on every channel.
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
 | DMA rate, no memory stalls (R, W) | 1 beat a clock | 1.000, 0.994 | `make test-dma` |
-| Mutants killed by their unit tests | every mutant killed, proved equivalent or waived (at most two) | 24 of 29 killed, 2 waived (M11, M21), 3 listed as known issues (M24, M33, M35) | `make mutants` |
+| Mutants killed by their unit tests | every mutant killed, proved equivalent or waived (at most two) | MUTANT_RESULT | `make mutants` |
 | Worst setup slack per unit, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | every unit timed has positive slack, table below | `make synth SYNTH_TOP=rtm_<unit>` |
 
 A full-size run of one default job takes about 7 minutes of wall time, so the
@@ -155,7 +155,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 | Coverage target | `make coverage` does not exist yet, so line, branch and cover-point figures are not measured. |
 | Deadline bound | Swept only at 128 x 96 inside `four_levels`, where it passes on the build without the scratchpad. The full-size point and the run with slower memory (design review R11) are not run. |
 | Three-frame mode | Tested at 64 x 48 only (`test-top`, `three_frame`). No full-size three-frame run. |
-| CI time | `make ci` takes longer than the ten-minute aim. In a run of `.ci/run` on a clean clone on this 8-core machine, lint, elab, the unit tests and `test-top` finished in about 13 minutes, and the formal proofs and the mutant runs (each mutant rebuilds its unit testbench) take the whole run past half an hour. The whole run was not timed to its end. |
+| CI time | `make ci` is not yet timed to its end after the changes below, and it is longer than the ten-minute aim. Before them, `make ci` on a clean clone took 39 minutes on this 8-core machine and 297 CPU-minutes, most of it in `make mutants`, where every mutant rebuilt every variant of its unit testbench and ran the whole unit test. Each mutant row now names one build variant and the cases that kill it, the baselines reuse the unit test builds, and the register file and pyramid testbenches compile at `-O0`. 19 mutants with their 5 baseline builds took 43 CPU-minutes (`make mutants` on a subset of rows), and `test-csr` with `test-pyr` went from 376 to 260 CPU-seconds. Almost every unit run takes seconds, so the C++ compile of the testbenches dominates, and the other unit testbenches still compile at `-O1`. |
 | Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change (at `STAGES=1` and `CHAIN_W=4` eqy made 3,519 partitions and reported some of them not equivalent), and a SymbiYosys miter of the whole unit at that size did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS` and reported by `make mutants` without failing it. |
 | Mutant rows retired by the merges | After the merges of the sequencer, solver chain, gradient and post changes, the old text of M10, M11, M30 and M35 stands on several lines of its file, so the runner cannot tell which line is theirs, and the line of M26 is gone. They left the table for `dv/mutants/retired.csv`, and M39 to M43 were drawn in their place. M11 held one of the two waivers. M35 was to be killed by the new check of the error channel in `test-seq`, which was never run against it. |
 | Full-size target run not in CI | `make target-default` runs outside `make ci` because it takes several minutes. |

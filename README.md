@@ -99,7 +99,7 @@ stalls on every channel.
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
 | DMA rate, no memory stalls (R, W) | 1 beat a clock | 1.000, 0.994 | `make test-dma` |
-| Mutants killed by their unit tests | every mutant killed, proved equivalent or waived (at most two) | 23 of 30 killed by the target of their row, M33 stopped by `make elab`, M41 proved equivalent by eqy at `LINE_W=8`, M24 listed as a known issue. M05, M06, M12, M21 (waived) and M24 have not been run against the current tree. | `make mutants` |
+| Mutants killed by their unit tests | every mutant killed, proved equivalent or waived (at most two) | 24 of 30 killed by the target of their row, M33 stopped by `make elab`, M41 proved equivalent by eqy at `LINE_W=8`, M24 listed as a known issue. M06, M12, M21 (waived) and M24 have not been run against the current tree. | `make mutants` |
 | Worst setup slack per unit, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | every unit timed has positive slack, table below | `make synth SYNTH_TOP=rtm_<unit>` |
 
 A full-size run of one default job takes about 7 minutes of wall time, so the

@@ -62,13 +62,15 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
-MUTANT_KNOWN_SURVIVORS ?= M24 M33 M35
+MUTANT_KNOWN_SURVIVORS ?= M24
 
-# Continuous integration
-CI_TARGETS ?= lint elab $(UNIT_TESTS) test-top coefficients accuracy formal \
-  $(if $(strip $(MUTANT_UNITS)),mutants)
+# Continuous integration, the longest targets first so that they start on
+# the first free cores
+CI_TARGETS ?= $(if $(strip $(MUTANT_UNITS)),mutants) test-top formal \
+  $(filter test-seq test-iter test-warp,$(UNIT_TESTS)) \
+  $(filter-out test-seq test-iter test-warp,$(UNIT_TESTS)) accuracy lint elab coefficients
 
-.PHONY: help lint elab test test-top target-default mutants mutants-draw ci \
+.PHONY: help lint elab test test-top target-default mutants mutants-draw mutants-relocate ci \
   check-rtl-lists tb-build top-cases
 
 help:
@@ -80,6 +82,8 @@ help:
 	@echo "  target-default  full-size default job, latency and traffic (not part of test)"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
 	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
+	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad)"
+	@echo "  mutants-relocate  move rows whose line moved, by their old text"
 	@echo "  formal          SymbiYosys proofs (formal/)"
 	@echo "  coefficients    default filter coefficients against their derivation"
 	@echo "  accuracy        fixed-point against double model, small sequences"
@@ -196,30 +200,49 @@ endif
 # Mutants
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+	  --baseline-build $(abspath $(BUILD)) \
 	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
 	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) \
+	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
+
+# Move rows whose line moved to the only line that still holds their old text
+mutants-relocate:
+	$(PYTHON) scripts/mutants.py relocate --table $(MUTANT_TABLE)
 
 # Continuous integration over every target, one log each
 ci:
 	@rm -rf $(BUILD)/ci
 	@mkdir -p $(BUILD)/ci
+	@date +%s > $(BUILD)/ci/start
 	@$(MAKE) --no-print-directory -k $(addprefix ci-run-,$(CI_TARGETS)) || true
 	@pass=0; fail=0; \
+	echo "ci: target, result, wall and CPU seconds"; \
 	for name in $(CI_TARGETS); do \
 	  result=$$(cat $(BUILD)/ci/$$name.result 2>/dev/null || echo fail); \
+	  read -r wall user system < $(BUILD)/ci/$$name.time 2>/dev/null || { wall=-; user=0; system=0; }; \
+	  cpu=$$(awk -v u="$$user" -v s="$$system" 'BEGIN { printf "%.0f", u + s }'); \
+	  printf 'ci:   %-24s %-4s %8s s wall %8s s CPU\n' "$$name" "$$result" "$$wall" "$$cpu"; \
 	  if [ "$$result" = pass ]; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "FAIL $$name"; fi; \
 	done; \
+	echo "ci: whole run $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) )) s wall"; \
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Start the mutants after the unit tests and elab, so that their baselines reuse
+# those builds instead of building them again
+ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
+
+# Time each target with the shell keyword, which counts the CPU time of
+# every child process as well
 ci-run-%:
 	@echo "ci: $* started"
-	@if $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
-	then echo pass > $(BUILD)/ci/$*.result; \
-	else echo fail > $(BUILD)/ci/$*.result; fi
-	@echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result)"
+	@TIMEFORMAT='%0R %U %S'; \
+	{ time $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; } 2> $(BUILD)/ci/$*.time \
+	  && echo pass > $(BUILD)/ci/$*.result || echo fail > $(BUILD)/ci/$*.result
+	@read -r wall user system < $(BUILD)/ci/$*.time; \
+	echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result) in $$wall s"
 	@cat $(BUILD)/ci/$*.log

@@ -4,6 +4,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 PYR_SEED ?= 1
+PYR_CASES ?=
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/pyr/unit.mk)
@@ -11,7 +12,7 @@ include dv/model/model.mk
 endif
 
 PYR_DIR := $(BUILD)/unit-pyr
-PYR_BUILDS := line960 line240
+PYR_BUILDS ?= line960 line240
 PYR_PARAMS_line960 := -GLINE_W=960
 PYR_PARAMS_line240 := -GLINE_W=240
 PYR_RTL := $(shell cat rtl/pyr/files.f 2>/dev/null)
@@ -24,6 +25,7 @@ UNIT_TESTS += test-pyr
 
 .PHONY: test-pyr
 
+# Compile at -O0: a run takes about a second, so the C++ compile dominates
 $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/pyr/unit.mk rtl/rtm_defs.vh
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(PYR_DIR)/$*
@@ -31,7 +33,7 @@ $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_pyr -Mdir $(PYR_DIR)/$* -o Vtb_pyr +incdir+rtl \
 	  $(PYR_PARAMS_$*) $(PYR_SRCS) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
 	  $(addprefix $(CURDIR)/,$(PYR_CPP))
 
 test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))
@@ -39,6 +41,7 @@ test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))
 	for name in $(PYR_BUILDS); do \
 	  echo "test-pyr: $$name started"; \
 	  if timeout 600 $(PYR_DIR)/$$name/Vtb_pyr +SEED=$(PYR_SEED) +verilator+rand+reset+2 \
+	      $(if $(PYR_CASES),+CASES=$(PYR_CASES)) \
 	      +verilator+seed+$(PYR_SEED) 2>&1 | tee $(PYR_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PYR_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(PYR_DIR)/$$name.log; then \

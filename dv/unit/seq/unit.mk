@@ -29,7 +29,7 @@ $(SEQ_DIR)/%/Vtb_seq: $(SEQ_SRCS) dv/unit/seq/unit.mk rtl/rtm_defs.vh
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_seq -Mdir $(SEQ_DIR)/$* -o Vtb_seq +incdir+rtl \
-	  $(SEQ_PARAMS_$*) -CFLAGS -O1 $(SEQ_SRCS)
+	  $(SEQ_PARAMS_$*) -CFLAGS -O0 $(SEQ_SRCS)
 
 test-seq: $(addprefix $(SEQ_DIR)/,$(addsuffix /Vtb_seq,$(SEQ_BUILDS)))
 	@pass=0; fail=0; \

@@ -22,7 +22,7 @@ $(SPAD_DIR)/%/Vtb_spad: $(SPAD_SRCS) dv/unit/spad/unit.mk rtl/rtm_defs.vh rtl/sp
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_spad -Mdir $(SPAD_DIR)/$* -o Vtb_spad +incdir+rtl \
-	  $(SPAD_PARAMS_$*) -CFLAGS -O1 $(SPAD_SRCS)
+	  $(SPAD_PARAMS_$*) -CFLAGS -O0 $(SPAD_SRCS)
 
 # Run each build and pass only on its own clean summary line
 test-spad: $(addprefix $(SPAD_DIR)/,$(addsuffix /Vtb_spad,$(SPAD_BUILDS)))

@@ -57,8 +57,9 @@ status of planned means that the test is not yet in the repository.
        pass.
      - ``test-seq`` (deadline scenarios), ``test-top`` ``four_levels`` (budget
        sweep at 128 x 96 checking job cycles against budget plus one level-1
-       pass and the written flow against the model)
-     - passing on the build without the scratchpad, full-size point not run
+       pass and the written flow against the model), ``stripe_deadline``,
+       ``target-deadline`` (one full-size point)
+     - passing
    * - R4
      - A PYR pass that was skipped or cut short left the next queued job
        reading a pyramid that was never built, with no flag.
@@ -77,9 +78,11 @@ status of planned means that the test is not yet in the repository.
      - A striped level writes G in a GRAD pass that is not counted and runs P
        SOLVE passes, the first from du = 0. Early stop is tested only after a
        pass that iterated.
-     - ``test-top`` (striped build against the unstriped result, bit for bit,
-       with caps and early stop)
-     - planned, stripes not built
+     - ``test-seq`` (stripe plan, caps, early stop), ``test-iter`` (stripe
+       core columns against the unstriped model), ``test-top`` on the striped
+       build: ``stripe_levels``, ``stripe_early_stop``, ``stripe_vs_unstriped``
+       (flow and confidence against an unstriped model run, byte for byte)
+     - passing
    * - R6
      - After a reset of the block alone with reads in flight, late R beats
        and B responses arrived, underflowed counters or entered FIFOs as data.
@@ -117,8 +120,9 @@ status of planned means that the test is not yet in the repository.
      - Low
      - The traffic target applies to builds with the scratchpad. The figure
        without it is reported.
-     - ``target-default`` (traffic counters)
-     - no-scratchpad figure measured, scratchpad not built
+     - ``target-default`` (traffic counters), ``test-top`` ``spad_regions``
+       (default and no-scratchpad builds)
+     - measured, see the README
    * - R10
      - The gradient delay buffer was listed at 973 words while the stage lag
        at a pipeline depth of 16 is 977, so every stage would read another
@@ -136,10 +140,10 @@ status of planned means that the test is not yet in the repository.
      - N(P) is the larger of the nominal length and the last measured length
        of the same kind at the same level, and the interface states the
        memory rate the bound assumes.
-     - ``test-top`` ``four_levels`` (required memory model), plus one run with
-       slower memory reported as characterization
-     - sweep passing on the build without the scratchpad, slower-memory run not
-       done
+     - ``test-top`` ``four_levels`` (required memory model),
+       ``target-deadline-slow`` (400 cycles of latency and 50% stalls,
+       reported as characterization)
+     - sweep passing, slower-memory run within its budget
    * - R12
      - The previous-pyramid record held only a base. A job at the same base
        with more levels or another size used levels that were never built.
@@ -171,5 +175,7 @@ status of planned means that the test is not yet in the repository.
      - Medium
      - The second du plane of a striped level always lives in the work buffer
        in external memory.
-     - ``test-top`` (striped build with the scratchpad)
-     - planned, stripes and scratchpad not built
+     - ``test-top`` ``stripe_spad`` (striped build with the scratchpad),
+       ``target-stripe-spad`` (full size, level 3 striped, no AXI request to
+       the level 3 and 4 G or du planes)
+     - passing

@@ -17,7 +17,8 @@ Tests
      - What it runs
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default, no-scratchpad, no-post,
-       no-three-frame and layout builds
+       no-three-frame, layout (``SPAD_KIB=32``) and striped (8 stages,
+       ``CHAIN_W=40``) builds
    * - ``elab``
      - Yosys ``read_slang`` on the same builds, failing on latches,
        combinational loops, undriven and multiply driven nets
@@ -27,13 +28,15 @@ Tests
    * - ``check-regs``
      - the C register header against the shared definitions
    * - ``test-<unit>``
-     - one testbench for each of csr, seq, dma, pyr, warp, grad, iter and
-       post (prop is tested with post), constrained random on fixed seeds,
-       with backpressure and assertions on
+     - one testbench for each of csr, seq, dma, spad, pyr, warp, grad, iter
+       and post (prop is tested with post), constrained random on fixed
+       seeds, with backpressure and assertions on. ``<UNIT>_BUILDS`` picks
+       build variants and ``<UNIT>_CASES=a,b`` runs the named cases only
    * - ``test-top``
      - the class-based top-level testbench: one simulation a test, the
        scoreboard comparing every AXI write and every completion field with
-       the model through DPI-C
+       the model through DPI-C, on the default, no-three-frame,
+       no-scratchpad, no-post and striped builds (below)
    * - ``coefficients``, ``accuracy``
      - the default coefficients against their derivation, and the
        fixed-point model against the double model on 256 x 192 sequences
@@ -47,6 +50,43 @@ Every simulation starts from random state (``+verilator+rand+reset+2`` with
 a line ``N passed, N failed``. A top-level test that fails for a listed known
 issue is named in ``TOP_KNOWN_FAIL`` of the Makefile and in the README. It
 still runs and is reported, but it does not fail the target.
+
+Top-level tests
+---------------
+
+The directed tests cover the register map, the queues, descriptor
+validation, sequence starts and the pyramid record, settings rewritten
+between pushes, aborts, AXI errors, stray responses and resets in mid-pass,
+the deadline sweep and early stop. The corner cases of the requirements each
+have a test of their own: zero-gradient regions (``zero_gradient``), flow
+pointing off the image with the clamp count (``flow_off_image``), the
+240 x 135 level (``level_135_rows``), and early stop on the first pass, abort
+and reset mid-pass in three-frame mode (``tri_*``). The striped build runs
+two to four levels with narrow last stripes, caps of zero, early stop, a
+deadline at a striped level, abort and reset in the middle of a stripe, and
+compares its flow with an unstriped model run byte for byte
+(``stripe_vs_unstriped``). ``spad_regions`` checks that the default build
+never touches the work-buffer planes of levels 3 and 4 over AXI, and that the
+completion record counts AXI bytes only.
+
+The random runs (``random_<seed>`` on the default build and
+``random_small_<seed>`` on the others) draw jobs from ``rtm_job_random``:
+picture size from 7 x 7 to 190 x 142, one to four levels, two- or
+three-frame mode, caps, threshold, budget, coefficients, flags, buffer bases
+and strides, and a share of invalid descriptors. Around the jobs they draw
+memory latency, stalls and read interleave, fill and overflow the queue, read
+status while jobs run, and inject aborts, AXI errors on a random channel,
+stray responses and resets at random cycles. ``RANDOM_SEEDS`` and
+``RANDOM_OTHER_SEEDS`` set the seeds. Every job with a budget is checked
+against the deadline rule, recomputed in the testbench from the record and
+the nominal lengths. ``make coverage-random`` builds the testbench with the
+cover points of the test plan (pass kind by level, outcome, error by channel,
+deadline refusal by pass kind, queue full, early stop by level) and lists the
+bins hit.
+
+The full-size runs stay outside ``make ci``: ``target-default``,
+``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and
+``target-stripe-spad``. Their figures are in the README.
 
 Formal proofs
 -------------
@@ -76,7 +116,12 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        ``stray``
      - RREADY and BREADY high out of reset, burst limits, no W before its
        AW, stray responses kept out of FIFOs and counters
-     - bounded, 14 steps, at reduced FIFO depths and limits
+     - bounded, 14 steps, at reduced FIFO depths and limits, with the
+       scratchpad port tied off
+   * - ``spad:prove``, ``spad:cover``
+     - a bank arbiter grants one requester at a time and every requester
+       within 10 cycles, and the longest wait is reached
+     - unbounded (PDR), cover at 16 steps
 
 Mutants
 -------
@@ -130,17 +175,20 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   table and fail the lint checks of the unit build. Generated tables have
   since been left out of the draw.
 - M26 (post) lost its line when post began to write G alone.
-- M10 and M35 (sequencer), M11 (solver chain) and M30 (gradient) moved, and
-  their old text now stands on several lines of the same file, so the runner
-  cannot tell which line is theirs. The draw now takes only lines whose text
-  is unique in their file.
+- M33 (warp sampler) and M46 (scratchpad bank) make the loop of a procedural
+  block endless. Yosys elaboration stops at its unroll limit, so neither
+  mutant builds for synthesis, and a Verilator simulation of either hangs at
+  time zero before the cycle watchdog can act.
 
-M21 is waived, because its register is reloaded at every pass start before
-use. M41 raises the saturation bound of the solver stage from greater-than to
+The rows M10, M11, M30 and M35 hold texts that stand on several lines of
+their file. Their lines moved when the solver, the gradient unit and the
+sequencer were extended, and the sequencer's record logic moved to
+``rtm_seq_report.v`` with M34 and M35. Their new line numbers were set by
+hand from the edits that moved them. The draw now takes only lines whose
+text is unique in their file.
+
+M11 and M21 are waived, because their registers are reloaded at every pass
+start before use. M41 raises the saturation bound of the solver stage from greater-than to
 greater-or-equal, which gives the same value at the bound, and eqy proves it
-equivalent at ``LINE_W=8``. M33 makes the loop of the warp sampler's delay
-pipeline endless. A simulation of it hangs at time zero, before the cycle
-watchdog can act, so its row names ``elab``: the Yosys elaboration check stops
-on the mutated loop with ``unroll limit of 4000 exhausted``. The mutants that
-are not killed, proved or waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of
+equivalent at ``LINE_W=8``. The mutants that are not killed, proved or waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of
 the Makefile and in the README known issues.

@@ -12,7 +12,16 @@ foreach lef $::env(RTM_LEFS) {
 foreach lib [concat $::env(RTM_STD_LIBS) $::env(RTM_MACRO_LIBS)] {
   read_liberty $lib
 }
-read_verilog $out_dir/$top.v
+# Read the netlist of every kept module and link the hierarchy
+proc read_list {path} {
+  set file [open $path r]
+  set names [split [string trim [read $file]] "\n"]
+  close $file
+  return $names
+}
+foreach module [read_list $out_dir/modules.txt] {
+  read_verilog $out_dir/modules/$module.v
+}
 link_design $top
 read_sdc $::env(RTM_SDC)
 set_dont_use [get_lib_cells $::env(RTM_DONT_USE)]
@@ -28,18 +37,40 @@ puts "sta: $unit worst setup slack as synthesized [format %.1f [worst_slack -max
 remove_buffers
 repair_design -pre_placement
 
-# Group the paths by their ends
+# Group the paths by the unit that holds their end, or by their kind in a flat unit
+set unit_of [dict create]
+foreach line [read_list $out_dir/instances.txt] {
+  if {$line ne ""} {
+    lassign $line instance module
+    dict set unit_of [string map {\\ ""} $instance] [regsub {^rtm_} $module ""]
+  }
+}
 set registers [all_registers]
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-group_path -name reg_to_reg -from $registers -to $registers
-group_path -name in_to_reg -from $inputs -to $registers
-group_path -name reg_to_out -from $registers -to [all_outputs]
-group_path -name in_to_out -from $inputs -to [all_outputs]
+if {[dict size $unit_of] > 0} {
+  set ends [dict create]
+  foreach register $registers {
+    set name [string map {\\ ""} [get_full_name $register]]
+    set instance [lindex [split $name "/"] 0]
+    set group [expr {[dict exists $unit_of $instance] ? [dict get $unit_of $instance] : "top"}]
+    dict lappend ends $group $register
+  }
+  dict for {group members} $ends {
+    group_path -name $group -to $members
+  }
+  group_path -name outputs -to [all_outputs]
+  puts "sta: $unit paths grouped by unit: [lsort [dict keys $ends]] outputs"
+} else {
+  group_path -name reg_to_reg -from $registers -to $registers
+  group_path -name in_to_reg -from $inputs -to $registers
+  group_path -name reg_to_out -from $registers -to [all_outputs]
+  group_path -name in_to_out -from $inputs -to [all_outputs]
+}
 
 puts "sta: $unit checking constraints"
 report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout cap slew input_pins} -digits 1 > $out_dir/setup_paths.txt
-report_checks -path_delay min -group_path_count 5 -digits 1 > $out_dir/hold_paths.txt
+report_checks -path_delay min -group_path_count 1 -endpoint_path_count 1 -digits 1 > $out_dir/hold_paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
 
 set wns [worst_slack -max]

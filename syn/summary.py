@@ -4,9 +4,11 @@
 import json
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
+FLOP_PREFIXES = ("DFF", "DHL", "DLL", "SDF")
 PATH_LIMIT = 20
 
 
@@ -15,21 +17,54 @@ def strip_flop(name):
     return re.sub(r"\$_[A-Z0-9_]+_$", "", name)
 
 
-def read_stat(path):
+def load_stat(path):
     # Skip the messages Yosys logs while it reads the compressed libraries
     text = path.read_text()
     start = text.find("\n{")
-    design = json.loads(text[start + 1 :] if start >= 0 else text)["design"]
-    cells = design.get("num_cells_by_type", {})
+    return json.loads(text[start + 1 :] if start >= 0 else text)
+
+
+def expand(modules, name, memo):
+    """Count the cells of a module with those of its submodules, and its area."""
+    if name in memo:
+        return memo[name]
+    module = modules[name]
+    cells = Counter()
+    area = module.get("area", 0.0)
+    for cell_type, count in module.get("num_cells_by_type", {}).items():
+        key = "\\" + cell_type
+        if key in modules:
+            sub_cells, sub_area = expand(modules, key, memo)
+            for sub_type, sub_count in sub_cells.items():
+                cells[sub_type] += count * sub_count
+            area += count * sub_area
+        else:
+            cells[cell_type] += count
+    memo[name] = (cells, area)
+    return memo[name]
+
+
+def cell_figures(cells, area):
     macros = {k: v for k, v in cells.items() if k.startswith(MACRO_PREFIXES)}
-    flops = sum(v for k, v in cells.items() if k.startswith(("DFF", "DHL", "DLL", "SDF")))
+    flops = sum(v for k, v in cells.items() if k.startswith(FLOP_PREFIXES))
+    total = sum(cells.values())
     return {
-        "cells": design["num_cells"],
-        "std_cells": design["num_cells"] - sum(macros.values()),
+        "cells": total,
+        "std_cells": total - sum(macros.values()),
         "flops": flops,
         "macros": macros,
-        "area": design.get("area", 0.0),
+        "area": area,
     }
+
+
+def read_stat(path, top):
+    stat = load_stat(path)
+    modules = stat["modules"]
+    memo = {}
+    key = "\\" + top
+    if key not in modules:
+        raise ValueError(f"{path} has no module {top}")
+    return cell_figures(*expand(modules, key, memo)), modules, memo
 
 
 def read_timing(path):
@@ -74,6 +109,60 @@ def read_paths(path):
     return paths
 
 
+def read_instances(path):
+    """Read the instances of kept modules in the top, one 'instance module' a line."""
+    if not path.exists():
+        return []
+    return [tuple(line.split()) for line in path.read_text().splitlines() if line.strip()]
+
+
+def unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_paths):
+    """Tabulate the cells and the worst slack of each kept instance of the top."""
+
+    def worst(group_paths, group):
+        slacks = [p["slack"] for p in group_paths if p["group"] == group]
+        return f"{min(slacks):.1f}" if slacks else "none"
+
+    def macro_text(macros):
+        return ", ".join(f"{v} {k}" for k, v in sorted(macros.items())) or "none"
+
+    table = [
+        f"Cells and worst slack of each unit of {top} ({unit})",
+        "",
+        "| Unit | Module | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |",
+        "|---|---|---|---|---|---|---|",
+    ]
+    groups = {}
+    for instance, module in instances:
+        groups.setdefault(module, []).append(instance)
+    for module, names in groups.items():
+        figures = cell_figures(*expand(modules, "\\" + module, memo))
+        count = len(names)
+        label = names[0] if count == 1 else f"{count} instances"
+        group = module.removeprefix("rtm_")
+        table.append(
+            f"| {label} | {module} | {count * figures['std_cells']:,} | {count * figures['flops']:,} | "
+            f"{macro_text({k: count * v for k, v in figures['macros'].items()})} | "
+            f"{worst(paths, group)} | {worst(hold_paths, group)} |"
+        )
+    own = modules["\\" + top]
+    own_cells = Counter(
+        {k: v for k, v in own.get("num_cells_by_type", {}).items() if "\\" + k not in modules}
+    )
+    own_figures = cell_figures(own_cells, own.get("area", 0.0))
+    table.append(
+        f"| glue and ports | {top} | {own_figures['std_cells']:,} | {own_figures['flops']:,} | "
+        f"{macro_text(own_figures['macros'])} | {worst(paths, 'top')} / outputs {worst(paths, 'outputs')} | "
+        f"{worst(hold_paths, 'top')} / outputs {worst(hold_paths, 'outputs')} |"
+    )
+    table.append(
+        f"| total | {top} | {stat['std_cells']:,} | {stat['flops']:,} | {macro_text(stat['macros'])} | "
+        f"{timing['worst_setup_slack_ps']:.1f} | {timing['worst_hold_slack_ps']:.1f} |"
+    )
+    table.append("")
+    return table
+
+
 def main():
     if len(sys.argv) < 3:
         print("usage: summary.py SYNTH_DIR UNIT...")
@@ -82,6 +171,7 @@ def main():
     units = sys.argv[2:]
     passed = failed = 0
     lines = []
+    tables = []
     all_paths = []
 
     for unit in units:
@@ -98,11 +188,15 @@ def main():
                 raise ValueError(f"{unit_dir / 'check.txt'} has no result line")
             if int(problems.group(1)) > 0:
                 raise ValueError(f"the netlist check found {problems.group(1)} problems, see check.txt")
-            stat = read_stat(unit_dir / "stat.json")
+            settings = (unit_dir / "settings.txt").read_text().splitlines()
+            top = settings[0].split()[1]
+            stat, modules, memo = read_stat(unit_dir / "stat.json", top)
+            instances = read_instances(unit_dir / "instances.txt")
             timing = read_timing(unit_dir / "timing.txt")
             paths = read_paths(unit_dir / "setup_paths.txt")
             if not paths:
                 raise ValueError(f"{unit_dir / 'setup_paths.txt'} holds no path")
+            hold_paths = read_paths(unit_dir / "hold_paths.txt") if instances else []
         except (OSError, ValueError, KeyError) as err:
             print(f"summary: {unit} FAILED: {err}")
             lines.append(f"{unit:6s} FAILED: {err}")
@@ -121,7 +215,6 @@ def main():
             f"macros {sum(stat['macros'].values()):>5d}  area {stat['area']:>11.1f} um2  "
             f"setup {wns:>8.1f} ps ({verdict})  hold {timing['worst_hold_slack_ps']:>7.1f} ps"
         )
-        settings = (unit_dir / "settings.txt").read_text().splitlines()
         lines.append("       " + ", ".join(settings[1:]))
         lines.append(f"       macros: {macros}")
         lines.append(
@@ -133,6 +226,15 @@ def main():
                 f"       worst register path: {reg[0]['start']} -> {reg[0]['end']} "
                 f"(depth {reg[0]['depth']}, {reg[0]['slack']:.1f} ps)"
             )
+        if instances:
+            tables.extend(unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_paths))
+            lines.append("       worst path of each group:")
+            for group in sorted({p["group"] for p in paths}):
+                p = min((q for q in paths if q["group"] == group), key=lambda q: q["slack"])
+                lines.append(
+                    f"       {group:10s} {p['slack']:>8.1f} ps, depth {p['depth']:>3d}: "
+                    f"{p['start']} -> {p['end']}"
+                )
         for p in paths:
             all_paths.append((unit, p))
         if met:
@@ -151,6 +253,7 @@ def main():
                 f"{p['start']} -> {p['end']}"
             )
     report.append("")
+    report.extend(tables)
     report.append(f"{passed} passed, {failed} failed")
     out = synth_dir / ("summary-" + "-".join(units) + ".txt" if len(units) < 4 else "summary.txt")
     out.write_text("\n".join(report) + "\n")

@@ -14,6 +14,12 @@ SYNTH_PARAMS ?= STAGES=32 LINE_W=960 CHAIN_W=960 SPAD_EN=1 POST_EN=1 TRI_EN=1
 SYNTH_UNITS ?= csr seq dma pyr warp grad iter prop post
 SYNTH_PERIOD := 1667
 
+# Modules kept as their own netlist, each mapped once per parameter set
+SYNTH_KEEP ?= rtm_csr rtm_seq rtm_dma rtm_pyr rtm_warp rtm_grad rtm_iter rtm_iter_stage \
+  rtm_prop rtm_post rtm_spad
+SYNTH_JOBS ?= 3
+SYNTH_CACHE ?= $(SYNTH_DIR)/cache
+
 # ABC script: speed is the layout flow script, fast the shorter built-in one
 SYNTH_ABC ?= speed
 
@@ -47,30 +53,42 @@ SYNTH_ENV = TMPDIR=/tmp \
   RTM_TIELO="TIELOx1_ASAP7_75t_R L" \
   RTM_SDC=syn/constraints.sdc
 
-# Synthesize and time one top, $(1) is the module and $(2) the unit name
+# Synthesize and time one top, $(1) is the module and $(2) the unit name.
+# The coarse steps run on the whole design, then every kept module is mapped
+# on its own, SYNTH_JOBS at a time, and the netlists are linked again.
 define synth_one
 	@echo "synth: $(1) into $(SYNTH_DIR)/$(2)"
-	@mkdir -p $(SYNTH_DIR)/$(2)
 	@rm -rf $(SYNTH_DIR)/$(2)
-	@mkdir -p $(SYNTH_DIR)/$(2)
+	@mkdir -p $(SYNTH_DIR)/$(2)/modules
 	@if [ "$(1)" = rtm_top ]; then \
 	  echo "-f rtl/rtm.f" > $(SYNTH_DIR)/$(2)/files.f; \
 	else \
 	  grep -v -e '^-f' -e 'rtm_top.v' rtl/rtm.f > $(SYNTH_DIR)/$(2)/files.f; \
 	  echo "-f rtl/$(2)/files.f" >> $(SYNTH_DIR)/$(2)/files.f; \
 	fi
+	@echo "synth: elaborating $(1) and running the coarse steps"
 	@$(SYNTH_ENV) RTM_TOP=$(1) RTM_FLIST=$(SYNTH_DIR)/$(2)/files.f RTM_OUT=$(SYNTH_DIR)/$(2) \
-	  RTM_PARAMS="$(SYNTH_PARAMS)" \
-	  yosys -q -l $(SYNTH_DIR)/$(2)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
-	  { echo "synth: $(1) synthesis FAILED, see $(SYNTH_DIR)/$(2)/yosys.log"; \
+	  RTM_PARAMS="$(SYNTH_PARAMS)" RTM_KEEP="$(SYNTH_KEEP)" PYTHON=$(PYTHON) \
+	  yosys -q -l $(SYNTH_DIR)/$(2)/yosys.log -c syn/synth_elab.tcl > /dev/null 2>&1 || \
+	  { echo "synth: $(1) elaboration FAILED, see $(SYNTH_DIR)/$(2)/yosys.log"; \
 	    grep -i -m 5 -e error $(SYNTH_DIR)/$(2)/yosys.log || true; }
+	@if [ -f $(SYNTH_DIR)/$(2)/coarse.il ]; then \
+	  echo "synth: mapping $$(wc -l < $(SYNTH_DIR)/$(2)/modules.txt) modules, $(SYNTH_JOBS) at a time"; \
+	  $(SYNTH_ENV) PYTHON=$(PYTHON) xargs -P $(SYNTH_JOBS) -I {} \
+	    syn/map_module.sh $(SYNTH_DIR)/$(2) {} $(SYNTH_CACHE) \
+	    < $(SYNTH_DIR)/$(2)/map_order.txt || true; \
+	  $(SYNTH_ENV) RTM_TOP=$(1) RTM_OUT=$(SYNTH_DIR)/$(2) \
+	    yosys -q -l $(SYNTH_DIR)/$(2)/link.log -c syn/synth_link.tcl > /dev/null 2>&1 || \
+	    { echo "synth: $(1) linking FAILED, see $(SYNTH_DIR)/$(2)/link.log"; \
+	      grep -i -m 5 -e error $(SYNTH_DIR)/$(2)/link.log || true; }; \
+	fi
 	$(call sta_one,$(1),$(2))
 endef
 
 # Time one synthesized top
 define sta_one
 	@rm -f $(SYNTH_DIR)/$(2)/timing.txt $(SYNTH_DIR)/$(2)/setup_paths.txt
-	@if [ -f $(SYNTH_DIR)/$(2)/$(1).v ] && [ -f $(SYNTH_DIR)/$(2)/stat.json ]; then \
+	@if [ -f $(SYNTH_DIR)/$(2)/stat.json ]; then \
 	  echo "synth: timing $(1)"; \
 	  $(SYNTH_ENV) RTM_TOP=$(1) RTM_UNIT=$(2) RTM_OUT=$(SYNTH_DIR)/$(2) \
 	    openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$(2)/sta.log 2>&1 || \

@@ -1,0 +1,19 @@
+# Read the module netlists back, check the hierarchy and count the cells
+
+source [file join [file dirname [info script]] synth_common.tcl]
+
+read_cell_libs
+foreach module [read_list $out_dir/modules.txt] {
+  read_verilog $out_dir/modules/$module.v
+}
+hierarchy -check -top $top
+
+# Report the cells of each module and of the whole hierarchy
+set stat_libs {}
+foreach lib [concat $std_libs $macro_libs] {
+  lappend stat_libs -liberty $lib
+}
+tee -o $out_dir/stat.txt stat -top $top {*}$stat_libs
+tee -o $out_dir/stat.json stat -json -top $top {*}$stat_libs
+tee -o $out_dir/check.txt check -mapped
+puts "synth: $top linked from [llength [read_list $out_dir/modules.txt]] module netlists"

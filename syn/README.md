@@ -31,20 +31,37 @@ Run the targets from the repository root with `make -f syn/syn.mk`, or with plai
 
 A unit is synthesized alone with, for example, `make -f syn/syn.mk synth SYNTH_TOP=rtm_iter`. Its parameters are taken from `SYNTH_PARAMS`, and a parameter the unit does not declare is ignored. The layout targets take `PNR_TOP=rtm_<unit>` the same way, and `PNR_CORES` sets the number of cores (all of them by default).
 
-The technology mapping uses the ABC script of the layout flow (`SYNTH_ABC=speed`). On `rtm_iter` at full size this takes more than half an hour, and `SYNTH_ABC=fast` selects the shorter built-in ABC script instead. The summary names the script used.
+The technology mapping uses the ABC script of the layout flow (`SYNTH_ABC=speed`), and `SYNTH_ABC=fast` selects the shorter built-in ABC script instead. The summary names the script used. Run the targets under `nice` on a shared machine.
+
+## Hierarchical synthesis
+
+A flat mapping of the whole design does not finish in reasonable time, because ABC would see all 32 solver stages at once. The design is therefore synthesized in three steps, and the hierarchy is kept at the modules listed in `SYNTH_KEEP` (every unit and `rtm_iter_stage` by default):
+
+1. `synth_elab.tcl` elaborates the top with slang, which builds one module per instance. `merge_modules.py` then merges the instances of one source module whose elaborated contents are equal, so every module and parameter set is left exactly once. The 32 solver stages become one `rtm_iter_stage`. A kept module that is elaborated with different parameters is numbered (`rtm_unit_0`, `rtm_unit_1`). Every other module is flattened into its kept parent, and the coarse steps and the memory check run on the whole design.
+2. `synth_map.tcl` maps each kept module on its own, with the other kept modules as black boxes, into `modules/<module>.v`. `SYNTH_JOBS` modules (3 by default) are mapped at a time, the largest first.
+3. `synth_link.tcl` reads the module netlists back, links the top, counts the cells of each module and of the whole hierarchy and checks the netlist.
+
+The timing run reads every module netlist, links the top and applies `constraints.sdc`, so the ports of the top carry the input and output delays, and the paths between units are timed through the unit boundaries like any other path. The unit ports themselves have no constraint. The cells of a kept module are counted once per instance.
+
+No logic is optimized across a kept boundary. A constant on a unit input or an unused unit output therefore keeps its logic, which the flat layout flow would remove, so the cell counts of the top are slightly high.
+
+Paths of a top with kept instances are grouped by the unit that holds their end point (`csr`, `iter` and so on), with `top` for the registers of the top itself and `outputs` for its output ports. A unit synthesized alone without kept instances keeps the groups by kind (`reg_to_reg`, `in_to_reg`, `reg_to_out`, `in_to_out`).
 
 The reports of each top are written to `$(BUILD)/synth/<unit>/`:
 
 | File | Contents |
 |---|---|
-| `stat.txt`, `stat.json` | Cells by type, macros and area |
+| `settings.txt` | Top, parameters, ABC script and kept modules |
+| `modules.txt`, `instances.txt` | Kept modules, and the kept instances of the top with their module |
 | `memories.txt` | Arrays left to Yosys, all of 4,096 bits or less |
+| `modules/<module>.v`, `modules/<module>.log` | The netlist and the mapping log of each kept module |
+| `stat.txt`, `stat.json` | Cells by type, macros and area of each module and of the whole hierarchy |
+| `check.txt` | Netlist check of the linked hierarchy |
 | `setup_paths.txt` | The 20 worst setup paths of each path group, in full |
-| `hold_paths.txt`, `drv.txt` | Worst hold paths and slew, capacitance and fanout violations |
+| `hold_paths.txt`, `drv.txt` | The worst hold path of each path group, and slew, capacitance and fanout violations |
 | `timing.txt` | Worst setup slack, total negative slack and worst hold slack |
-| `<top>.v` | The netlist |
 
-The summary lists, per unit, the standard cell and flop counts, the macros by type, the area, the worst setup and hold slack, and the 20 worst setup paths with start point, end point, path group and logic depth. Logic depth counts the cells between the launching and the capturing element. A unit counts as failed if its synthesis or timing could not run or if its setup slack is negative, and the summary ends with the passed and failed count.
+The summary lists, per unit, the standard cell and flop counts, the macros by type, the area, the worst setup and hold slack, the worst path of each group and the 20 worst setup paths with start point, end point, path group and logic depth. For a top with kept instances it adds a table of the cells, macros and worst setup and hold slack of each unit. Logic depth counts the cells between the launching and the capturing element. A unit counts as failed if its synthesis or timing could not run or if its setup slack is negative, and the summary ends with the passed and failed count.
 
 ## Timing constraints
 

@@ -8,8 +8,8 @@ cache_dir=$3
 python=${PYTHON:-python3}
 script_dir=$(dirname "$0")
 
-key=$("$python" "$script_dir/module_key.py" "$out_dir/coarse.il" "$module" \
-  "$script_dir/synth_map.tcl" "$script_dir/synth_common.tcl")
+key=$("$python" "$script_dir/module_key.py" "$out_dir/keys.txt" "$module" \
+  "$script_dir/synth_elab.tcl" "$script_dir/synth_map.tcl" "$script_dir/synth_common.tcl")
 mkdir -p "$cache_dir"
 if [ -f "$cache_dir/$key.v" ]; then
   cp "$cache_dir/$key.v" "$out_dir/modules/$module.v"

@@ -2,6 +2,7 @@
 """Merge the modules that slang elaborates once per instance into one module per parameter set."""
 
 import argparse
+import hashlib
 import re
 import sys
 from collections import defaultdict
@@ -9,7 +10,14 @@ from pathlib import Path
 
 MODULE_RE = re.compile(r"^((?:attribute [^\n]*\n)*)module (\S+)\n(.*?)^end\n", re.M | re.S)
 CELL_RE = re.compile(r"^(\s*cell )(\S+)( \S+)$", re.M)
+PORT_RE = re.compile(r"^(\s*wire .*\b(?:input|output|inout)) [0-9]+ ", re.M)
+SOURCE_RE = re.compile(r"([\w./-]+\.s?vh?):[0-9]")
 NUMBER_RE = re.compile(r"(\$(?:[A-Za-z_][\w.:]*\$)?)([0-9]+)")
+
+
+def digest_file(path):
+    path = Path(path)
+    return hashlib.sha256(path.read_bytes()).hexdigest() if path.is_file() else "missing"
 
 
 def base_name(name):
@@ -38,6 +46,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--keep", default="", help="modules whose hierarchy is kept")
     parser.add_argument("--list", required=True, help="file that receives the kept module names")
+    parser.add_argument("--keys", required=True, help="file that receives a content key of each kept module")
     args = parser.parse_args()
     keep = set(args.keep.split())
 
@@ -75,6 +84,26 @@ def main():
     for name in order:
         if name not in state:
             visit(name)
+
+    # Key each module by its sources and its contents, in an order-free form, as the
+    # order of generated cells changes with the rest of the design
+    headers = sorted(Path("rtl").rglob("*.vh")) if Path("rtl").is_dir() else []
+    header_text = "".join(f"{path}:{digest_file(path)}\n" for path in headers)
+    keys = {}
+    sources = {}
+    for name in visited:
+        attributes, body = modules[name]
+        files = set(SOURCE_RE.findall(attributes + body))
+        for child in children[name]:
+            files |= sources[child]
+        sources[name] = files
+        text = CELL_RE.sub(lambda m: m.group(1) + keys.get(m.group(2), m.group(2)) + m.group(3), body)
+        text = PORT_RE.sub(r"\1 ", NUMBER_RE.sub(r"\1#", text))
+        digest = hashlib.sha256("\n".join(sorted(text.splitlines())).encode())
+        digest.update(header_text.encode())
+        for path in sorted(files):
+            digest.update(f"{path}:{digest_file(path)}\n".encode())
+        keys[name] = digest.hexdigest()[:32]
 
     # Merge modules of one source module with equal contents
     names = {}
@@ -120,6 +149,13 @@ def main():
         if base in keep:
             print(f"merge: kept {base} in {len(entries)} variant(s)")
     Path(args.list).write_text("\n".join([args.top] + sorted(kept)) + "\n")
+    top_key = keys["\\" + args.top]
+    key_lines = [f"{args.top} {top_key}"]
+    for name, new_name in final.items():
+        plain = new_name.lstrip("\\")
+        if plain in kept:
+            key_lines.append(f"{plain} {keys[name]}")
+    Path(args.keys).write_text("\n".join(sorted(key_lines)) + "\n")
     return 0
 
 

@@ -37,7 +37,7 @@ hierarchy -check -top $top
 write_rtlil $out_dir/elab.il
 set script_dir [file dirname [info script]]
 puts [exec [env_or PYTHON python3] $script_dir/merge_modules.py $out_dir/elab.il $out_dir/merged.il \
-  --top $top --keep $keep_names --list $out_dir/modules.txt]
+  --top $top --keep $keep_names --list $out_dir/modules.txt --keys $out_dir/keys.txt]
 design -reset
 read_rtlil $out_dir/merged.il
 file delete $out_dir/elab.il $out_dir/merged.il

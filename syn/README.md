@@ -39,6 +39,7 @@ A flat mapping of the whole design does not finish in reasonable time, because A
 
 1. `synth_elab.tcl` elaborates the top with slang, which builds one module per instance. `merge_modules.py` then merges the instances of one source module whose elaborated contents are equal, so every module and parameter set is left exactly once. The 32 solver stages become one `rtm_iter_stage`. A kept module that is elaborated with different parameters is numbered (`rtm_unit_0`, `rtm_unit_1`). Every other module is flattened into its kept parent, and the coarse steps and the memory check run on the whole design.
 2. `synth_map.tcl` maps each kept module on its own, with the other kept modules as black boxes, into `modules/<module>.v`. `SYNTH_JOBS` modules (3 by default) are mapped at a time, the largest first.
+   A module whose sources, elaborated contents, scripts and settings are unchanged since an earlier run is not mapped again. Its netlist is taken from `SYNTH_CACHE` (`$(BUILD)/synth/cache` by default), and the run says so. Delete that folder to map every module again.
 3. `synth_link.tcl` reads the module netlists back, links the top, counts the cells of each module and of the whole hierarchy and checks the netlist.
 
 The timing run reads every module netlist, links the top and applies `constraints.sdc`, so the ports of the top carry the input and output delays, and the paths between units are timed through the unit boundaries like any other path. The unit ports themselves have no constraint. The cells of a kept module are counted once per instance.

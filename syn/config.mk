@@ -26,8 +26,8 @@ export VERILOG_FILES = $(addprefix $(RTM_ROOT)/,$(RTM_SOURCES) \
 export VERILOG_INCLUDE_DIRS = $(RTM_ROOT)/rtl
 export SDC_FILE = $(RTM_ROOT)/syn/constraints.sdc
 
-# Layout size: 8 stages and 240-pixel lines in every unit
-export VERILOG_TOP_PARAMS = STAGES 8 LINE_W 240 CHAIN_W 240 SPAD_EN 1 POST_EN 1 TRI_EN 1
+# Layout size: 8 stages, 240-pixel lines in every unit and a 32 KiB scratchpad
+export VERILOG_TOP_PARAMS = STAGES 8 LINE_W 240 CHAIN_W 240 SPAD_EN 1 SPAD_KIB 32 POST_EN 1 TRI_EN 1
 
 # Map the RAM wrappers to the macros
 export VERILOG_DEFINES = -D RTM_ASAP7_MACROS
@@ -39,9 +39,10 @@ export ADDER_MAP_FILE :=
 
 # Macros the wrappers may choose, make pnr-macros counts them per unit.
 # At the layout size the design holds 110 fakeregfile_128x64 (warp 64,
-# iter 40, grad 4, post 2), 40 fakeregfile_64x64 (dma) and
-# 13 fakeregfile_32x46 (csr). The one-port macros are kept for the
-# scratchpad, which no unit instantiates yet.
+# iter 40, grad 4, post 2), 40 fakeregfile_64x64 (dma),
+# and 13 fakeregfile_32x46 (csr). The scratchpad holds 4 fakeram7_256x256,
+# one per bank, when it is built alone, because the top does not
+# instantiate it.
 RTM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

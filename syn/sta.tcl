@@ -19,10 +19,18 @@ proc read_list {path} {
   close $file
   return $names
 }
+# Take the modules buffered alone where they were, the others are buffered here
+set buffered 0
 foreach module [read_list $out_dir/modules.txt] {
-  read_verilog $out_dir/modules/$module.v
+  if {[file exists $out_dir/modules/$module.buffered.v]} {
+    read_verilog $out_dir/modules/$module.buffered.v
+    incr buffered
+  } else {
+    read_verilog $out_dir/modules/$module.v
+  }
 }
 link_design $top
+puts "sta: $unit linked, $buffered modules buffered alone"
 read_sdc $::env(RTM_SDC)
 set_dont_use [get_lib_cells $::env(RTM_DONT_USE)]
 
@@ -34,8 +42,12 @@ if {[llength $reset_ports] > 0} {
 
 # Rebuild the buffering as the layout flow would, without wires
 puts "sta: $unit worst setup slack as synthesized [format %.1f [worst_slack -max]] ps"
-remove_buffers
+if {$buffered == 0} {
+  remove_buffers
+}
+set start [clock seconds]
 repair_design -pre_placement
+puts "sta: $unit buffered in [expr {[clock seconds] - $start}] s"
 
 # Group the paths by the unit that holds their end, or by their kind in a flat unit
 set unit_of [dict create]

@@ -10,8 +10,8 @@ SYNTH_DIR := $(BUILD)/synth
 
 # Default build at full size, or one unit with SYNTH_TOP=rtm_<unit>
 SYNTH_TOP ?= rtm_top
-SYNTH_PARAMS ?= STAGES=32 LINE_W=960 CHAIN_W=960 SPAD_EN=1 POST_EN=1 TRI_EN=1
-SYNTH_UNITS ?= csr seq dma pyr warp grad iter prop post
+SYNTH_PARAMS ?= STAGES=32 LINE_W=960 CHAIN_W=960 SPAD_EN=1 SPAD_KIB=512 POST_EN=1 TRI_EN=1
+SYNTH_UNITS ?= csr seq dma pyr warp grad iter prop post spad
 SYNTH_PERIOD := 1667
 
 # Modules kept as their own netlist, each mapped once per parameter set
@@ -88,6 +88,15 @@ endef
 # Time one synthesized top
 define sta_one
 	@rm -f $(SYNTH_DIR)/$(2)/timing.txt $(SYNTH_DIR)/$(2)/setup_paths.txt
+	@if [ -f $(SYNTH_DIR)/$(2)/stat.json ] && [ -f $(SYNTH_DIR)/$(2)/leaves.txt ]; then \
+	  echo "synth: buffering $$(wc -l < $(SYNTH_DIR)/$(2)/leaves.txt) modules alone, $(SYNTH_JOBS) at a time"; \
+	  rm -f $(SYNTH_DIR)/$(2)/modules/*.buffered.v; \
+	  $(SYNTH_ENV) RTM_OUT=$(SYNTH_DIR)/$(2) xargs -P $(SYNTH_JOBS) -I {} sh -c \
+	    'RTM_MODULE={} openroad -no_init -no_splash -exit syn/sta_module.tcl > $(SYNTH_DIR)/$(2)/modules/{}.sta.log 2>&1 \
+	      && grep "^sta:" $(SYNTH_DIR)/$(2)/modules/{}.sta.log \
+	      || echo "synth: {} buffering FAILED, see $(SYNTH_DIR)/$(2)/modules/{}.sta.log"' \
+	    < $(SYNTH_DIR)/$(2)/leaves.txt || true; \
+	fi
 	@if [ -f $(SYNTH_DIR)/$(2)/stat.json ]; then \
 	  echo "synth: timing $(1)"; \
 	  $(SYNTH_ENV) RTM_TOP=$(1) RTM_UNIT=$(2) RTM_OUT=$(SYNTH_DIR)/$(2) \
@@ -143,7 +152,7 @@ synth-ram-check:
 	@$(RAM_CHECK_DIR)/obj/Vrtm_ram_map_tb +verilator+rand+reset+2 +verilator+seed+1
 
 # Count the macros of every unit at the layout sizes
-PNR_PARAMS ?= STAGES=8 LINE_W=240 CHAIN_W=240 SPAD_EN=1 POST_EN=1 TRI_EN=1
+PNR_PARAMS ?= STAGES=8 LINE_W=240 CHAIN_W=240 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1
 PNR_MACRO_DIR := $(BUILD)/pnr-macros
 
 pnr-macros: synth-tools

@@ -17,3 +17,22 @@ tee -o $out_dir/stat.txt stat -top $top {*}$stat_libs
 tee -o $out_dir/stat.json stat -json -top $top {*}$stat_libs
 tee -o $out_dir/check.txt check -mapped
 puts "synth: $top linked from [llength [read_list $out_dir/modules.txt]] module netlists"
+
+# List the modules without kept instances, which the timing run buffers one by one
+set kept [read_list $out_dir/modules.txt]
+set leaves [open $out_dir/leaves.txt w]
+foreach module $kept {
+  set parent 0
+  foreach child $kept {
+    if {$child ne $module} {
+      regexp {([0-9]+) objects} [tee -q -s result.string select -count $module/t:$child] -> count
+      if {$count > 0} {
+        set parent 1
+      }
+    }
+  }
+  if {!$parent} {
+    puts $leaves $module
+  }
+}
+close $leaves

@@ -56,6 +56,7 @@ The reports of each top are written to `$(BUILD)/synth/<unit>/`:
 | `modules.txt`, `instances.txt` | Kept modules, and the kept instances of the top with their module |
 | `memories.txt` | Arrays left to Yosys, all of 4,096 bits or less |
 | `modules/<module>.v`, `modules/<module>.log` | The netlist and the mapping log of each kept module |
+| `modules/<module>.buffered.v` | The netlist of a module without kept instances after buffering, used by the timing run only |
 | `stat.txt`, `stat.json` | Cells by type, macros and area of each module and of the whole hierarchy |
 | `check.txt` | Netlist check of the linked hierarchy |
 | `setup_paths.txt` | The 20 worst setup paths of each path group, in full |
@@ -68,7 +69,7 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 
 `constraints.sdc` holds the clock and the port delays used by both flows. Every port except `clk` has an input or output delay of a quarter of the period as its maximum. The minimum input delay is 50 ps, and the minimum output delay is -20 ps, which models a 20 ps hold requirement outside the block.
 
-Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, in memory only, and the cell counts and area in the summary are those before this buffering. The reset is left out of this estimate (a false path from `rst_n` in `syn/sta.tcl`), because it is buffered only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
+Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is left out of the timing (a false path from `rst_n` in `sta.tcl`), because its tree is built only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
 
 ## Layout configuration
 

@@ -40,9 +40,8 @@ export ADDER_MAP_FILE :=
 # Macros the wrappers may choose, make pnr-macros counts them per unit.
 # At the layout size the design holds 110 fakeregfile_128x64 (warp 64,
 # iter 40, grad 4, post 2), 40 fakeregfile_64x64 (dma),
-# and 13 fakeregfile_32x46 (csr). The scratchpad holds 4 fakeram7_256x256,
-# one per bank, when it is built alone, because the top does not
-# instantiate it.
+# 13 fakeregfile_32x46 (csr) and, with SPAD_KIB 32, 4 fakeram7_256x256
+# (spad, one per bank).
 RTM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -44,6 +44,8 @@ A flat mapping of the whole design does not finish in reasonable time, because A
 
 The timing run reads every module netlist, links the top and applies `constraints.sdc`, so the ports of the top carry the input and output delays, and the paths between units are timed through the unit boundaries like any other path. The unit ports themselves have no constraint. The cells of a kept module are counted once per instance.
 
+On a shared 8-core machine, with `SYNTH_JOBS=3` under `nice`, the default top took about 3 minutes to elaborate, 25 minutes to map (`rtm_pyr` alone about 22 minutes) and 25 minutes to time, of which the repair of the linked top took about 18 minutes. The timing run needs about 6 GB of memory at full size.
+
 No logic is optimized across a kept boundary. A constant on a unit input or an unused unit output therefore keeps its logic, which the flat layout flow would remove, so the cell counts of the top are slightly high.
 
 Paths of a top with kept instances are grouped by the unit that holds their end point (`csr`, `iter` and so on), with `top` for the registers of the top itself and `outputs` for its output ports. A unit synthesized alone without kept instances keeps the groups by kind (`reg_to_reg`, `in_to_reg`, `reg_to_out`, `in_to_out`).

@@ -80,6 +80,9 @@ help:
 	@echo "  test            every unit test and test-top"
 	@echo "  test-top        top-level tests, one simulation each: $(TOP_RUNS)"
 	@echo "  target-default  full-size default job, latency and traffic (not part of test)"
+	@echo "  target-three-frame, target-deadline, target-deadline-slow, target-stripe-spad"
+	@echo "                  the other full-size runs (not part of test)"
+	@echo "  coverage-random cover points of the random runs (COVER_SEEDS=\"1 2 3\")"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
 	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
 	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad)"
@@ -93,6 +96,7 @@ help:
 	@echo "  ci              every check above but the full-size runs and synthesis"
 	@echo "Unit tests found: $(UNIT_TESTS)"
 	@echo "Variables: BUILD=$(BUILD) VL_JOBS=$(VL_JOBS) TOP_SEED=$(TOP_SEED)"
+	@echo "  RANDOM_SEEDS=\"$(RANDOM_SEEDS)\" RANDOM_OTHER_SEEDS=\"$(RANDOM_OTHER_SEEDS)\" (random top-level runs)"
 
 # Report missing unit file lists before anything reads rtl/rtm.f
 check-rtl-lists:

@@ -11,12 +11,12 @@ manager port.
 ```
             APB4                                   AXI4 256-bit
              |                                          |
-        +---------+   descriptors   +---------+   +-----------+
-        | rtm_csr |---------------->| rtm_seq |-->|  rtm_dma  |  6 read, 4 write
-        |  queues |<----------------| passes  |   | 2D walkers|  channels
-        +---------+   completions   +---------+   +-----------+
-             |                           | pcfg       |    ^
-            irq                          v            v    |
+        +---------+   descriptors   +---------+   +-----------+    +----------+
+        | rtm_csr |---------------->| rtm_seq |-->|  rtm_dma  |<-->| rtm_spad |
+        |  queues |<----------------| passes, |   | 2D walkers|    | 512 KiB  |
+        +---------+   completions   | stripes |   +-----------+    | 4 banks  |
+             |                      +---------+     |    ^         +----------+
+            irq                          | pcfg     v    |
                     RD0 --> rtm_pyr --------------------+  |
                     RD0,RD1,RD2 --> rtm_warp --> rtm_grad   |
                     RD3 (coarse flow)  |  U        | G     |
@@ -41,6 +41,12 @@ manager port.
   1/(alpha^2 + Ix^2 + Iy^2) by seed table and one Newton step.
 - A chain of 32 Jacobi stages with a shared gradient delay buffer, border
   replication and an early-stop accumulator.
+- Column stripes for levels wider than the chain's line (`CHAIN_W`), with a
+  halo of one column a stage, two du planes in ping-pong and core columns
+  equal, bit for bit, to an unstriped solve.
+- A 512 KiB scratchpad of four interleaved single-port banks with round-robin
+  arbitration, which holds the gradients and flow of levels 3 and 4 so that
+  their passes move no AXI traffic.
 - 3x3 median, confidence plane and output packing.
 - Eight-entry descriptor and completion queues, sticky error status,
   interrupts, abort and drain.
@@ -59,8 +65,9 @@ datapath arithmetic (`doc/datapath.rst`), the microarchitecture
 |---|---|---|
 | `STAGES` | 32 | Jacobi stages in the chain |
 | `LINE_W` | 960 | level-1 line length of every unit |
-| `CHAIN_W` | 960 | line length of the chain |
-| `SPAD_EN` | 1 | scratchpad for levels 3 and 4 (not built yet, see known issues) |
+| `CHAIN_W` | 960 | line length of the chain, wider levels are solved in column stripes |
+| `SPAD_EN` | 1 | scratchpad for levels 3 and 4 |
+| `SPAD_KIB` | 512 | scratchpad size (32 in the layout build) |
 | `POST_EN` | 1 | median and confidence |
 | `TRI_EN` | 1 | three-frame mode |
 

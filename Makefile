@@ -57,7 +57,7 @@ TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh) $(w
 # Mutants
 MUTANT_TABLE := dv/mutants/table.csv
 # Units whose mutants run in CI, added as each unit's own tests pass
-MUTANT_UNITS ?= csr seq dma pyr warp grad iter prop post
+MUTANT_UNITS ?= csr seq dma spad pyr warp grad iter prop post
 MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of

@@ -73,8 +73,8 @@ datapath arithmetic (`doc/datapath.rst`), the microarchitecture
 
 ## Running the tests
 
-You need Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy,
-g++ and GNU make. The test command is:
+You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
+Python 3 with NumPy, g++ and GNU make. The test command is:
 
 ```
 make ci
@@ -99,35 +99,45 @@ stalls on every channel.
 |---|---|---|---|
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
-| Default two-frame job, job start to last write response | 6.0 M cycles | 4,986,622 cycles (met) | `make target-default` |
-| AXI traffic of the default job | 60 MB | 67,555,936 bytes (missed, no scratchpad yet) | `make target-default` |
-| Simulation speed of the default top-level build | | about 12,600 cycles a second (the default job in 397 s of wall time, on a shared 8-core machine) | `make target-default` |
+| Default two-frame job, job start to last write response | 6.0 M cycles | 4,932,944 cycles (met) | `make target-default` |
+| AXI traffic of the default job, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default` |
+| Default three-frame job | 6.0 M cycles, 60 MB | 4,933,251 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
+| Deadline bound at full size, job cut at level 2 | budget plus the longest level-1 pass (550,688 cycles) | 2,673,637 cycles with a budget of 2,785,568 (met) | `make target-deadline` |
+| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,645,678 cycles, within the budget | `make target-deadline-slow` |
+| Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,251,316 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
+| Simulation speed of the default top-level build | | 4,932,946 cycles in 543 s of CPU time (about 9,100 cycles a CPU-second, 1,010 s of wall time on a loaded 8-core machine) | `make target-default` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
 | DMA rate, no memory stalls (R, W) | 1 beat a clock | 1.000, 0.994 | `make test-dma` |
-| Mutants killed by their unit tests | every mutant killed, proved equivalent or waived (at most two) | 24 of 30 killed by the target of their row, M33 stopped by `make elab`, M41 proved equivalent by eqy at `LINE_W=8`, M24 listed as a known issue. M06, M12, M21 (waived) and M24 have not been run against the current tree. | `make mutants` |
-| Worst setup slack per unit, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | every unit timed has positive slack, table below | `make synth SYNTH_TOP=rtm_<unit>` |
+| DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
+| Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
+| Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 37 rows: 33 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M21 waived, M24 a known survivor | `make mutants` |
+| Cover points of the random runs | every bin of the test plan | 70 of 99 bins hit (seeds 1 and 3 on the build without the scratchpad) | `make coverage-random` |
+| `make ci` on a clean clone (`.ci/run`) | half an hour | 23 min 31 s of wall time on 8 cores, 163 CPU-minutes (mutants 71, formal 32, test-top 30), 18 of 18 targets passed | `.ci/run` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | SETUP_TOP | `make synth` |
 
-A full-size run of one default job takes about 7 minutes of wall time, so the
-full-size target runs stay outside `make ci`.
+The whole design was synthesized hierarchically (each unit and the solver
+stage mapped once, then linked and timed as one top, as `syn/README.md`
+describes). Cells, flops and macros per unit at full size (`make synth`,
+default build):
 
-Worst setup slack of each unit synthesized alone at full size (`make synth
-SYNTH_TOP=rtm_<unit>`), ASAP7 slow corner, 1667 ps clock, with the RAM
-wrappers mapped to ASAP7 register-file macros. These are estimates before
-placement, without wires.
+| Unit | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
+|---|---|---|---|---|---|
+| csr | 18,150 | 3,588 | 13 fakeregfile_32x46 | +645.4 | +52.3 |
+| seq | 24,315 | 3,767 | none | +290.4 | +73.8 |
+| dma | 66,606 | 10,286 | 40 fakeregfile_64x64 | +33.9 | +32.6 |
+| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +303.2 | |
+| pyr | 170,490 | 28,990 | 12 fakeregfile_128x64 | +83.4 | +94.7 |
+| warp | 73,445 | 5,509 | 260 fakeregfile_128x64 | +227.5 | +73.8 |
+| grad | 44,823 | 3,870 | 16 fakeregfile_128x64 | +94.5 | +99.4 |
+| iter (32 stages) | 926,761 | 110,009 | 512 fakeregfile_128x64 | +95.0 | +94.7 |
+| prop | 1,455 | 290 | none | +941.0 | +104.2 |
+| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | +173.5 | +94.7 |
+| whole top | 1,408,767 | 175,139 | 925 (808 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | SETUP_TOP_SHORT | HOLD_TOP_SHORT |
 
-| Unit | Worst setup slack (ps) | Note |
-|---|---|---|
-| csr | +397.6 | timed before reserved bits of AXI_ATTR were masked |
-| seq | +411.2 | |
-| dma | +437.4 | |
-| pyr | +183.5 | |
-| warp | +267.1 | |
-| grad | +106.8 | |
-| iter | +175.4 | 8 stages with the full 960-pixel line and the shorter ABC script (`SYNTH_ABC=fast`) |
-| prop | +718.6 | |
-| post | +137.6 | |
+SLACK_NOTE
 
 The accuracy table of the full-size run:
 
@@ -148,22 +158,21 @@ coefficients and checks the register reset values against them.
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not built yet.
+Each line is a failing test, a missed target, a feature not built yet or a
+weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| Scratchpad (`rtm_spad`) not built | `SPAD_EN` has no effect yet, and levels 3 and 4 use the work buffer over AXI. The top-level test `default/four_levels` fails for this reason alone (its unexpected writes all fall on the level 3 and 4 planes) and is listed as a known failure in `make test-top`. The same test passes on the build without the scratchpad. |
-| Traffic target missed | 67,555,936 bytes against 60 MB (`make target-default`), because the scratchpad is not built. This is the no-scratchpad figure of the design review (R9). The model check of that run reports mismatches on the level 3 and 4 planes for the same reason. |
-| Column stripes not built | The model solves striped levels, but the sequencer, the solver chain and the tests have no stripe support. No striped build is tested. |
-| Timing of the 32-stage `rtm_iter` | The solver chain was timed after its pipelining fix only at 8 stages (+175.4 ps). The 32-stage unit has not been timed since, because its synthesis takes more than half an hour. Before the fix it failed by 764 ps. |
-| `make synth` of the whole top | Not run: technology mapping of `rtm_iter` alone takes more than half an hour with the flow's ABC script, and the full-size top was elaborated (861 macros) but not mapped or timed. Every unit was synthesized and timed on its own (`make synth SYNTH_TOP=rtm_<unit>`). |
-| `make pnr` | Configured (`syn/config.mk`) but not run. No layout figures exist. |
+| PYR longer than its nominal length on tiny pictures | With 200 cycles of memory latency, the PYR pass of a 7 x 7 picture takes about 1,250 cycles against its nominal `ceil(W0 * H0 / 4) + 1024` = 1,037 of the interface specification (section Deadline). A job whose budget equals its nominal length can then end with `DEADLINE`. The bound itself holds, because T is measured, but the random check that a budget at the nominal job length is never cut fails in `no_post/random_small_2`, which is listed in `TOP_KNOWN_FAIL` of `dv/tests/top/random.mk`. |
+| `make pnr` | Configured (`syn/config.mk`, 8 stages, 240-pixel lines, `SPAD_KIB=32`) but not run. No layout figures exist, and the hold and slew figures of the whole top are estimates before placement. |
+| Timing margin between units | The worst setup paths of the whole top run from the warp's ready into the DMA read channel credits (+33.9 ps, 43 cells deep) and from the pyramid's row-width logic into the same credits (+49.8 ps). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 and RD1 at the DMA side would remove both. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
-| Coverage target | `make coverage` does not exist yet, so line, branch and cover-point figures are not measured. |
-| Deadline bound | Swept only at 128 x 96 inside `four_levels`, where it passes on the build without the scratchpad. The full-size point and the run with slower memory (design review R11) are not run. |
-| Three-frame mode | Tested at 64 x 48 only (`test-top`, `three_frame`). No full-size three-frame run. |
-| CI time | `make ci` is not yet timed to its end after the changes below, and it is longer than the ten-minute aim. Before them, `make ci` on a clean clone took 39 minutes on this 8-core machine and 297 CPU-minutes, most of it in `make mutants`, where every mutant rebuilt every variant of its unit testbench and ran the whole unit test. Each mutant row now names one build variant and the cases that kill it, the baselines reuse the unit test builds, and the register file and pyramid testbenches compile at `-O0`. 19 mutants with their 5 baseline builds took 43 CPU-minutes (`make mutants` on a subset of rows), and `test-csr` with `test-pyr` went from 376 to 260 CPU-seconds. Almost every unit run takes seconds, so the C++ compile of the testbenches dominates, and the other unit testbenches still compile at `-O1`. |
-| Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change (at `STAGES=1` and `CHAIN_W=4` eqy made 3,519 partitions and reported some of them not equivalent), and a SymbiYosys miter of the whole unit at that size did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS` and reported by `make mutants` without failing it. |
-| Mutant rows retired by the merges | After the merges of the sequencer, solver chain, gradient and post changes, the old text of M10, M11, M30 and M35 stands on several lines of its file, so the runner cannot tell which line is theirs, and the line of M26 is gone. They left the table for `dv/mutants/retired.csv`, and M39 to M43 were drawn in their place. M11 held one of the two waivers. M35 was to be killed by the new check of the error channel in `test-seq`, which was never run against it. |
-| Full-size target run not in CI | `make target-default` runs outside `make ci` because it takes several minutes. |
-
+| Coverage target | Line and branch coverage of the RTL is not measured. `make coverage-random` measures the cover points of the test plan, 70 of 99 bins: refusals of SOLVE after the first pass, FINAL and PROP, the ALIGN descriptor error and AXI errors on channels 1, 2, 5, 7, 8 and 9 were not hit, and the MODE error cannot occur on the coverage build. |
+| CI time on two cores | `.ci/run` used 163 CPU-minutes (23 min 31 s of wall time on 8 cores). On a 2-core machine that is about 85 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
+| Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived, because M11 and M21 hold the two waivers. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change, and a SymbiYosys miter of the unit at `STAGES=1` did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS`. |
+| Deadline stop point | The scoreboard replays the engine's own stop point (`DL_LEVEL`, `DL_PASS`) in the model. The random runs check that every launched pass fitted and that the refused one did not, with bounds that assume one pixel a clock, so a refusal one pass early or late within those bounds goes unnoticed. |
+| Scratchpad size in the model | The model places levels 3 and 4 in a 512 KiB scratchpad. A build with a smaller `SPAD_KIB` (the layout build) is tested by `test-seq` and `test-spad` only, not at the top level. |
+| DMA proofs | The formal harness of the DMA ties the scratchpad port off, so the scratchpad path is covered by simulation only (`test-dma`, `test-top`). |
+| Clamp count in random runs | `CQ_CLAMPED` stayed 0 in every random job. `flow_off_image` checks a nonzero count against the model. |
+| File length | `rtl/seq/rtm_seq.v` (794 lines) and `rtl/dma/rtm_dma.v` (685 lines) are longer than the house limit of about 600 lines. |
+| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

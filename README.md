@@ -115,7 +115,7 @@ stalls on every channel.
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 37 rows: 33 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M21 waived, M24 a known survivor | `make mutants` |
 | Cover points of the random runs | every bin of the test plan | 70 of 99 bins hit (seeds 1 and 3 on the build without the scratchpad) | `make coverage-random` |
-| `make ci` on a clean clone (`.ci/run`) | half an hour | 23 min 31 s of wall time on 8 cores, 163 CPU-minutes (mutants 71, formal 32, test-top 30), 18 of 18 targets passed | `.ci/run` |
+| `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | SETUP_TOP | `make synth` |
 
 The whole design was synthesized hierarchically (each unit and the solver
@@ -168,7 +168,7 @@ weakness found in review.
 | Timing margin between units | The worst setup paths of the whole top run from the warp's ready into the DMA read channel credits (+33.9 ps, 43 cells deep) and from the pyramid's row-width logic into the same credits (+49.8 ps). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 and RD1 at the DMA side would remove both. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
 | Coverage target | Line and branch coverage of the RTL is not measured. `make coverage-random` measures the cover points of the test plan, 70 of 99 bins: refusals of SOLVE after the first pass, FINAL and PROP, the ALIGN descriptor error and AXI errors on channels 1, 2, 5, 7, 8 and 9 were not hit, and the MODE error cannot occur on the coverage build. |
-| CI time on two cores | `.ci/run` used 163 CPU-minutes (23 min 31 s of wall time on 8 cores). On a 2-core machine that is about 85 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
+| CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
 | Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived, because M11 and M21 hold the two waivers. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change, and a SymbiYosys miter of the unit at `STAGES=1` did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS`. |
 | Deadline stop point | The scoreboard replays the engine's own stop point (`DL_LEVEL`, `DL_PASS`) in the model. The random runs check that every launched pass fitted and that the refused one did not, with bounds that assume one pixel a clock, so a refusal one pass early or late within those bounds goes unnoticed. |
 | Scratchpad size in the model | The model places levels 3 and 4 in a 512 KiB scratchpad. A build with a smaller `SPAD_KIB` (the layout build) is tested by `test-seq` and `test-spad` only, not at the top level. |

@@ -102,8 +102,10 @@ status of planned means that the test is not yet in the repository.
      - The pnr build uses 240-pixel lines in every unit and a scaled
        scratchpad. Every array over 4,096 bits goes through the RAM wrappers
        to ASAP7 macros listed in the flow configuration.
-     - ``synth`` per unit at full size with macro counts, ``pnr``
-     - units synthesized and timed, whole top and layout not run
+     - ``synth`` of the whole top at full size with cell and macro counts per
+       unit, ``pnr``
+     - whole top synthesized and timed before placement with positive slack,
+       layout not run
    * - R8
      - The full-size target runs, about 17 M simulated cycles, had no time
        budget against the CI aim.

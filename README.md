@@ -116,7 +116,7 @@ stalls on every channel.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 37 rows: 33 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M21 waived, M24 a known survivor | `make mutants` |
 | Cover points of the random runs | every bin of the test plan | 70 of 99 bins hit (seeds 1 and 3 on the build without the scratchpad) | `make coverage-random` |
 | `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | SETUP_TOP | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +83.4 ps setup, +32.6 ps hold (met), table below | `make synth` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -126,18 +126,23 @@ default build):
 | Unit | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|
 | csr | 18,150 | 3,588 | 13 fakeregfile_32x46 | +645.4 | +52.3 |
-| seq | 24,315 | 3,767 | none | +290.4 | +73.8 |
-| dma | 66,606 | 10,286 | 40 fakeregfile_64x64 | +33.9 | +32.6 |
-| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +303.2 | |
+| seq | 24,315 | 3,767 | none | +355.8 | +73.8 |
+| dma | 66,606 | 11,900 | 40 fakeregfile_64x64 | +89.3 | +32.6 |
+| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +709.7 | +100.2 |
 | pyr | 170,490 | 28,990 | 12 fakeregfile_128x64 | +83.4 | +94.7 |
 | warp | 73,445 | 5,509 | 260 fakeregfile_128x64 | +227.5 | +73.8 |
 | grad | 44,823 | 3,870 | 16 fakeregfile_128x64 | +94.5 | +99.4 |
 | iter (32 stages) | 926,761 | 110,009 | 512 fakeregfile_128x64 | +95.0 | +94.7 |
 | prop | 1,455 | 290 | none | +941.0 | +104.2 |
 | post | 27,257 | 3,949 | 8 fakeregfile_128x64 | +173.5 | +94.7 |
-| whole top | 1,408,767 | 175,139 | 925 (808 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | SETUP_TOP_SHORT | HOLD_TOP_SHORT |
+| glue and ports | 4,001 | 545 | none | +913.2 (outputs +369.7) | +113.4 (outputs +67.8) |
+| whole top | 1,408,767 | 175,139 | 925 (808 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +83.4 | +32.6 |
 
-SLACK_NOTE
+A unit's slack is that of the paths that end in it, so a path between units
+counts against the unit where it ends. These are estimates before placement,
+with ideal clocks and no wires, and each kept module was buffered alone before
+the linked top was repaired again. The mapping took about 25 minutes and the
+timing about 30 minutes on a shared 8-core machine.
 
 The accuracy table of the full-size run:
 
@@ -165,7 +170,7 @@ weakness found in review.
 |---|---|
 | PYR longer than its nominal length on tiny pictures | With 200 cycles of memory latency, the PYR pass of a 7 x 7 picture takes about 1,250 cycles against its nominal `ceil(W0 * H0 / 4) + 1024` = 1,037 of the interface specification (section Deadline). A job whose budget equals its nominal length can then end with `DEADLINE`. The bound itself holds, because T is measured, but the random check that a budget at the nominal job length is never cut fails in `no_post/random_small_2`, which is listed in `TOP_KNOWN_FAIL` of `dv/tests/top/random.mk`. |
 | `make pnr` | Configured (`syn/config.mk`, 8 stages, 240-pixel lines, `SPAD_KIB=32`) but not run. No layout figures exist, and the hold and slew figures of the whole top are estimates before placement. |
-| Timing margin between units | The worst setup paths of the whole top run from the warp's ready into the DMA read channel credits (+33.9 ps, 43 cells deep) and from the pyramid's row-width logic into the same credits (+49.8 ps). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 and RD1 at the DMA side would remove both. |
+| Timing margin | The worst setup paths of the whole top are inside the pyramid (+83.4 ps, 43 cells deep, from the kernel coefficient into the level-1 vertical filter) and from the pyramid's row-width logic into the credits of DMA read channel 0 (+89.3 ps, 43 cells deep). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 at the DMA side, and the kernel products once per job, would remove them. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
 | Coverage target | Line and branch coverage of the RTL is not measured. `make coverage-random` measures the cover points of the test plan, 70 of 99 bins: refusals of SOLVE after the first pass, FINAL and PROP, the ALIGN descriptor error and AXI errors on channels 1, 2, 5, 7, 8 and 9 were not hit, and the MODE error cannot occur on the coverage build. |
 | CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |

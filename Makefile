@@ -9,6 +9,13 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 PYTHON ?= python3
 
+# Cache the C++ compiles of the Verilator builds, so that a mutant's build,
+# which changes one line, recompiles only the files that the line touches
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 UNIT_TESTS :=
 
 # Model, unit, register and double-precision model fragments. Some unit

@@ -74,7 +74,10 @@ datapath arithmetic (`doc/datapath.rst`), the microarchitecture
 ## Running the tests
 
 You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
-Python 3 with NumPy, g++ and GNU make. The test command is:
+Python 3 with NumPy, g++ and GNU make. Where ccache is installed, the C++
+compiles of the Verilator builds are cached in `build/ccache`, which makes a
+rebuild of a changed testbench or mutant several times faster. The test
+command is:
 
 ```
 make ci

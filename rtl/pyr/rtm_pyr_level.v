@@ -37,14 +37,15 @@ module rtm_pyr_level #(
   localparam integer PROD_W = SUM_W + 9;
   localparam integer ACC_W = PROD_W + 1;
   localparam integer TAPS = 5;
-  localparam integer SEL_W = 3;
   localparam integer FIFO_W = LANE_W + LANES + 2;
   localparam integer SHIFT = 8;
+  localparam integer ROWS = 4;
+  localparam integer COLUMN_W = ROWS * LANE_W;
+  localparam integer DIGITS_W = 15;
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_RUN = 2'd1;
   localparam [1:0] STATE_FLUSH = 2'd2;
-  localparam [SEL_W-1:0] SEL_INPUT = 3'd4;
   localparam [ACC_W-1:0] HALF = 27'd128;
 
   // Row geometry
@@ -89,7 +90,12 @@ module rtm_pyr_level #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [6:1] v_odd_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [TAPS*SEL_W-1:0] v1_sel_reg;
+  reg v1_take_reg;
+  reg v1_first_reg;
+  reg v1_flush_reg;
+  reg v1_odd_flush_reg;
+  reg v1_bypass_reg;
+  reg [ADDR_W-1:0] v1_col_reg;
   reg [LANE_W-1:0] v1_cur_reg;
   reg [TAPS*LANE_W-1:0] v2_taps_reg;
   reg [LANES*SUM_W-1:0] v3_outer_reg;
@@ -101,7 +107,7 @@ module rtm_pyr_level #(
   reg [LANES*ACC_W-1:0] v5_a_reg;
   reg [LANES*ACC_W-1:0] v5_b_reg;
   reg [LANE_W-1:0] v6_data_reg;
-  wire [4*LANE_W-1:0] buf_rd_data;
+  wire [COLUMN_W-1:0] column_rd_data;
 
   wire fifo_ready;
   wire [FIFO_W-1:0] fifo_data;
@@ -124,8 +130,6 @@ module rtm_pyr_level #(
   wire v_col_last = (v_col_reg == row_transfers - 1'b1);
   wire v_row_out = v_flushing | (~v_row_reg[0] & (v_row_reg != {DIM_W{1'b0}}));
   wire v_odd_last = (LANES > 1) ? out_width[0] : 1'b0;
-
-  reg [TAPS*SEL_W-1:0] tap_sel;
 
   assign s_ready = advance & h_open_reg;
 
@@ -181,8 +185,36 @@ module rtm_pyr_level #(
     end
   end
 
+  // Radix-4 digits of a coefficient, {negate, double, single} each
+  function automatic [DIGITS_W-1:0] kernel_digits;
+    input [8:0] coefficient;
+    reg [10:0] bits;
+    reg [2:0] triple;
+    integer digit;
+    begin
+      bits = {1'b0, coefficient, 1'b0};
+      for (digit = 0; digit < DIGITS_W / 3; digit = digit + 1) begin
+        triple = bits[2*digit+:3];
+        kernel_digits[3*digit+2] = triple[2] & ~(triple[1] & triple[0]);
+        kernel_digits[3*digit+1] = (triple == 3'b011) | (triple == 3'b100);
+        kernel_digits[3*digit] = triple[1] ^ triple[0];
+      end
+    end
+  endfunction
+
+  // Recode the kernel once a pass, so that the multipliers take registered
+  // digit selects rather than the shared coefficients
+  reg [3*DIGITS_W-1:0] kernel_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      kernel_reg <= {kernel_digits({1'b0, k2}), kernel_digits({1'b0, k1}), kernel_digits(k0)};
+    end
+  end
+
   // Filter taps per lane
   genvar lane;
+  genvar coef;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [PW-1:0] tap_m2 = w_pix_reg[(2*lane+0)*PW+:PW];
@@ -203,15 +235,52 @@ module rtm_pyr_level #(
       wire [ACC_W-1:0] v_sum = v5_a_reg[lane*ACC_W+:ACC_W] + v5_b_reg[lane*ACC_W+:ACC_W];
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Centre, inner and outer operands of each filter
+      wire [3*SUM_W-1:0] h_operands = {
+        hf_outer_reg[lane*SUM_W+:SUM_W],
+        hf_inner_reg[lane*SUM_W+:SUM_W],
+        1'b0,
+        hf_centre_reg[lane*PW+:PW]
+      };
+      wire [3*SUM_W-1:0] v_operands = {
+        v3_outer_reg[lane*SUM_W+:SUM_W],
+        v3_inner_reg[lane*SUM_W+:SUM_W],
+        1'b0,
+        v3_centre_reg[lane*PW+:PW]
+      };
+      wire [3*PROD_W-1:0] h_products;
+      wire [3*PROD_W-1:0] v_products;
+
+      // Multiply by the kernel digits
+      for (coef = 0; coef < 3; coef = coef + 1) begin : g_coef
+        rtm_pyr_mul #(
+            .DATA_W(SUM_W),
+            .PROD_W(PROD_W)
+        ) u_h_mul (
+            .data   (h_operands[coef*SUM_W+:SUM_W]),
+            .digits (kernel_reg[coef*DIGITS_W+:DIGITS_W]),
+            .product(h_products[coef*PROD_W+:PROD_W])
+        );
+
+        rtm_pyr_mul #(
+            .DATA_W(SUM_W),
+            .PROD_W(PROD_W)
+        ) u_v_mul (
+            .data   (v_operands[coef*SUM_W+:SUM_W]),
+            .digits (kernel_reg[coef*DIGITS_W+:DIGITS_W]),
+            .product(v_products[coef*PROD_W+:PROD_W])
+        );
+      end
+
       // Horizontal: pair the symmetric taps, multiply, add
       always @(posedge clk) begin
         if (advance) begin
           hf_outer_reg[lane*SUM_W+:SUM_W] <= {1'b0, tap_m2} + {1'b0, tap_p2};
           hf_inner_reg[lane*SUM_W+:SUM_W] <= {1'b0, tap_m1} + {1'b0, tap_p1};
           hf_centre_reg[lane*PW+:PW] <= tap_0;
-          hf_p0_reg[lane*PROD_W+:PROD_W] <= hf_centre_reg[lane*PW+:PW] * k0;
-          hf_p1_reg[lane*PROD_W+:PROD_W] <= hf_inner_reg[lane*SUM_W+:SUM_W] * k1;
-          hf_p2_reg[lane*PROD_W+:PROD_W] <= hf_outer_reg[lane*SUM_W+:SUM_W] * k2;
+          hf_p0_reg[lane*PROD_W+:PROD_W] <= h_products[0*PROD_W+:PROD_W];
+          hf_p1_reg[lane*PROD_W+:PROD_W] <= h_products[1*PROD_W+:PROD_W];
+          hf_p2_reg[lane*PROD_W+:PROD_W] <= h_products[2*PROD_W+:PROD_W];
           hf_a_reg[lane*ACC_W+:ACC_W] <= {1'b0, hf_p0_reg[lane*PROD_W+:PROD_W]} +
                                          {1'b0, hf_p1_reg[lane*PROD_W+:PROD_W]};
           hf_b_reg[lane*ACC_W+:ACC_W] <= {1'b0, hf_p2_reg[lane*PROD_W+:PROD_W]} + HALF;
@@ -225,9 +294,9 @@ module rtm_pyr_level #(
           v3_outer_reg[lane*SUM_W+:SUM_W] <= {1'b0, v_tap0} + {1'b0, v_tap4};
           v3_inner_reg[lane*SUM_W+:SUM_W] <= {1'b0, v_tap1} + {1'b0, v_tap3};
           v3_centre_reg[lane*PW+:PW] <= v_tap2;
-          v4_p0_reg[lane*PROD_W+:PROD_W] <= v3_centre_reg[lane*PW+:PW] * k0;
-          v4_p1_reg[lane*PROD_W+:PROD_W] <= v3_inner_reg[lane*SUM_W+:SUM_W] * k1;
-          v4_p2_reg[lane*PROD_W+:PROD_W] <= v3_outer_reg[lane*SUM_W+:SUM_W] * k2;
+          v4_p0_reg[lane*PROD_W+:PROD_W] <= v_products[0*PROD_W+:PROD_W];
+          v4_p1_reg[lane*PROD_W+:PROD_W] <= v_products[1*PROD_W+:PROD_W];
+          v4_p2_reg[lane*PROD_W+:PROD_W] <= v_products[2*PROD_W+:PROD_W];
           v5_a_reg[lane*ACC_W+:ACC_W] <= {1'b0, v4_p0_reg[lane*PROD_W+:PROD_W]} +
                                          {1'b0, v4_p1_reg[lane*PROD_W+:PROD_W]};
           v5_b_reg[lane*ACC_W+:ACC_W] <= {1'b0, v4_p2_reg[lane*PROD_W+:PROD_W]} + HALF;
@@ -245,45 +314,6 @@ module rtm_pyr_level #(
     end else if (advance) begin
       hf_valid_reg <= {hf_valid_reg[2:1], w_valid_reg};
       h_valid_reg  <= hf_valid_reg[3];
-    end
-  end
-
-  // Row ring of four line buffers, row r in buffer r mod 4
-  genvar row;
-  generate
-    for (row = 0; row < 4; row = row + 1) begin : g_buf
-      rtm_ram_1r1w #(
-          .DATA_W(LANE_W),
-          .DEPTH (DEPTH)
-      ) u_buf (
-          .clk    (clk),
-          .wr_en  (v_take && v_row_reg[1:0] == row),
-          .wr_addr(v_col_reg[ADDR_W-1:0]),
-          .wr_data(h_data_reg),
-          .rd_en  (v_issue),
-          .rd_addr(v_col_reg[ADDR_W-1:0]),
-          .rd_data(buf_rd_data[row*LANE_W+:LANE_W])
-      );
-    end
-  endgenerate
-
-  // Pick the source of each of the five rows, clamped into the image
-  integer tap;
-  reg [DIM_W+1:0] tap_row;
-  always @(*) begin
-    tap_sel = {TAPS * SEL_W{1'b0}};
-    for (tap = 0; tap < TAPS; tap = tap + 1) begin
-      tap_row = {2'b00, v_row_reg} + tap[DIM_W+1:0] - 4;
-      if (tap_row[DIM_W+1]) begin
-        tap_row = {(DIM_W + 2) {1'b0}};
-      end else if (tap_row >= {2'b00, height}) begin
-        tap_row = {2'b00, height} - 1'b1;
-      end
-      if (tap_row[DIM_W-1:0] == v_row_reg) begin
-        tap_sel[tap*SEL_W+:SEL_W] = SEL_INPUT;
-      end else begin
-        tap_sel[tap*SEL_W+:SEL_W] = {1'b0, tap_row[1:0]};
-      end
     end
   end
 
@@ -318,33 +348,69 @@ module rtm_pyr_level #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       v_valid_reg <= 6'd0;
+      v1_take_reg <= 1'b0;
     end else if (advance) begin
       v_valid_reg <= {v_valid_reg[5:1], v_issue & v_row_out};
+      v1_take_reg <= v_take;
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      v_eol_reg  <= {v_eol_reg[5:1], v_col_last};
-      v_eof_reg  <= {v_eof_reg[5:1], v_col_last & v_flushing};
-      v_odd_reg  <= {v_odd_reg[5:1], v_col_last & v_odd_last};
-      v1_sel_reg <= tap_sel;
-      v1_cur_reg <= h_data_reg;
+      v_eol_reg        <= {v_eol_reg[5:1], v_col_last};
+      v_eof_reg        <= {v_eof_reg[5:1], v_col_last & v_flushing};
+      v_odd_reg        <= {v_odd_reg[5:1], v_col_last & v_odd_last};
+      v1_first_reg     <= (v_row_reg == {DIM_W{1'b0}});
+      v1_flush_reg     <= v_flushing;
+      v1_odd_flush_reg <= v_flushing & height[0];
+      v1_bypass_reg    <= v1_take_reg & (v1_col_reg == v_col_reg[ADDR_W-1:0]);
+      v1_col_reg       <= v_col_reg[ADDR_W-1:0];
+      v1_cur_reg       <= h_data_reg;
     end
   end
+
+  // A read issued while the transfer ahead writes the same column returns the
+  // old word, so take that transfer's new column from its taps instead
+  wire [COLUMN_W-1:0] column = v1_bypass_reg ? v2_taps_reg[LANE_W+:COLUMN_W] : column_rd_data;
+  wire [LANE_W-1:0] column_row1 = column[1*LANE_W+:LANE_W];
+  wire [LANE_W-1:0] column_row2 = column[2*LANE_W+:LANE_W];
+  wire [LANE_W-1:0] column_row3 = column[3*LANE_W+:LANE_W];
+
+  // Clamp the five rows into the image. Row 0 fills every tap, and the flush
+  // of an odd height repeats the last row twice.
+  reg [TAPS*LANE_W-1:0] taps;
+  always @(*) begin
+    if (v1_first_reg) begin
+      taps[0*LANE_W+:4*LANE_W] = {4{v1_cur_reg}};
+    end else if (v1_odd_flush_reg) begin
+      taps[0*LANE_W+:4*LANE_W] = {column_row3, column_row3, column_row2, column_row1};
+    end else begin
+      taps[0*LANE_W+:4*LANE_W] = column;
+    end
+    taps[4*LANE_W+:LANE_W] = v1_flush_reg ? column_row3 : v1_cur_reg;
+  end
+
+  // Keep the four newest rows of each column in one word, oldest lowest, and
+  // write the column back shifted by the new row
+  wire column_write = advance & v1_take_reg;
+
+  rtm_ram_1r1w #(
+      .DATA_W(COLUMN_W),
+      .DEPTH (DEPTH)
+  ) u_columns (
+      .clk    (clk),
+      .wr_en  (column_write),
+      .wr_addr(v1_col_reg),
+      .wr_data(taps[LANE_W+:COLUMN_W]),
+      .rd_en  (v_issue),
+      .rd_addr(v_col_reg[ADDR_W-1:0]),
+      .rd_data(column_rd_data)
+  );
 
   // Gather the five rows
-  integer source;
   always @(posedge clk) begin
     if (advance) begin
-      for (source = 0; source < TAPS; source = source + 1) begin
-        if (v1_sel_reg[source*SEL_W+:SEL_W] == SEL_INPUT) begin
-          v2_taps_reg[source*LANE_W+:LANE_W] <= v1_cur_reg;
-        end else begin
-          v2_taps_reg[source*LANE_W+:LANE_W] <=
-              buf_rd_data[v1_sel_reg[source*SEL_W+:2]*LANE_W+:LANE_W];
-        end
-      end
+      v2_taps_reg <= taps;
     end
   end
 

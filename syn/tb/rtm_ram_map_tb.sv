@@ -2,13 +2,17 @@
 
 module rtm_ram_map_tb;
 
-  localparam int SHAPES = 13;
+  localparam int SHAPES = 18;
   localparam int WATCHDOG_CYCLES = 200000;
 
   // Shapes of the design arrays and one of every macro kind
-  localparam int TWO_PORT[SHAPES] = '{1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
-  localparam int DATA_W[SHAPES] = '{16, 64, 2048, 583, 256, 32, 40, 32, 256, 39, 32, 100, 24};
-  localparam int DEPTH[SHAPES] = '{16320, 960, 977, 8, 64, 480, 240, 16, 2048, 4096, 512, 300, 100};
+  localparam int TWO_PORT[SHAPES] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
+  localparam int DATA_W[SHAPES] = '{
+      16, 64, 2048, 583, 256, 32, 40, 32, 128, 64, 64, 64, 128, 256, 39, 32, 100, 24
+  };
+  localparam int DEPTH[SHAPES] = '{
+      16320, 960, 977, 8, 64, 480, 240, 16, 480, 480, 240, 120, 120, 2048, 4096, 512, 300, 100
+  };
 
   logic clk;
   logic [SHAPES-1:0] done;

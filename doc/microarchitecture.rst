@@ -155,6 +155,63 @@ rtm_post
   gets the median of F (F itself without the post option) and WR3 the
   confidence (zero in ZERO, not written without the post option).
 
+Pyramid levels
+--------------
+
+Each level of ``rtm_pyr`` filters a row horizontally as it arrives and keeps
+the even columns. The vertical filter then needs the four filtered rows above
+the current one in every column. The level holds them in one RAM word per
+column, with the oldest of the four rows in the lowest bits. A level-1 word holds a pair of columns, because level 1 takes four
+level-0 pixels a clock. Every level takes one transfer a clock.
+
+Each transfer of a filtered row reads the word of its column, and in the next
+cycle the word is written back shifted by one row, with the new row in the
+highest bits. The five taps of the vertical filter are the four rows of the
+word and the new row. Row 0 of a frame is written into all four rows, which
+replicates the top border. After the last row a flush row reads every word
+without writing and repeats the newest row of the word for the bottom border,
+once for an even height and twice for an odd one.
+
+A read in the same cycle as the write-back of the same word returns the old
+word. This happens when a level is one transfer wide, and the level then takes
+the new word from the taps of the transfer ahead instead of the RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Word
+     - Words, default build (``LINE_W`` = 960)
+     - Words, layout build (``LINE_W`` = 240)
+   * - 1
+     - 128 bits, two columns
+     - 480
+     - 120
+   * - 2
+     - 64 bits
+     - 480
+     - 120
+   * - 3
+     - 64 bits
+     - 240
+     - 60
+   * - 4
+     - 64 bits
+     - 120
+     - 30
+
+The buffers go through ``rtm_ram_1r1w``. In the default build every one of
+them is over 4,096 bits and maps to ``fakeregfile_128x64`` macros (8, 4, 2 and
+1 for levels 1 to 4, 15 in all). In the layout build levels 1 and 2 map to 2
+and 1 macros, and levels 3 and 4 stay as flops with one read multiplexer each.
+``make synth SYNTH_TOP=rtm_pyr`` reports these 15 and 3 macros.
+
+The kernel coefficients are recoded at the start of the pass into five radix-4
+digits each, and every level keeps the digits in its own registers. A
+multiplier adds the data, twice the data or nothing for each digit, negated
+where the digit is negative, so the coefficients of the pass configuration
+feed no arithmetic directly.
+
 DMA programming
 ---------------
 

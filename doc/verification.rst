@@ -175,6 +175,8 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   table and fail the lint checks of the unit build. Generated tables have
   since been left out of the draw.
 - M26 (post) lost its line when post began to write G alone.
+- M40 (pyramid level) lost its line when the four row buffers of a level
+  became one buffer of packed columns.
 - M33 (warp sampler) and M46 (scratchpad bank) make the loop of a procedural
   block endless. Yosys elaboration stops at its unroll limit, so neither
   mutant builds for synthesis, and a Verilator simulation of either hangs at

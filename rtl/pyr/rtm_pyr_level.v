@@ -36,6 +36,7 @@ module rtm_pyr_level #(
   localparam integer SUM_W = PW + 1;
   localparam integer PROD_W = SUM_W + 9;
   localparam integer ACC_W = PROD_W + 1;
+  localparam integer PARTS_W = 2 * ACC_W;
   localparam integer TAPS = 5;
   localparam integer FIFO_W = LANE_W + LANES + 2;
   localparam integer SHIFT = 8;
@@ -71,9 +72,9 @@ module rtm_pyr_level #(
   reg [LANES*SUM_W-1:0] hf_outer_reg;
   reg [LANES*SUM_W-1:0] hf_inner_reg;
   reg [LANES*PW-1:0] hf_centre_reg;
-  reg [LANES*PROD_W-1:0] hf_p0_reg;
-  reg [LANES*PROD_W-1:0] hf_p1_reg;
-  reg [LANES*PROD_W-1:0] hf_p2_reg;
+  reg [LANES*PARTS_W-1:0] hf_p0_reg;
+  reg [LANES*PARTS_W-1:0] hf_p1_reg;
+  reg [LANES*PARTS_W-1:0] hf_p2_reg;
   reg [LANES*ACC_W-1:0] hf_a_reg;
   reg [LANES*ACC_W-1:0] hf_b_reg;
   reg h_valid_reg;
@@ -101,9 +102,9 @@ module rtm_pyr_level #(
   reg [LANES*SUM_W-1:0] v3_outer_reg;
   reg [LANES*SUM_W-1:0] v3_inner_reg;
   reg [LANES*PW-1:0] v3_centre_reg;
-  reg [LANES*PROD_W-1:0] v4_p0_reg;
-  reg [LANES*PROD_W-1:0] v4_p1_reg;
-  reg [LANES*PROD_W-1:0] v4_p2_reg;
+  reg [LANES*PARTS_W-1:0] v4_p0_reg;
+  reg [LANES*PARTS_W-1:0] v4_p1_reg;
+  reg [LANES*PARTS_W-1:0] v4_p2_reg;
   reg [LANES*ACC_W-1:0] v5_a_reg;
   reg [LANES*ACC_W-1:0] v5_b_reg;
   reg [LANE_W-1:0] v6_data_reg;
@@ -248,27 +249,29 @@ module rtm_pyr_level #(
         1'b0,
         v3_centre_reg[lane*PW+:PW]
       };
-      wire [3*PROD_W-1:0] h_products;
-      wire [3*PROD_W-1:0] v_products;
+      wire [3*PARTS_W-1:0] h_products;
+      wire [3*PARTS_W-1:0] v_products;
 
       // Multiply by the kernel digits
       for (coef = 0; coef < 3; coef = coef + 1) begin : g_coef
         rtm_pyr_mul #(
             .DATA_W(SUM_W),
-            .PROD_W(PROD_W)
+            .PART_W(ACC_W)
         ) u_h_mul (
-            .data   (h_operands[coef*SUM_W+:SUM_W]),
-            .digits (kernel_reg[coef*DIGITS_W+:DIGITS_W]),
-            .product(h_products[coef*PROD_W+:PROD_W])
+            .data  (h_operands[coef*SUM_W+:SUM_W]),
+            .digits(kernel_reg[coef*DIGITS_W+:DIGITS_W]),
+            .low   (h_products[coef*PARTS_W+:ACC_W]),
+            .high  (h_products[coef*PARTS_W+ACC_W+:ACC_W])
         );
 
         rtm_pyr_mul #(
             .DATA_W(SUM_W),
-            .PROD_W(PROD_W)
+            .PART_W(ACC_W)
         ) u_v_mul (
-            .data   (v_operands[coef*SUM_W+:SUM_W]),
-            .digits (kernel_reg[coef*DIGITS_W+:DIGITS_W]),
-            .product(v_products[coef*PROD_W+:PROD_W])
+            .data  (v_operands[coef*SUM_W+:SUM_W]),
+            .digits(kernel_reg[coef*DIGITS_W+:DIGITS_W]),
+            .low   (v_products[coef*PARTS_W+:ACC_W]),
+            .high  (v_products[coef*PARTS_W+ACC_W+:ACC_W])
         );
       end
 
@@ -278,12 +281,15 @@ module rtm_pyr_level #(
           hf_outer_reg[lane*SUM_W+:SUM_W] <= {1'b0, tap_m2} + {1'b0, tap_p2};
           hf_inner_reg[lane*SUM_W+:SUM_W] <= {1'b0, tap_m1} + {1'b0, tap_p1};
           hf_centre_reg[lane*PW+:PW] <= tap_0;
-          hf_p0_reg[lane*PROD_W+:PROD_W] <= h_products[0*PROD_W+:PROD_W];
-          hf_p1_reg[lane*PROD_W+:PROD_W] <= h_products[1*PROD_W+:PROD_W];
-          hf_p2_reg[lane*PROD_W+:PROD_W] <= h_products[2*PROD_W+:PROD_W];
-          hf_a_reg[lane*ACC_W+:ACC_W] <= {1'b0, hf_p0_reg[lane*PROD_W+:PROD_W]} +
-                                         {1'b0, hf_p1_reg[lane*PROD_W+:PROD_W]};
-          hf_b_reg[lane*ACC_W+:ACC_W] <= {1'b0, hf_p2_reg[lane*PROD_W+:PROD_W]} + HALF;
+          hf_p0_reg[lane*PARTS_W+:PARTS_W] <= h_products[0*PARTS_W+:PARTS_W];
+          hf_p1_reg[lane*PARTS_W+:PARTS_W] <= h_products[1*PARTS_W+:PARTS_W];
+          hf_p2_reg[lane*PARTS_W+:PARTS_W] <= h_products[2*PARTS_W+:PARTS_W];
+          hf_a_reg[lane*ACC_W+:ACC_W] <= hf_p0_reg[lane*PARTS_W+:ACC_W] +
+                                         hf_p0_reg[lane*PARTS_W+ACC_W+:ACC_W] +
+                                         hf_p1_reg[lane*PARTS_W+:ACC_W] +
+                                         hf_p1_reg[lane*PARTS_W+ACC_W+:ACC_W];
+          hf_b_reg[lane*ACC_W+:ACC_W] <= hf_p2_reg[lane*PARTS_W+:ACC_W] +
+                                         hf_p2_reg[lane*PARTS_W+ACC_W+:ACC_W] + HALF;
           h_data_reg[lane*PW+:PW] <= h_sum[SHIFT+:PW];
         end
       end
@@ -294,12 +300,15 @@ module rtm_pyr_level #(
           v3_outer_reg[lane*SUM_W+:SUM_W] <= {1'b0, v_tap0} + {1'b0, v_tap4};
           v3_inner_reg[lane*SUM_W+:SUM_W] <= {1'b0, v_tap1} + {1'b0, v_tap3};
           v3_centre_reg[lane*PW+:PW] <= v_tap2;
-          v4_p0_reg[lane*PROD_W+:PROD_W] <= v_products[0*PROD_W+:PROD_W];
-          v4_p1_reg[lane*PROD_W+:PROD_W] <= v_products[1*PROD_W+:PROD_W];
-          v4_p2_reg[lane*PROD_W+:PROD_W] <= v_products[2*PROD_W+:PROD_W];
-          v5_a_reg[lane*ACC_W+:ACC_W] <= {1'b0, v4_p0_reg[lane*PROD_W+:PROD_W]} +
-                                         {1'b0, v4_p1_reg[lane*PROD_W+:PROD_W]};
-          v5_b_reg[lane*ACC_W+:ACC_W] <= {1'b0, v4_p2_reg[lane*PROD_W+:PROD_W]} + HALF;
+          v4_p0_reg[lane*PARTS_W+:PARTS_W] <= v_products[0*PARTS_W+:PARTS_W];
+          v4_p1_reg[lane*PARTS_W+:PARTS_W] <= v_products[1*PARTS_W+:PARTS_W];
+          v4_p2_reg[lane*PARTS_W+:PARTS_W] <= v_products[2*PARTS_W+:PARTS_W];
+          v5_a_reg[lane*ACC_W+:ACC_W] <= v4_p0_reg[lane*PARTS_W+:ACC_W] +
+                                         v4_p0_reg[lane*PARTS_W+ACC_W+:ACC_W] +
+                                         v4_p1_reg[lane*PARTS_W+:ACC_W] +
+                                         v4_p1_reg[lane*PARTS_W+ACC_W+:ACC_W];
+          v5_b_reg[lane*ACC_W+:ACC_W] <= v4_p2_reg[lane*PARTS_W+:ACC_W] +
+                                         v4_p2_reg[lane*PARTS_W+ACC_W+:ACC_W] + HALF;
           v6_data_reg[lane*PW+:PW] <= v_sum[SHIFT+:PW];
         end
       end

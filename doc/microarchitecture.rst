@@ -210,7 +210,11 @@ The kernel coefficients are recoded at the start of the pass into five radix-4
 digits each, and every level keeps the digits in its own registers. A
 multiplier adds the data, twice the data or nothing for each digit, negated
 where the digit is negative, so the coefficients of the pass configuration
-feed no arithmetic directly.
+feed no arithmetic directly. The three low digits and the two high digits are
+summed into separate parts, which are registered and added in the next stage
+with the other products. Each part wraps at the accumulator width and only
+their sum is the product. The filter keeps its number of stages, so the pass
+lengths do not change.
 
 DMA programming
 ---------------

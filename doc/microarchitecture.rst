@@ -161,8 +161,9 @@ Pyramid levels
 Each level of ``rtm_pyr`` filters a row horizontally as it arrives and keeps
 the even columns. The vertical filter then needs the four filtered rows above
 the current one in every column. The level holds them in one RAM word per
-column, with the oldest of the four rows in the lowest bits. A level-1 word holds a pair of columns, because level 1 takes four
-level-0 pixels a clock. Every level takes one transfer a clock.
+column, with the oldest of the four rows in the lowest bits. A level-1 word
+holds a pair of columns, because level 1 takes four level-0 pixels a clock.
+Every level takes one transfer a clock.
 
 Each transfer of a filtered row reads the word of its column, and in the next
 cycle the word is written back shifted by one row, with the new row in the

@@ -446,6 +446,9 @@ module tb_pyr #(
     run_case("small_8x8", 8, 8, 4, 102, 63, 14, 0, 0);
     run_case("tiny_5x3", 5, 3, 3, 102, 63, 14, 30, 30);
     run_case("impulse_kernel", 40, 12, 4, 256, 0, 0, 10, 10);
+    // Recode k0 = 160 with a negative digit in the high part of its products,
+    // which neither the default nor the impulse kernel has
+    run_case("kernel_negative_digits", 24, 10, 2, 160, 40, 8, 0, 0);
     run_case("backpressure", 100, 20, 4, 102, 63, 14, 40, 60);
     run_case("rate_256x16", 256, 16, 4, 102, 63, 14, 0, 0, 1'b1);
     run_case("rate_1918x6", 2 * LINE_W - 2, 6, 4, 102, 63, 14, 0, 0, 1'b1);

@@ -159,6 +159,16 @@ random source, half of them in control logic, and takes each fault from its
 fixed list of operators. You add rows for one unit with ``make mutants-draw
 MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
 
+The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
+not reach the packed columns of a pyramid level or the split kernel products.
+They change the bypass of a column read that meets its own write-back, the
+row-0 fill, the flush of an odd height and the negation term of the high
+product part. The last fault shows only under a kernel whose recoding has a
+negative digit in the high part. Neither the default kernel nor the impulse
+kernel has one, and a random kernel has one only by chance, so the pyr
+testbench runs ``kernel_negative_digits`` with the kernel 160, 40, 8. ``make mutants MUTANT_UNITS=pyr`` kills all eight pyr rows
+in 8 min 12 s of wall time.
+
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,
 at the parameters the row gives (``eqy LINE_W=8`` elaborates the row's

@@ -155,6 +155,36 @@ rtm_post
   gets the median of F (F itself without the post option) and WR3 the
   confidence (zero in ZERO, not written without the post option).
 
+Sequencer
+---------
+
+``rtm_seq_job`` runs the job state machine. It captures the descriptor fields
+that steer the sequence (flags, levels, caps and budget), chooses the next
+pass and keeps the fields of the completion record. The other sequencer
+modules each serve one step of the job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``rtm_seq_layout``
+     - level sizes, strides, buffer offsets and nominal pass lengths
+   * - ``rtm_seq_check``
+     - descriptor checks
+   * - ``rtm_seq_record``
+     - pyramid record of the previous jobs
+   * - ``rtm_seq_stripe``
+     - stripe windows of a striped SOLVE pass and the sum of their change
+   * - ``rtm_seq_timer``, ``rtm_seq_deadline``
+     - measured pass lengths and the deadline check
+   * - ``rtm_seq_pass``
+     - channel commands of a pass
+   * - ``rtm_seq_ctrl``
+     - ``pcfg``, ``pass_start``, the datapath clear and the DMA control pulses
+   * - ``rtm_seq_report``
+     - completion record, job cycle counter and sticky error
+
 DMA programming
 ---------------
 
@@ -172,6 +202,14 @@ when no channel is busy.
 complete as the interface specification describes, and ``drained`` rises when
 nothing is outstanding. ``clear`` then returns every channel to idle.
 ``count_clear`` zeroes ``rd_bytes`` and ``wr_bytes``.
+
+Each channel is a module of its own (``rtm_dma_rd_chan``, ``rtm_dma_wr_chan``)
+with its two address walkers, its beat FIFO and its scratchpad path. Two
+instances of ``rtm_dma_addr`` arbitrate the bursts of the read and of the
+write channels round-robin and register them onto AR and AW.
+``rtm_dma_wdata`` sends the W beats in the order of the accepted AW bursts,
+and ``rtm_dma_resp`` registers R and B, matches each response to an
+outstanding burst of its ID and holds the first error.
 
 Scratchpad port
 ---------------

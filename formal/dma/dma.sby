@@ -35,7 +35,8 @@ cover: smtbmc boolector
 
 [script]
 read -formal rtm_dma_skid.v rtm_dma_rr_arb.v rtm_dma_walker.v
-read -formal rtm_dma_rd_chan.v rtm_dma_wr_chan.v rtm_dma.v
+read -formal rtm_dma_rd_chan.v rtm_dma_wr_chan.v rtm_dma_addr.v
+read -formal rtm_dma_wdata.v rtm_dma_resp.v rtm_dma.v
 read -formal rtm_fifo.v rtm_ram_1r1w.v
 ready: read -formal -DRTM_FV_CHECK_READY rtm_dma_fv.sv
 read: read -formal -DRTM_FV_CHECK_READ rtm_dma_fv.sv
@@ -55,5 +56,8 @@ rtl/dma/rtm_dma_rr_arb.v
 rtl/dma/rtm_dma_walker.v
 rtl/dma/rtm_dma_rd_chan.v
 rtl/dma/rtm_dma_wr_chan.v
+rtl/dma/rtm_dma_addr.v
+rtl/dma/rtm_dma_wdata.v
+rtl/dma/rtm_dma_resp.v
 rtl/dma/rtm_dma.v
 formal/dma/rtm_dma_fv.sv

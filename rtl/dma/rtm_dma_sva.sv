@@ -30,7 +30,7 @@ module rtm_dma_sva #(
     /* verilator lint_on SYMRSVDWORD */
     input wire        clear,
     input wire        drained,
-    input wire        halt_reg,
+    input wire        halt,
 
     input wire [   5:0] m_rd_valid,
     input wire [   5:0] m_rd_ready,
@@ -82,8 +82,8 @@ module rtm_dma_sva #(
     input wire [      5:0] rd_spad_mode,
     input wire [      3:0] wr_spad_mode,
 
-    input wire [RD_OUT_W-1:0] rd_out_reg,
-    input wire [WR_OUT_W-1:0] wr_out_reg,
+    input wire [RD_OUT_W-1:0] rd_out,
+    input wire [WR_OUT_W-1:0] wr_out,
     input wire [         5:0] rd_push,
     input wire [         5:0] rd_push_ready,
     input wire [         5:0] rd_ret_take,
@@ -198,9 +198,9 @@ module rtm_dma_sva #(
 
   // Outstanding limits
   a_rd_out :
-  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - RD_OUT_W) {1'b0}}, rd_out_reg} <= MAX_RD_OUT);
+  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - RD_OUT_W) {1'b0}}, rd_out} <= MAX_RD_OUT);
   a_wr_out :
-  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out_reg} <= MAX_WR_OUT);
+  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out} <= MAX_WR_OUT);
 
   // Reset level at the previous edge. Both start cleared, so the first edge after time zero is
   // never taken as a second clock of reset or of operation.
@@ -268,7 +268,7 @@ module rtm_dma_sva #(
   assert property (@(posedge clk) !rst_n |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
   a_spad_halt_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      halt_reg |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+      halt |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
   a_spad_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort && !clear |=> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
@@ -394,7 +394,7 @@ bind rtm_dma rtm_dma_sva #(
     .abort          (abort),
     .clear          (clear),
     .drained        (drained),
-    .halt_reg       (halt_reg),
+    .halt           (halt),
     .m_rd_valid     (m_rd_valid),
     .m_rd_ready     (m_rd_ready),
     .m_rd_data      (m_rd_data),
@@ -442,8 +442,8 @@ bind rtm_dma rtm_dma_sva #(
     .rd_spad_pending(rd_spad_pending),
     .rd_spad_mode   (rd_spad_mode),
     .wr_spad_mode   (wr_spad_mode),
-    .rd_out_reg     (rd_out_reg),
-    .wr_out_reg     (wr_out_reg),
+    .rd_out         (rd_out),
+    .wr_out         (wr_out),
     .rd_push        (rd_push),
     .rd_push_ready  (rd_push_ready),
     .rd_ret_take    (rd_ret_take),

@@ -9,4 +9,5 @@ rtl/seq/rtm_seq_stripe.v
 rtl/seq/rtm_seq_timer.v
 rtl/seq/rtm_seq_report.v
 rtl/seq/rtm_seq_ctrl.v
+rtl/seq/rtm_seq_job.v
 rtl/seq/rtm_seq.v

@@ -807,7 +807,7 @@ module rtm_dma_tb #(
     cmd_q.push_back(fixed_desc(channel, 1024, 2));
     mem.inject_stray_r(channel, 4);
     stray_last = mem.stray_fired;
-    out_last   = u_dut.rd_out_reg;
+    out_last   = u_dut.rd_out;
     for (int i = 0; i < 40; i++) begin
       if (i == 20) mem.inject_stray_r(channel, 1);
       if (i == 28) mem.inject_stray_r(channel, 2);
@@ -824,13 +824,16 @@ module rtm_dma_tb #(
       if (m_rd_valid !== 6'd0) fail($sformatf("m_rd_valid %b with no AR accepted", m_rd_valid));
       if (rd_bytes !== 32'd0) fail($sformatf("rd_bytes %0d with no AR accepted", rd_bytes));
       if (err_valid !== 1'b0) fail("err_valid after stray beats");
-      if (u_dut.rd_cnt_reg[channel] !== 5'd0)
+      if (u_dut.u_resp.rd_cnt_reg[channel] !== 5'd0)
         fail($sformatf(
-             "ID %0d counted %0d bursts with no AR accepted", channel, u_dut.rd_cnt_reg[channel]));
-      if (u_dut.rd_out_reg < out_last)
+             "ID %0d counted %0d bursts with no AR accepted",
+             channel,
+             u_dut.u_resp.rd_cnt_reg[channel]
+             ));
+      if (u_dut.rd_out < out_last)
         fail($sformatf(
-             "outstanding reads fell from %0d to %0d on a stray beat", out_last, u_dut.rd_out_reg));
-      out_last = u_dut.rd_out_reg;
+             "outstanding reads fell from %0d to %0d on a stray beat", out_last, u_dut.rd_out));
+      out_last = u_dut.rd_out;
     end
     if (mem.ar_fires != 0) fail("AR accepted while held");
     $display("  %0d stray beats before ARVALID, %0d while ARVALID waited", before_arvalid,
@@ -869,16 +872,16 @@ module rtm_dma_tb #(
         count++;
       end
     end
-    out_last = u_dut.wr_out_reg;
+    out_last = u_dut.wr_out;
     start = cycle_count;
 
     // Run until every AW is accepted and every W beat is taken
     do begin
       cycle();
-      if (u_dut.wr_out_reg < out_last)
+      if (u_dut.wr_out < out_last)
         fail($sformatf(
-             "outstanding writes fell from %0d to %0d on a stray B", out_last, u_dut.wr_out_reg));
-      out_last = u_dut.wr_out_reg;
+             "outstanding writes fell from %0d to %0d on a stray B", out_last, u_dut.wr_out));
+      out_last = u_dut.wr_out;
       if (err_valid !== 1'b0) fail("err_valid after a stray B");
       sent = (cmd_q.size() == 0) && (mem.aw_q.size() == 0);
       for (int w = 0; w < NUM_WR; w++)
@@ -896,11 +899,11 @@ module rtm_dma_tb #(
       if (channels[w]) begin
         int id = FIRST_WR + w;
         accepted += mem.bursts_seen[id];
-        if (u_dut.wr_cnt_reg[w] !== 5'(mem.bursts_seen[id]))
+        if (u_dut.u_resp.wr_cnt_reg[w] !== 5'(mem.bursts_seen[id]))
           fail($sformatf(
                "ID %0d counts %0d bursts, %0d AW accepted with no real B",
                id,
-               u_dut.wr_cnt_reg[w],
+               u_dut.u_resp.wr_cnt_reg[w],
                mem.bursts_seen[id]
                ));
         if (ch_busy[id] !== 1'b1) fail($sformatf("channel %0d idle with its B outstanding", id));
@@ -909,9 +912,9 @@ module rtm_dma_tb #(
     $display("  %0d AW handshakes, %0d stray B placed, %0d delivered, %0d stray pulses", accepted,
              mem.stray_b_placed, mem.stray_cycles, stray_seen);
     if (mem.stray_b_placed != count) fail("a stray B did not meet the AW of its only burst");
-    if (u_dut.wr_out_reg !== 5'(accepted))
+    if (u_dut.wr_out !== 5'(accepted))
       fail($sformatf(
-           "outstanding writes %0d, %0d AW accepted with no real B", u_dut.wr_out_reg, accepted));
+           "outstanding writes %0d, %0d AW accepted with no real B", u_dut.wr_out, accepted));
 
     // Release the real responses and finish
     mem.b_stall = 0;

@@ -2090,11 +2090,11 @@ module tb_seq #(
   int last_state;
   initial trace = $test$plusargs("TRACE");
   always @(posedge clk) begin
-    if (trace && int'(dut.state_reg) != last_state) begin
-      $display("[%0d] state %0d kind %0d level %0d", cycle, dut.state_reg, dut.kind_reg,
-               dut.level_reg);
+    if (trace && int'(dut.u_job.state_reg) != last_state) begin
+      $display("[%0d] state %0d kind %0d level %0d", cycle, dut.u_job.state_reg,
+               dut.u_job.kind_reg, dut.u_job.level_reg);
     end
-    last_state <= int'(dut.state_reg);
+    last_state <= int'(dut.u_job.state_reg);
   end
 
   initial begin

@@ -1,0 +1,83 @@
+// Scratchpad read return proof harness
+
+module rtm_spad_fv #(
+    parameter integer SPAD_KIB = 32
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [      5:0] s_rd_valid,
+    input wire [ 6*14-1:0] s_rd_addr,
+    input wire [      3:0] s_wr_valid,
+    input wire [ 4*14-1:0] s_wr_addr,
+    input wire [4*256-1:0] s_wr_data
+);
+
+  `include "rtm_defs.vh"
+
+  localparam integer READS = RTM_NUM_RD;
+  localparam integer LAT = RTM_SPAD_RD_LAT;
+
+  wire [      5:0] s_rd_ready;
+  wire [      3:0] s_wr_ready;
+  wire [      5:0] m_rd_resp;
+  wire [6*256-1:0] m_rd_data;
+
+  rtm_spad #(
+      .SPAD_KIB(SPAD_KIB)
+  ) u_spad (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_ready(s_rd_ready),
+      .s_rd_addr (s_rd_addr),
+      .m_rd_resp (m_rd_resp),
+      .m_rd_data (m_rd_data),
+      .s_wr_valid(s_wr_valid),
+      .s_wr_ready(s_wr_ready),
+      .s_wr_addr (s_wr_addr),
+      .s_wr_data (s_wr_data)
+  );
+
+  // Start in reset
+  reg past_valid_reg = 1'b0;
+  always @(posedge clk) past_valid_reg <= 1'b1;
+  always @(*) begin
+    if (!past_valid_reg) assume (!rst_n);
+  end
+
+  // Shift every read handshake along to its response slot, a reset drops them
+  wire [READS-1:0] fire = s_rd_valid & s_rd_ready;
+  reg [READS-1:0] flight_reg[0:LAT-1];
+  reg running_reg;
+  integer stage;
+
+  always @(posedge clk) begin
+    running_reg <= rst_n;
+    if (!rst_n) begin
+      for (stage = 0; stage < LAT; stage = stage + 1) begin
+        flight_reg[stage] <= {READS{1'b0}};
+      end
+    end else begin
+      flight_reg[0] <= fire;
+      for (stage = 1; stage < LAT; stage = stage + 1) begin
+        flight_reg[stage] <= flight_reg[stage-1];
+      end
+    end
+  end
+
+  // Check each channel gets a response exactly LAT cycles after each of its
+  // handshakes and at no other time
+  always @(*) begin
+    if (past_valid_reg && rst_n && running_reg) begin
+      a_resp_slot : assert (m_rd_resp == flight_reg[LAT-1]);
+    end
+  end
+
+  // Show two channels answered in one cycle from different banks
+  always @(*) begin
+    if (past_valid_reg && rst_n && running_reg) begin
+      c_two : cover (m_rd_resp[0] && m_rd_resp[5]);
+    end
+  end
+
+endmodule

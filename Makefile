@@ -62,7 +62,7 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
-MUTANT_KNOWN_SURVIVORS ?= M24
+MUTANT_KNOWN_SURVIVORS ?=
 
 # Continuous integration, the longest targets first so that they start on
 # the first free cores

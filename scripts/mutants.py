@@ -21,6 +21,7 @@ RANDOM_SOURCE = "dv/mutants/random_source.bin"
 RETIRED = "dv/mutants/retired.csv"
 RETIRED_FIELDS = ["id", "unit", "file", "line", "old", "new", "operator", "reason"]
 MAX_WAIVERS = 2
+PROOF_TOOLS = ("eqy", "sby")
 
 # Lines that only declare or connect
 SKIP_LINE = re.compile(
@@ -399,10 +400,14 @@ def run_one(row, build, timeout, make_args, keep_tree):
 
 
 def run_proof(row, build, timeout):
-    _, variables = split_target(row["target"])
-    params = " ".join("-set %s %s" % tuple(v.split("=", 1)) for v in variables)
+    tool, variables = split_target(row["target"])
     start = time.time()
-    proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params)
+    if tool == "sby":
+        settings = dict(v.split("=", 1) for v in variables)
+        proved, detail = prove_miter(row, os.path.join(build, "equiv"), timeout, settings.get("TASK", ""))
+    else:
+        params = " ".join("-set %s %s" % tuple(v.split("=", 1)) for v in variables)
+        proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params)
     result = "equivalent" if proved else ("line_gone" if detail == "line gone" else "not_proved")
     lines = read_lines(os.path.join(ROOT, row["file"]))
     return result, time.time() - start, locate(lines, row) if lines else None
@@ -446,7 +451,7 @@ def run(args):
     else:
         baseline = os.path.join(build, "baseline")
         copy_tree(baseline, os.path.join(build, "source"))
-    tests = [r for r in rows if split_target(r["target"])[0] != "eqy"]
+    tests = [r for r in rows if split_target(r["target"])[0] not in PROOF_TOOLS]
     targets = sorted({r["target"] for r in tests})
     groups = {}
     for text in targets:
@@ -600,6 +605,55 @@ def prove(row, build, timeout, params=""):
     if result.returncode == 0 and verdict == "PASS":
         return True, "proved equivalent by eqy"
     return False, "eqy status %s, exit %d" % (verdict, result.returncode)
+
+
+def prove_miter(row, build, timeout, task):
+    """Prove a mutant equivalent with a task of formal/equiv/equiv.sby: True or False."""
+    work = os.path.join(build, row["id"])
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    lines = read_lines(os.path.join(ROOT, row["file"]))
+    number = locate(lines, row) if lines is not None else None
+    if number is None:
+        return None, "line gone"
+    if not task:
+        return False, "no TASK in the target"
+
+    # Write the mutated copy under its own module name, beside the original
+    lines[number - 1] = row["new"]
+    module = module_name(os.path.join(ROOT, row["file"]))
+    text, count = re.subn(r"^module\s+%s\b" % re.escape(module), "module %s_mutant" % module,
+                          "\n".join(lines), flags=re.M)
+    if count != 1:
+        return False, "module %s not found" % module
+    mutant = os.path.join(work, "%s_mutant.v" % module)
+    with open(mutant, "w") as handle:
+        handle.write(text)
+
+    # Point the task's mutant file at the copy
+    with open(os.path.join(ROOT, "formal", "equiv", "equiv.sby")) as handle:
+        config = handle.read().replace("{mutant}", mutant)
+    config_path = os.path.join(work, "equiv.sby")
+    with open(config_path, "w") as handle:
+        handle.write(config)
+    try:
+        result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config_path, task],
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=timeout, cwd=ROOT)
+    except subprocess.TimeoutExpired:
+        return False, "time-out"
+    except FileNotFoundError:
+        return False, "sby not found"
+    with open(os.path.join(work, "sby.log"), "w") as handle:
+        handle.write(result.stdout)
+    status = "MISSING"
+    if os.path.exists(os.path.join(work, "sby", "status")):
+        with open(os.path.join(work, "sby", "status")) as handle:
+            status = (handle.read().split() or ["MISSING"])[0]
+    if result.returncode == 0 and status == "PASS":
+        return True, "proved equivalent by sby task %s" % task
+    return False, "sby status %s, exit %d" % (status, result.returncode)
 
 
 def list_candidates(args):

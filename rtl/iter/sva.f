@@ -1,2 +1,3 @@
 rtl/iter/rtm_iter_stage_sva.sv
 rtl/iter/rtm_iter_sva.sv
+formal/iter_chain/rtm_iter_chain_sva.sv

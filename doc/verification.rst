@@ -122,6 +122,45 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
      - unbounded (PDR), cover at 16 steps
+   * - ``spad:resp``, ``spad:resp_cover``
+     - every granted read returns exactly once, to the channel that asked,
+       ``RTM_SPAD_RD_LAT`` cycles after its handshake, and no response comes
+       without one
+     - unbounded (PDR), ``SPAD_KIB=32``, cover at 8 steps
+   * - ``csr:queues``, ``csr:fields``, ``csr:cover``
+     - descriptors leave in push order, each once, a push into a full queue is
+       refused with ``PSLVERR`` and the overflow bits and leaves the queue
+       unchanged, records are shown and popped in completion order, and a pop
+       of an empty queue changes nothing. One arbitrary entry of each queue
+       is followed (its tag and status word, or its AXI attributes and clamp
+       count in ``csr:fields``).
+     - unbounded (k-induction, 4 steps), cover at 40 steps
+   * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``
+     - every channel command of a pass lies in the buffer of its plane, with
+       the plane's stride and no more than its rows, for every pass kind and
+       level of jobs up to 40 x 12 pixels, with and without the scratchpad
+       and the post option, and for every stripe window of a build with 2
+       stages and 8-pixel lines. The proof covers ``rtm_seq_pass`` and
+       ``rtm_seq_window`` and takes the layout from the memory layout
+       formulas, so ``rtm_seq_layout`` is checked against the same formulas
+       in simulation only.
+     - unbounded (k-induction, 14 steps), cover at 16 steps
+   * - ``iter_chain:w4h2``, ``w4h3``, ``w8h2``, ``iter_chain:cover``
+     - in two chained stages, the first hands the second whole rows, each
+       once, and the second emits its rows in order, each once, after the
+       first has handed over the row below. The second stage centres each
+       pixel on the value the first handed over for it in the same pass, and
+       both have emitted the frame within two stage lags of flush enables.
+       The first stage's updated value is cut to a free value, because the
+       hand-off must hold for any value and the cut removes the multipliers.
+     - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, cover
+       at 90 steps (a whole 4 x 2 frame leaves the second stage at step 57)
+   * - ``equiv.sby`` tasks ``m24``, ``m11`` (``make mutants``),
+       ``iter_cover``
+     - the solver chain with mutant M24 or M11 gives the same outputs as the
+       original from one reset on (see Mutants)
+     - unbounded (k-induction, 1 step), ``STAGES=1``, ``CHAIN_W=8``, cover at
+       24 steps run by hand
 
 Mutants
 -------
@@ -162,8 +201,24 @@ MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,
 at the parameters the row gives (``eqy LINE_W=8`` elaborates the row's
-module with ``LINE_W`` set to 8). A proof that fails or does not finish counts
-as a survivor.
+module with ``LINE_W`` set to 8). A row whose target is ``sby TASK=<task>``
+is proved instead with that task of ``formal/equiv/equiv.sby``, a SymbiYosys
+miter of the original unit and the mutated copy, which is renamed so that both
+can be elaborated together. A proof that fails or does not finish counts as a
+survivor.
+
+eqy cannot prove a mutant that drops a reset term, because it cuts both designs
+at every matched register and so loses the reset that hides the change. The
+miter of ``rtm_iter`` (``rtm_iter_equiv_fv``) therefore starts both copies
+from one state in reset, drives them with the same inputs at ``STAGES=1`` and
+``CHAIN_W=8`` and proves by k-induction of depth 1 that every output stays
+equal. Its invariant ties every register and RAM word of the two copies,
+except the registers the mutants touch, which are tied from the first
+``pass_start`` after reset on. Before that pass start, the chain must be at
+rest (mode idle, no advance, every stage disabled), and the gradient delay
+buffer's read address must stay inside its words. The RAMs are mapped to
+flops, so that the solver sees every word of both copies. ``equiv:iter_cover``
+shows a pass start, and a record leaving, after a reset that followed a pass.
 
 Rows that left the table are listed in ``dv/mutants/retired.csv``:
 
@@ -187,8 +242,10 @@ sequencer were extended, and the sequencer's record logic moved to
 hand from the edits that moved them. The draw now takes only lines whose
 text is unique in their file.
 
-M11 and M21 are waived, because their registers are reloaded at every pass
-start before use. M41 raises the saturation bound of the solver stage from greater-than to
+M21 is waived, because its register is reloaded at every pass start before
+use. M11 and M24 drop the reset of the head counters and of the pass
+configuration registers of the solver chain, and the miter proves both
+equivalent (``sby TASK=m11``, ``sby TASK=m24``). M41 raises the saturation bound of the solver stage from greater-than to
 greater-or-equal, which gives the same value at the bound, and eqy proves it
 equivalent at ``LINE_W=8``. The mutants that are not killed, proved or waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of
 the Makefile and in the README known issues.

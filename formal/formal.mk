@@ -10,8 +10,11 @@ FORMAL_JOBS ?= 2
 FORMAL_RUNS := \
   dma:ready dma:read_legal dma:write_legal iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:cover pack:prove pack:bmc_wide dma:read dma:write dma:stray spad:prove spad:cover \
+  seq:windows seq:windows_nopost csr:queues csr:fields \
+  iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 iter_chain:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
-  fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram
+  fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
+  csr:cover seq:cover spad:resp spad:resp_cover
 
 .PHONY: formal
 formal:

@@ -7,7 +7,8 @@ module rtm_iter_chain_fv #(
     parameter integer MAX_WIDTH = 8,
     parameter integer MIN_ROWS  = 2,
     parameter integer MAX_ROWS  = 3,
-    parameter integer MAX_LAG   = 20
+    parameter integer MAX_LAG   = 20,
+    parameter integer STALLS    = 1
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -43,10 +44,13 @@ module rtm_iter_chain_fv #(
     assume (height >= MIN_ROWS && height <= MAX_ROWS);
   end
 
-  // Keep the enable low through a reset or restart, as the chain does
+  // Keep the enable low through a reset or restart, as the chain does. The
+  // stages hold every register while it is low, so a run without stalls
+  // reaches a whole frame in fewer steps.
   reg en_reg;
   always @(*) begin
     if (!live) assume (!en_next);
+    if (STALLS == 0 && live) assume (en_next);
   end
 
   always @(posedge clk) begin

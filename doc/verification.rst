@@ -132,7 +132,7 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        refused with ``PSLVERR`` and the overflow bits and leaves the queue
        unchanged, records are shown and popped in completion order, and a pop
        of an empty queue changes nothing. One arbitrary entry of each queue
-       is followed (its tag and status word, or its AXI attributes and clamp
+       is followed (its tag, or its AXI attributes and clamp
        count in ``csr:fields``).
      - unbounded (k-induction, 4 steps), cover at 40 steps
    * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``

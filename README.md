@@ -177,7 +177,7 @@ weakness found in review.
 | Deadline stop point | The scoreboard replays the engine's own stop point (`DL_LEVEL`, `DL_PASS`) in the model. The random runs check that every launched pass fitted and that the refused one did not, with bounds that assume one pixel a clock, so a refusal one pass early or late within those bounds goes unnoticed. |
 | Scratchpad size in the model | The model places levels 3 and 4 in a 512 KiB scratchpad. A build with a smaller `SPAD_KIB` (the layout build) is tested by `test-seq` and `test-spad` only, not at the top level. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
-| Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls did not reach a whole frame within 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
+| Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |
 | DMA proofs | The formal harness of the DMA ties the scratchpad port off, so the scratchpad path is covered by simulation only (`test-dma`, `test-top`). |
 | Clamp count in random runs | `CQ_CLAMPED` stayed 0 in every random job. `flow_off_image` checks a nonzero count against the model. |

@@ -179,6 +179,7 @@ weakness found in review.
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
 | Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |
+| Counterexamples of abc engines | When `abc bmc3` or `abc pdr` fails on a harness read with `read_slang` (`iter_chain`), `yosys-witness` stops with an internal assertion while it converts the trace. The run still ends as a failure, but without a trace, so you rerun the task with `smtbmc` to see one. |
 | DMA proofs | The formal harness of the DMA ties the scratchpad port off, so the scratchpad path is covered by simulation only (`test-dma`, `test-top`). |
 | Clamp count in random runs | `CQ_CLAMPED` stayed 0 in every random job. `flow_off_image` checks a nonzero count against the model. |
 | File length | `rtl/seq/rtm_seq.v` (794 lines) and `rtl/dma/rtm_dma.v` (685 lines) are longer than the house limit of about 600 lines. |

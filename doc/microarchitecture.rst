@@ -211,6 +211,15 @@ write channels round-robin and register them onto AR and AW.
 and ``rtm_dma_resp`` registers R and B, matches each response to an
 outstanding burst of its ID and holds the first error.
 
+The RD0 stream leaves its channel through a register slice of two entries
+(``rtm_dma_skid``), which keeps the rate of one beat a clock. The ready of the
+pyramid or the warp unit then reaches only the slice, and the FIFO and the
+credit count of the channel see the registered ready of the slice. The slice
+adds one cycle of latency to RD0. ``ch_busy[0]`` stays high until the
+consumer has taken the last beat, and ``clear`` empties the slice with the
+FIFO. The nominal pass lengths of the interface specification are unchanged,
+because the extra cycle is part of the pipeline fill of a pass.
+
 Scratchpad port
 ---------------
 

@@ -179,6 +179,7 @@ module rtm_dma #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        NUM_RD-1:0] rd_ret_valid;
   wire [        NUM_RD-1:0] rd_push_ready;
+  wire [        NUM_RD-1:0] rd_pop;
   wire [NUM_RD*BEATS_W-1:0] rd_row_beats;
   wire [  NUM_RD*DIM_W-1:0] rd_rows;
   wire [        NUM_WR-1:0] wr_ret_valid;
@@ -202,6 +203,8 @@ module rtm_dma #(
   wire                      cmd_take = cmd_valid & (~cmd_target | (SPAD_EN != 0));
   wire                      aw_fire = m_axi_awvalid & m_axi_awready;
 
+  // RD0 feeds the pyramid and the warp unit, whose ready logic is deep, so its stream
+  // leaves through a register slice. This adds one cycle of latency to RD0.
   genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
@@ -209,7 +212,8 @@ module rtm_dma #(
 
       rtm_dma_rd_chan #(
           .FIFO_DEPTH(RD_FIFO_DEPTH),
-          .SPAD_EN   (SPAD_EN)
+          .SPAD_EN   (SPAD_EN),
+          .OUT_REG   ((c == RTM_CH_RD0) ? 1 : 0)
       ) u_chan (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -244,6 +248,7 @@ module rtm_dma #(
           .m_data      (m_rd_data[c*DATA_W+:DATA_W]),
           .m_eol       (m_rd_eol[c]),
           .m_eof       (m_rd_eof[c]),
+          .pop         (rd_pop[c]),
           .busy        (rd_busy[c]),
           .row_beats   (rd_row_beats[c*BEATS_W+:BEATS_W]),
           .frame_rows  (rd_rows[c*DIM_W+:DIM_W])

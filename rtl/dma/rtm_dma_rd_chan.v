@@ -3,7 +3,8 @@
 module rtm_dma_rd_chan #(
     parameter integer FIFO_DEPTH = 64,
     parameter integer CREDIT_W   = $clog2(FIFO_DEPTH + 1),
-    parameter integer SPAD_EN    = 1
+    parameter integer SPAD_EN    = 1,
+    parameter integer OUT_REG    = 0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -44,6 +45,7 @@ module rtm_dma_rd_chan #(
     output wire [255:0] m_data,
     output wire         m_eol,
     output wire         m_eof,
+    output wire         pop,
     // status
     output wire         busy,
     output wire [ 11:0] row_beats,
@@ -82,6 +84,10 @@ module rtm_dma_rd_chan #(
   wire [       BURST_W-1:0] issue_beats = {1'b0, issue_len} + 1'b1;
   wire                      fifo_valid;
   wire [RTM_AXI_DATA_W-1:0] fifo_data;
+  wire                      fifo_ready;
+  wire                      row_end;
+  wire                      frame_end;
+  wire [RTM_AXI_DATA_W-1:0] beat;
 
   // Walker and FIFO outputs this channel does not need
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,12 +98,14 @@ module rtm_dma_rd_chan #(
   wire [               3:0] ret_len;
   wire [    FIFO_CNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      pop = fifo_valid & m_ready;
+  wire                      delivered = m_valid & m_ready;
   wire                      spad_fire = spad_valid & spad_ready;
   wire                      spad_burst_end = spad_fire && (spad_beat_reg == issue_len);
   wire                      spad_ret = spad_resp && (spad_out_reg != {SPAD_OUT_W{1'b0}});
   wire                      fifo_push = push | spad_push;
   wire [RTM_AXI_DATA_W-1:0] fifo_push_data = spad_reg ? spad_data_reg : push_data;
+
+  assign pop = fifo_valid & fifo_ready;
 
   // Beats a row and strobe of the last beat
   assign cmd_tail_strb = (row_bytes[4:0] == 5'd0) ? {RTM_AXI_STRB_W{1'b1}} :
@@ -107,7 +115,7 @@ module rtm_dma_rd_chan #(
   genvar i;
   generate
     for (i = 0; i < RTM_AXI_STRB_W; i = i + 1) begin : g_tail
-      assign tail_mask[i*8+:8] = {8{tail_strb_reg[i] | ~m_eol}};
+      assign tail_mask[i*8+:8] = {8{tail_strb_reg[i] | ~row_end}};
     end
   endgenerate
 
@@ -225,7 +233,7 @@ module rtm_dma_rd_chan #(
       .s_ready(push_ready),
       .s_data (fifo_push_data),
       .m_valid(fifo_valid),
-      .m_ready(m_ready),
+      .m_ready(fifo_ready),
       .m_data (fifo_data),
       .count  (fifo_count)
   );
@@ -236,7 +244,7 @@ module rtm_dma_rd_chan #(
       busy_reg <= 1'b0;
     end else if (start) begin
       busy_reg <= 1'b1;
-    end else if (pop && m_eof) begin
+    end else if (delivered && m_eof) begin
       busy_reg <= 1'b0;
     end
   end
@@ -249,7 +257,7 @@ module rtm_dma_rd_chan #(
       col_left_reg  <= cmd_beats;
       rows_left_reg <= rows;
     end else if (pop) begin
-      if (m_eol) begin
+      if (row_end) begin
         col_left_reg  <= row_beats_reg;
         rows_left_reg <= rows_left_reg - 1'b1;
       end else begin
@@ -258,10 +266,35 @@ module rtm_dma_rd_chan #(
     end
   end
 
-  assign m_valid    = fifo_valid;
-  assign m_eol      = (col_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
-  assign m_eof      = m_eol && (rows_left_reg == {{(RTM_DIM_W - 1) {1'b0}}, 1'b1});
-  assign m_data     = fifo_data & tail_mask;
+  assign row_end   = (col_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
+  assign frame_end = row_end && (rows_left_reg == {{(RTM_DIM_W - 1) {1'b0}}, 1'b1});
+  assign beat      = fifo_data & tail_mask;
+
+  // Register the stream on request. The consumer's ready then reaches only the output
+  // registers, and never the FIFO or the credit count in the same cycle.
+  generate
+    if (OUT_REG != 0) begin : g_out_reg
+      rtm_dma_skid #(
+          .DATA_W(RTM_AXI_DATA_W + 2)
+      ) u_out (
+          .clk    (clk),
+          .rst_n  (rst_n & ~clear),
+          .s_valid(fifo_valid),
+          .s_ready(fifo_ready),
+          .s_data ({beat, row_end, frame_end}),
+          .m_valid(m_valid),
+          .m_ready(m_ready),
+          .m_data ({m_data, m_eol, m_eof})
+      );
+    end else begin : g_out_wire
+      assign fifo_ready = m_ready;
+      assign m_valid    = fifo_valid;
+      assign m_data     = beat;
+      assign m_eol      = row_end;
+      assign m_eof      = frame_end;
+    end
+  endgenerate
+
   assign busy       = busy_reg;
   assign row_beats  = row_beats_reg;
   assign frame_rows = rows_reg;

@@ -86,6 +86,7 @@ module rtm_dma_sva #(
     input wire [WR_OUT_W-1:0] wr_out,
     input wire [         5:0] rd_push,
     input wire [         5:0] rd_push_ready,
+    input wire [         5:0] rd_pop,
     input wire [         5:0] rd_ret_take,
     input wire [         5:0] rd_ret_valid,
     input wire [         3:0] wr_push,
@@ -110,6 +111,7 @@ module rtm_dma_sva #(
   localparam integer SPAD_ADDR_W = 14;
   localparam integer SPAD_RD_LAT = 3;
   localparam integer SPAD_OUT_W = 3;
+  localparam integer SLICE_CH = 0;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -235,6 +237,41 @@ module rtm_dma_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (rd_ret_take & ~rd_ret_valid) == 6'd0);
   a_wr_return_known :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_ret_take & ~wr_ret_valid) == 4'd0);
+
+  // A read channel stays busy while its stream, output register included, holds a beat
+  a_rd_valid_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_rd_valid & ~ch_busy[5:0]) == 6'd0);
+
+  // Count beats between the FIFO and the stream of each read channel
+  reg [1:0] rd_held_reg[0:NUM_RD-1];
+  wire [NUM_RD-1:0] rd_delivered = m_rd_valid & m_rd_ready;
+
+  integer r;
+  always @(posedge clk) begin
+    for (r = 0; r < NUM_RD; r = r + 1) begin
+      if (!rst_n || clear) begin
+        rd_held_reg[r] <= 2'd0;
+      end else begin
+        rd_held_reg[r] <= rd_held_reg[r] + {1'b0, rd_pop[r]} - {1'b0, rd_delivered[r]};
+      end
+    end
+  end
+
+  // RD0 holds at most two beats in its register slice, and a full slice takes no beat from
+  // the FIFO, so the stream ready never reaches the FIFO
+  a_rd0_slice_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      m_rd_valid[SLICE_CH] == (rd_held_reg[SLICE_CH] != 2'd0));
+  a_rd0_slice_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) rd_held_reg[SLICE_CH] <= 2'd2);
+  a_rd0_slice_full :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      rd_held_reg[SLICE_CH] == 2'd2 |-> !rd_pop[SLICE_CH]);
+
+  // The other read channels pass their FIFO straight to the stream
+  a_rd_pop_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rd_pop ^ rd_delivered) & ~(6'd1 << SLICE_CH)) == 6'd0);
 
   // Sequencer obligations on commands
   a_cmd_channel :
@@ -446,6 +483,7 @@ bind rtm_dma rtm_dma_sva #(
     .wr_out         (wr_out),
     .rd_push        (rd_push),
     .rd_push_ready  (rd_push_ready),
+    .rd_pop         (rd_pop),
     .rd_ret_take    (rd_ret_take),
     .rd_ret_valid   (rd_ret_valid),
     .wr_push        (wr_push),

@@ -955,6 +955,7 @@ module rtm_dma_tb #(
     rtm_dma_desc wr;
     real rate_r;
     real rate_w;
+    real rate_stream;
     begin_case("throughput");
     set_traffic(0, 1, 100);
     cfg_attr = 16'h0303;
@@ -977,11 +978,18 @@ module rtm_dma_tb #(
     wait_channels(10'b00_0100_0001, CASE_CYCLES);
     rate_r = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
     rate_w = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
+    rate_stream = real'(consumer[0].beats) /
+        real'(consumer[0].eof_cycle - consumer[0].first_cycle + 1);
     $display("  R %0d beats at %0.3f beats/clock, W %0d beats at %0.3f beats/clock", mem.r_beats,
              rate_r, mem.w_fires, rate_w);
+    $display("  RD0 stream %0d beats at %0.3f beats/clock", consumer[0].beats, rate_stream);
     if (mem.r_beats != longint'(rd.total_beats()) || mem.w_fires != longint'(wr.total_beats()))
       fail("beat counts do not match the transfers");
+    if (consumer[0].beats != longint'(rd.total_beats()))
+      fail("RD0 stream beat count does not match the transfer");
     if (rate_r < MIN_RATE) fail($sformatf("R rate %0.3f below %0.2f", rate_r, MIN_RATE));
+    if (rate_stream < MIN_RATE)
+      fail($sformatf("RD0 stream rate %0.3f below %0.2f", rate_stream, MIN_RATE));
     if (rate_w < MIN_RATE) fail($sformatf("W rate %0.3f below %0.2f", rate_w, MIN_RATE));
     mem.check_writes(1);
     check_counters();

@@ -884,6 +884,7 @@ package rtm_dma_tb_pkg;
     bit done;
     bit ready;
     longint beats;
+    longint first_cycle;
     longint eof_cycle;
 
     function new(int channel_index, rtm_dma_mem memory, bit [63:0] seed);
@@ -899,6 +900,7 @@ package rtm_dma_tb_pkg;
       done = 0;
       ready = 0;
       beats = 0;
+      first_cycle = -1;
       eof_cycle = -1;
     endfunction
 
@@ -909,6 +911,7 @@ package rtm_dma_tb_pkg;
       active = 1;
       done = 0;
       beats = 0;
+      first_cycle = -1;
       eof_cycle = -1;
     endfunction
 
@@ -942,6 +945,7 @@ package rtm_dma_tb_pkg;
              want_eol,
              want_eof
              ));
+      if (beats == 0) first_cycle = now;
       beats++;
       if (want_eol) begin
         beat = 0;

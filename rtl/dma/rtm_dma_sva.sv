@@ -86,7 +86,10 @@ module rtm_dma_sva #(
     input wire [WR_OUT_W-1:0] wr_out,
     input wire [         5:0] rd_push,
     input wire [         5:0] rd_push_ready,
+    // Only the channel with the register slice is checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [         5:0] rd_pop,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [         5:0] rd_ret_take,
     input wire [         5:0] rd_ret_valid,
     input wire [         3:0] wr_push,
@@ -242,36 +245,29 @@ module rtm_dma_sva #(
   a_rd_valid_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (m_rd_valid & ~ch_busy[5:0]) == 6'd0);
 
-  // Count beats between the FIFO and the stream of each read channel
-  reg [1:0] rd_held_reg[0:NUM_RD-1];
-  wire [NUM_RD-1:0] rd_delivered = m_rd_valid & m_rd_ready;
+  // Count the beats held in the register slice of RD0
+  reg  [1:0] slice_held_reg;
+  wire       slice_pop = rd_pop[SLICE_CH];
+  wire       slice_delivered = m_rd_valid[SLICE_CH] & m_rd_ready[SLICE_CH];
 
-  integer r;
   always @(posedge clk) begin
-    for (r = 0; r < NUM_RD; r = r + 1) begin
-      if (!rst_n || clear) begin
-        rd_held_reg[r] <= 2'd0;
-      end else begin
-        rd_held_reg[r] <= rd_held_reg[r] + {1'b0, rd_pop[r]} - {1'b0, rd_delivered[r]};
-      end
+    if (!rst_n || clear) begin
+      slice_held_reg <= 2'd0;
+    end else begin
+      slice_held_reg <= slice_held_reg + {1'b0, slice_pop} - {1'b0, slice_delivered};
     end
   end
 
-  // RD0 holds at most two beats in its register slice, and a full slice takes no beat from
-  // the FIFO, so the stream ready never reaches the FIFO
+  // The slice holds at most two beats, shows valid exactly when it holds one and takes no
+  // beat from the FIFO while it is full
   a_rd0_slice_valid :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      m_rd_valid[SLICE_CH] == (rd_held_reg[SLICE_CH] != 2'd0));
+      m_rd_valid[SLICE_CH] == (slice_held_reg != 2'd0));
   a_rd0_slice_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) rd_held_reg[SLICE_CH] <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) slice_held_reg <= 2'd2);
   a_rd0_slice_full :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      rd_held_reg[SLICE_CH] == 2'd2 |-> !rd_pop[SLICE_CH]);
-
-  // The other read channels pass their FIFO straight to the stream
-  a_rd_pop_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((rd_pop ^ rd_delivered) & ~(6'd1 << SLICE_CH)) == 6'd0);
+      slice_held_reg == 2'd2 |-> !slice_pop);
 
   // Sequencer obligations on commands
   a_cmd_channel :

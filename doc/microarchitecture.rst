@@ -217,6 +217,36 @@ with the other products. Each part wraps at the accumulator width and only
 their sum is the product. The filter keeps its number of stages, so the pass
 lengths do not change.
 
+Sequencer
+---------
+
+``rtm_seq_job`` runs the job state machine. It captures the descriptor fields
+that steer the sequence (flags, levels, caps and budget), chooses the next
+pass and keeps the fields of the completion record. The other sequencer
+modules each serve one step of the job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``rtm_seq_layout``
+     - level sizes, strides, buffer offsets and nominal pass lengths
+   * - ``rtm_seq_check``
+     - descriptor checks
+   * - ``rtm_seq_record``
+     - pyramid record of the previous jobs
+   * - ``rtm_seq_stripe``
+     - stripe windows of a striped SOLVE pass and the sum of their change
+   * - ``rtm_seq_timer``, ``rtm_seq_deadline``
+     - measured pass lengths and the deadline check
+   * - ``rtm_seq_pass``
+     - channel commands of a pass
+   * - ``rtm_seq_ctrl``
+     - ``pcfg``, ``pass_start``, the datapath clear and the DMA control pulses
+   * - ``rtm_seq_report``
+     - completion record, job cycle counter and sticky error
+
 DMA programming
 ---------------
 
@@ -234,6 +264,23 @@ when no channel is busy.
 complete as the interface specification describes, and ``drained`` rises when
 nothing is outstanding. ``clear`` then returns every channel to idle.
 ``count_clear`` zeroes ``rd_bytes`` and ``wr_bytes``.
+
+Each channel is a module of its own (``rtm_dma_rd_chan``, ``rtm_dma_wr_chan``)
+with its two address walkers, its beat FIFO and its scratchpad path. Two
+instances of ``rtm_dma_addr`` arbitrate the bursts of the read and of the
+write channels round-robin and register them onto AR and AW.
+``rtm_dma_wdata`` sends the W beats in the order of the accepted AW bursts,
+and ``rtm_dma_resp`` registers R and B, matches each response to an
+outstanding burst of its ID and holds the first error.
+
+The RD0 stream leaves its channel through a register slice of two entries
+(``rtm_dma_skid``), which keeps the rate of one beat a clock. The ready of the
+pyramid or the warp unit then reaches only the slice, and the FIFO and the
+credit count of the channel see the registered ready of the slice. The slice
+adds one cycle of latency to RD0. ``ch_busy[0]`` stays high until the
+consumer has taken the last beat, and ``clear`` empties the slice with the
+FIFO. The nominal pass lengths of the interface specification are unchanged,
+because the extra cycle is part of the pipeline fill of a pass.
 
 Scratchpad port
 ---------------

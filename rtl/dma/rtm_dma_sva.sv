@@ -30,7 +30,7 @@ module rtm_dma_sva #(
     /* verilator lint_on SYMRSVDWORD */
     input wire        clear,
     input wire        drained,
-    input wire        halt_reg,
+    input wire        halt,
 
     input wire [   5:0] m_rd_valid,
     input wire [   5:0] m_rd_ready,
@@ -82,10 +82,14 @@ module rtm_dma_sva #(
     input wire [      5:0] rd_spad_mode,
     input wire [      3:0] wr_spad_mode,
 
-    input wire [RD_OUT_W-1:0] rd_out_reg,
-    input wire [WR_OUT_W-1:0] wr_out_reg,
+    input wire [RD_OUT_W-1:0] rd_out,
+    input wire [WR_OUT_W-1:0] wr_out,
     input wire [         5:0] rd_push,
     input wire [         5:0] rd_push_ready,
+    // Only the channel with the register slice is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [         5:0] rd_pop,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [         5:0] rd_ret_take,
     input wire [         5:0] rd_ret_valid,
     input wire [         3:0] wr_push,
@@ -110,6 +114,7 @@ module rtm_dma_sva #(
   localparam integer SPAD_ADDR_W = 14;
   localparam integer SPAD_RD_LAT = 3;
   localparam integer SPAD_OUT_W = 3;
+  localparam integer SLICE_CH = 0;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -198,9 +203,9 @@ module rtm_dma_sva #(
 
   // Outstanding limits
   a_rd_out :
-  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - RD_OUT_W) {1'b0}}, rd_out_reg} <= MAX_RD_OUT);
+  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - RD_OUT_W) {1'b0}}, rd_out} <= MAX_RD_OUT);
   a_wr_out :
-  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out_reg} <= MAX_WR_OUT);
+  assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out} <= MAX_WR_OUT);
 
   // Reset level at the previous edge. Both start cleared, so the first edge after time zero is
   // never taken as a second clock of reset or of operation.
@@ -236,6 +241,34 @@ module rtm_dma_sva #(
   a_wr_return_known :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_ret_take & ~wr_ret_valid) == 4'd0);
 
+  // A read channel stays busy while its stream, output register included, holds a beat
+  a_rd_valid_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_rd_valid & ~ch_busy[5:0]) == 6'd0);
+
+  // Count the beats held in the register slice of RD0
+  reg  [1:0] slice_held_reg;
+  wire       slice_pop = rd_pop[SLICE_CH];
+  wire       slice_delivered = m_rd_valid[SLICE_CH] & m_rd_ready[SLICE_CH];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slice_held_reg <= 2'd0;
+    end else begin
+      slice_held_reg <= slice_held_reg + {1'b0, slice_pop} - {1'b0, slice_delivered};
+    end
+  end
+
+  // The slice holds at most two beats, shows valid exactly when it holds one and takes no
+  // beat from the FIFO while it is full
+  a_rd0_slice_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      m_rd_valid[SLICE_CH] == (slice_held_reg != 2'd0));
+  a_rd0_slice_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) slice_held_reg <= 2'd2);
+  a_rd0_slice_full :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      slice_held_reg == 2'd2 |-> !slice_pop);
+
   // Sequencer obligations on commands
   a_cmd_channel :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_channel < NUM_CH[3:0]);
@@ -268,7 +301,7 @@ module rtm_dma_sva #(
   assert property (@(posedge clk) !rst_n |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
   a_spad_halt_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      halt_reg |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+      halt |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
   a_spad_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort && !clear |=> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
@@ -394,7 +427,7 @@ bind rtm_dma rtm_dma_sva #(
     .abort          (abort),
     .clear          (clear),
     .drained        (drained),
-    .halt_reg       (halt_reg),
+    .halt           (halt),
     .m_rd_valid     (m_rd_valid),
     .m_rd_ready     (m_rd_ready),
     .m_rd_data      (m_rd_data),
@@ -442,10 +475,11 @@ bind rtm_dma rtm_dma_sva #(
     .rd_spad_pending(rd_spad_pending),
     .rd_spad_mode   (rd_spad_mode),
     .wr_spad_mode   (wr_spad_mode),
-    .rd_out_reg     (rd_out_reg),
-    .wr_out_reg     (wr_out_reg),
+    .rd_out         (rd_out),
+    .wr_out         (wr_out),
     .rd_push        (rd_push),
     .rd_push_ready  (rd_push_ready),
+    .rd_pop         (rd_pop),
     .rd_ret_take    (rd_ret_take),
     .rd_ret_valid   (rd_ret_valid),
     .wr_push        (wr_push),

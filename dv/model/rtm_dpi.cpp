@@ -87,6 +87,7 @@ struct DpiState {
   std::unique_ptr<rtm::Engine> engine{new rtm::Engine(rtm::Build())};
   SparseMemory memory;
   std::vector<LoggedWrite> log;
+  rtm::JobResult plan;
 };
 
 DpiState& state() {
@@ -284,16 +285,20 @@ void compare_job(Checker& check, const rtm::JobResult& result, const rtm::Comple
   check.compare_writes(log);
 }
 
+int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rtm::StopPoint& stop, int occurrences,
+                   int verbose);
+
 }  // namespace
 
 extern "C" {
 
-void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int post_en, int tri_en) {
+void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int spad_kib, int post_en, int tri_en) {
   rtm::Build build;
   build.stages = stages;
   build.line_w = line_w;
   build.chain_w = chain_w;
   build.spad_en = spad_en != 0;
+  build.spad_kib = spad_kib;
   build.post_en = post_en != 0;
   build.tri_en = tri_en != 0;
   state().build = build;
@@ -441,11 +446,80 @@ int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int ve
   stop.pass = seen.dl_pass;
   const bool ambiguous = stop.hit && stop.pass == 0 && stop.level >= 1 && stop.level <= 4 &&
                          rtm::level_width(cfg.width, stop.level) > st.build.chain_w;
+  return check_done_job(cfg, seen, stop, ambiguous ? 2 : 1, verbose);
+}
+
+int rtm_dpi_job_check_at(const unsigned int* desc, const unsigned int* cmpl, int refuse, int verbose) {
+  const rtm::JobCfg cfg = rtm::unpack_desc(desc);
+  const rtm::Completion seen = rtm::unpack_cmpl(cmpl);
+  if (seen.outcome != 0) return rtm_dpi_job_check(desc, cmpl, verbose);
+  rtm::StopPoint stop;
+  stop.check = refuse;
+  return check_done_job(cfg, seen, stop, 1, verbose);
+}
+
+int rtm_dpi_job_plan(const unsigned int* desc, int refuse) {
+  DpiState& st = state();
+  const rtm::JobCfg cfg = rtm::unpack_desc(desc);
+  rtm::Engine engine = *st.engine;
+  rtm::StopPoint stop;
+  stop.check = refuse;
+  st.plan = rtm::JobResult();
+  try {
+    st.plan = engine.run_job(cfg, memory_reader(), stop);
+  } catch (const std::exception& error) {
+    std::printf("rtm_dpi_job_plan: tag %u: model error: %s\n", cfg.tag, error.what());
+    return -1;
+  }
+  return int(st.plan.passes.size());
+}
+
+void rtm_dpi_plan_info(int* checks, int* write_out, int* deadline, int* dl_level, int* dl_pass) {
+  const rtm::JobResult& plan = state().plan;
+  *checks = plan.checks;
+  *write_out = plan.write_out;
+  *deadline = plan.expect.deadline;
+  *dl_level = plan.expect.dl_level;
+  *dl_pass = plan.expect.dl_pass;
+}
+
+void rtm_dpi_plan_pass(int index, int* kind, int* level, int* rd_beats, int* wr_beats, int* spad_beats) {
+  const rtm::JobResult& plan = state().plan;
+  *kind = -1;
+  *level = 0;
+  *rd_beats = 0;
+  *wr_beats = 0;
+  *spad_beats = 0;
+  if (index < 0 || size_t(index) >= plan.passes.size()) return;
+  const rtm::PassResult& pass = plan.passes[size_t(index)];
+  *kind = pass.kind;
+  *level = pass.level;
+  *rd_beats = int(pass.rd_bytes / 32u);
+  for (const rtm::PlaneWrite& plane : pass.writes) {
+    const int beats = int(plane.rows * ((plane.row_bytes + 31u) / 32u));
+    if (plane.spad) {
+      *spad_beats += beats;
+    } else {
+      *wr_beats += beats;
+    }
+  }
+}
+
+}  // extern "C"
+
+namespace {
+
+// Run the model of a done job to a stop point and compare it with the engine.
+// With two occurrences the stop point is tried at both launches and the
+// closer result is kept.
+int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rtm::StopPoint& stop, int occurrences,
+                   int verbose) {
+  DpiState& st = state();
   const rtm::Engine before = *st.engine;
   int best = -1;
   size_t best_passes = 0;
   std::vector<std::string> best_messages;
-  for (int occurrence = 1; occurrence <= (ambiguous ? 2 : 1) && best != 0; occurrence++) {
+  for (int occurrence = 1; occurrence <= occurrences && best != 0; occurrence++) {
     rtm::Engine engine = before;
     rtm::JobResult result;
     try {
@@ -475,4 +549,4 @@ int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int ve
   return best;
 }
 
-}  // extern "C"
+}  // namespace

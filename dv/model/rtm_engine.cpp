@@ -61,7 +61,10 @@ Plane16 read_luma(const MemRead& mem, uint32_t base, uint32_t stride, int w, int
 class Job {
  public:
   Job(const Build& build, const JobCfg& cfg, JobResult* result)
-      : build_(build), cfg_(cfg), result_(result), spad_(build.spad_en && spad_fits(cfg.width, cfg.height)) {
+      : build_(build),
+        cfg_(cfg),
+        result_(result),
+        spad_(build.spad_en && spad_fits(cfg.width, cfg.height, uint32_t(build.spad_kib) * 1024u)) {
     for (int l = 0; l <= 5; l++) {
       width_[l] = level_width(cfg.width, l);
       height_[l] = level_height(cfg.height, l);
@@ -388,11 +391,17 @@ JobResult Engine::run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint
       int count = 0;
       int launches = 0;
       auto refuse_here = [&]() {
-        if (!stop.hit || stop.level != l || stop.pass != count) return false;
-        if (++launches != occurrence) return false;
+        result.checks++;
+        if (stop.check > 0) {
+          if (result.checks != stop.check) return false;
+        } else {
+          if (!stop.hit || stop.level != l || stop.pass != count) return false;
+          if (++launches != occurrence) return false;
+        }
 
         // Write out the flow reached so far
         refused = true;
+        result.write_out = int(result.passes.size());
         done.deadline = true;
         done.dl_level = l;
         done.dl_pass = count;

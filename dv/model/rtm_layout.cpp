@@ -83,10 +83,10 @@ uint32_t spad_du_offset(int width0, int height0, int level) {
          uint32_t(level_height(height0, level)) * grad_stride(level_width(width0, level));
 }
 
-bool spad_fits(int width0, int height0) {
+bool spad_fits(int width0, int height0, uint32_t spad_bytes) {
   const uint64_t end = uint64_t(spad_du_offset(width0, height0, 3)) +
                        uint64_t(level_height(height0, 3)) * flow_stride(level_width(width0, 3));
-  return end <= kSpadBytes;
+  return end <= spad_bytes;
 }
 
 JobCfg unpack_desc(const uint32_t* words) {

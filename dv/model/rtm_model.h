@@ -15,6 +15,7 @@ struct Build {
   int line_w = 960;
   int chain_w = 960;
   bool spad_en = true;
+  int spad_kib = 512;
   bool post_en = true;
   bool tri_en = true;
 };
@@ -87,16 +88,21 @@ struct PassResult {
 struct JobResult {
   std::vector<PassResult> passes;  // in execution order
   Completion expect;               // every field but cycles
+  int checks = 0;                  // deadline checks made, one before each launch after PYR
+  int write_out = -1;              // index of the first pass of a deadline write-out, -1 without
 };
 
 // Reads size bytes of AXI memory at addr
 using MemRead = std::function<void(uint32_t addr, uint32_t size, uint8_t* out)>;
 
-// Where a deadline cut the job, taken from the completion record
+// Where a deadline cut the job, taken from the completion record. A nonzero
+// check refuses the launch at that deadline check instead (1 is the first
+// launch after PYR), whatever level and pass say.
 struct StopPoint {
   bool hit = false;
   int level = 0;
   int pass = 0;
+  int check = 0;
 };
 
 // Engine state across jobs: the previous-pyramid record of the sequencer
@@ -138,7 +144,8 @@ uint32_t work_bytes(int width0, int height0, int levels);
 uint32_t spad_grad_offset(int width0, int height0, int level);
 uint32_t spad_du_offset(int width0, int height0, int level);
 constexpr uint32_t kSpadBytes = 524288;
-bool spad_fits(int width0, int height0);  // else levels 3 and 4 stay in the work buffer
+// Else levels 3 and 4 stay in the work buffer
+bool spad_fits(int width0, int height0, uint32_t spad_bytes = kSpadBytes);
 
 // Descriptor check in the specified order, RTM_ERR_* code or 0
 int validate_job(const Build& build, const JobCfg& cfg);
@@ -173,7 +180,7 @@ uint8_t confidence(uint32_t du, uint64_t g, uint32_t gain);
 // returns its mismatch count. An engine reset also drops the write log, and it
 // must follow every block reset and every abort while idle.
 extern "C" {
-void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int post_en, int tri_en);
+void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int spad_kib, int post_en, int tri_en);
 void rtm_dpi_engine_reset();
 void rtm_dpi_mem_clear();
 void rtm_dpi_mem_read_beat(unsigned int addr, unsigned int* data);
@@ -184,6 +191,16 @@ int rtm_dpi_case_frame(const char* path, unsigned int base, unsigned int stride,
 int rtm_dpi_case_pyramid(unsigned int level0_base, unsigned int level0_stride, int width,
                          int height, int levels, unsigned int pyr_base);
 int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int verbose);
+// The same with the model refusing the launch at deadline check `refuse` (0
+// for none) instead of the stop point of the record
+int rtm_dpi_job_check_at(const unsigned int* desc, const unsigned int* cmpl, int refuse, int verbose);
+// Pass list of a job on a copy of the model, refusing at check `refuse`; the
+// count of passes, or -1 when the model fails. The engine state is kept.
+int rtm_dpi_job_plan(const unsigned int* desc, int refuse);
+void rtm_dpi_plan_info(int* checks, int* write_out, int* deadline, int* dl_level, int* dl_pass);
+// AXI beats of a pass of the plan, read and written, and beats written to the
+// scratchpad; kind -1 past the end
+void rtm_dpi_plan_pass(int index, int* kind, int* level, int* rd_beats, int* wr_beats, int* spad_beats);
 }
 
 #endif

@@ -1027,6 +1027,70 @@ void test_spad_fit() {
   }
   ok = ok && rtm::spad_fits(1920, 1080) && !rtm::spad_fits(1920, 2160);
   report("scratchpad used only when levels 3 and 4 fit", ok);
+
+  // A 32 KiB scratchpad: 480 x 270 fits with 31,552 bytes, 480 x 400 needs 46,400
+  bool small_ok = rtm::spad_fits(480, 270, 32768) && !rtm::spad_fits(480, 400, 32768) &&
+                  rtm::spad_fits(480, 400, 65536) && rtm::spad_fits(128, 96, 32768);
+  for (int h0 = 200; h0 <= 420; h0 += 20) {
+    uint64_t bytes = 0;
+    for (int l = 3; l <= 4; l++) {
+      const uint64_t w = uint64_t(rtm::level_width(480, l)), h = uint64_t(rtm::level_height(h0, l));
+      bytes += h * ((8 * w + 31) / 32 * 32 + (4 * w + 31) / 32 * 32);
+    }
+    small_ok = small_ok && rtm::spad_fits(480, h0, 32768) == (bytes <= 32768);
+  }
+  report("32 KiB scratchpad used only when levels 3 and 4 fit", small_ok);
+
+  // The model places the planes by the size of its build
+  Fixture fixture(480, 400, 4, false, 0, 0, true);
+  for (int l = 0; l < 4; l++) fixture.cfg.caps[l] = 1;
+  rtm::Build big = small_build(8, true), small = big;
+  big.line_w = big.chain_w = 240;
+  small = big;
+  small.spad_kib = 32;
+  rtm::Engine in_spad(big), in_work(small);
+  auto spad_planes = [](const rtm::JobResult& result) {
+    int count = 0;
+    for (const rtm::PassResult& pass : result.passes)
+      for (const rtm::PlaneWrite& plane : pass.writes) count += plane.spad;
+    return count;
+  };
+  const rtm::JobResult placed = in_spad.run_job(fixture.cfg, fixture.reader(), {});
+  const rtm::JobResult fallen = in_work.run_job(fixture.cfg, fixture.reader(), {});
+  report("480 x 400 placed in 512 KiB and in the work buffer with 32 KiB",
+         spad_planes(placed) > 0 && spad_planes(fallen) == 0 &&
+             placed.expect.wr_bytes < fallen.expect.wr_bytes,
+         std::to_string(spad_planes(placed)) + " and " + std::to_string(spad_planes(fallen)) + " scratchpad planes");
+}
+
+// A stop at deadline check k equals the stop point of its record
+void test_check_stops() {
+  bool ok = true;
+  std::string text;
+  for (int striped_build = 0; striped_build <= 1; striped_build++) {
+    rtm::Build build = small_build(8, true);
+    if (striped_build) build.chain_w = 40;
+    Fixture fixture(striped_build ? 194 : 60, 40, striped_build ? 2 : 3, false, 0, 0, true);
+    fixture.cfg.caps[0] = 3;
+    fixture.cfg.caps[1] = striped_build ? 2 : 1;
+    fixture.cfg.caps[2] = 0;
+    rtm::Engine whole(build);
+    const rtm::JobResult full = whole.run_job(fixture.cfg, fixture.reader(), {});
+    ok = ok && full.write_out < 0 && full.checks == int(full.passes.size()) - 1;
+    for (int k = 1; k <= full.checks; k++) {
+      rtm::Engine by_check(build), by_point(build), by_second(build);
+      rtm::StopPoint at;
+      at.check = k;
+      const rtm::JobResult cut = by_check.run_job(fixture.cfg, fixture.reader(), at);
+      const rtm::StopPoint point{true, cut.expect.dl_level, cut.expect.dl_pass};
+      const rtm::JobResult first = by_point.run_job(fixture.cfg, fixture.reader(), point, 1);
+      const rtm::JobResult second = by_second.run_job(fixture.cfg, fixture.reader(), point, 2);
+      const bool same = kinds_text(cut) == kinds_text(first) || kinds_text(cut) == kinds_text(second);
+      ok = ok && cut.expect.deadline && cut.write_out == k && cut.checks == k && same;
+      if (!same) text += kinds_text(cut) + "/ ";
+    }
+  }
+  report("deadline stop by check index equals the stop point of its record", ok, text);
 }
 
 // Pack a descriptor from the field positions of the shared definitions
@@ -1180,7 +1244,7 @@ void replay(const rtm::JobResult& result, int skip_pass, uint32_t corrupt_addr) 
 // The job check against replayed model writes, clean and with faults
 void test_dpi_check(const std::string& dir) {
   const int w = 52, h = 44;
-  rtm_dpi_build(2, 960, 960, 1, 1, 1);
+  rtm_dpi_build(2, 960, 960, 1, 512, 1, 1);
   rtm_dpi_mem_clear();
   Fixture fixture(w, h, 3, false, 1.25, -0.75);
   rtm::JobCfg cfg = fixture.cfg;
@@ -1290,7 +1354,7 @@ void test_dpi_check(const std::string& dir) {
 // The job check accepts either reading of a stop point at a striped level
 void test_dpi_stripes(const std::string& dir) {
   const int w = 100, h = 60;
-  rtm_dpi_build(8, 960, 40, 1, 1, 1);
+  rtm_dpi_build(8, 960, 40, 1, 512, 1, 1);
   rtm_dpi_mem_clear();
   Fixture fixture(w, h, 2, false, 1.5, -1.0);
   rtm::JobCfg cfg = fixture.cfg;
@@ -1332,7 +1396,7 @@ void test_dpi_stripes(const std::string& dir) {
 
 // The job check keeps the pyramid record across jobs and drops it on errors
 void test_dpi_sequence(const std::string& dir) {
-  rtm_dpi_build(4, 960, 960, 0, 1, 0);
+  rtm_dpi_build(4, 960, 960, 0, 512, 1, 0);
   rtm_dpi_mem_clear();
   Fixture fixture(48, 40, 2, false, 1.0, 0.5);
   rtm::JobCfg cfg = fixture.cfg;
@@ -1489,6 +1553,7 @@ int main(int argc, char** argv) {
   test_translation();
   test_stripes();
   test_spad_fit();
+  test_check_stops();
   test_descriptor_fields();
   test_dpi_check(dir);
   test_dpi_stripes(dir);

@@ -14,6 +14,7 @@ class rtm_env;
   int                line_w;
   int                chain_w;
   bit                spad_en;
+  int                spad_kib;
   bit                post_en;
   bit                tri_en;
 
@@ -26,7 +27,7 @@ class rtm_env;
 
   function new(virtual rtm_sys_if sys_bus, virtual rtm_apb_if apb_bus, virtual rtm_axi_if axi_bus,
                int build_stages, int build_line_w, int build_chain_w, bit build_spad,
-               bit build_post, bit build_tri);
+               int build_spad_kib, bit build_post, bit build_tri);
     sys = sys_bus;
     apb_vif = apb_bus;
     axi_vif = axi_bus;
@@ -34,14 +35,15 @@ class rtm_env;
     line_w = build_line_w;
     chain_w = build_chain_w;
     spad_en = build_spad;
+    spad_kib = build_spad_kib;
     post_en = build_post;
     tri_en = build_tri;
     apb = new(apb_vif);
     mem = new(axi_vif);
     sb = new(sys, axi_vif, mem);
-    sb.set_build(build_stages, build_line_w, build_tri, build_post);
+    sb.set_build(build_stages, build_line_w, build_chain_w, build_tri, build_post);
     void'($value$plusargs("CASES=%s", cases_dir));
-    rtm_dpi_build(stages, line_w, chain_w, int'(spad_en), int'(post_en), int'(tri_en));
+    rtm_dpi_build(stages, line_w, chain_w, int'(spad_en), spad_kib, int'(post_en), int'(tri_en));
     rtm_dpi_mem_clear();
   endfunction
 

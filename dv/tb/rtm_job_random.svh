@@ -88,14 +88,21 @@ class rtm_job_random extends rtm_job;
       end
       pick -= weights[i];
     end
-    // The large vertical shift clamps warp samples only on the taller pictures
-    if (motion == "lift" && largest_size >= 6 && $urandom_range(0, 1)) size_index = 6 + $urandom_range(0, 1);
+    // The large vertical shift clamps warp samples only on the taller pictures,
+    // where three or four levels bring the flow close to it, and only in the
+    // SOLVE0 passes of levels 1 and 2
+    if (motion == "lift" && largest_size >= 6) size_index = 6 + $urandom_range(0, 1);
 
     for (int l = 1; l <= 4; l++)
       if (rtm_level_width(size_widths[size_index], l) >= 4 &&
           rtm_level_height(size_heights[size_index], l) >= 4)
         most = l;
     level_count = $urandom_range(1, most);
+    if (motion == "lift" && size_index >= 6) begin
+      level_count = $urandom_range(3, most);
+      if (cap1 == 0) cap1 = 1;
+      if (cap2 == 0) cap2 = 1;
+    end
 
     // Short caps on the larger pictures
     if (size_index >= 6 && cap1 > 4) cap1 = $urandom_range(1, 4);

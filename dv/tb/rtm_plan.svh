@@ -6,25 +6,54 @@ typedef struct {
   longint nominal;
   longint least;
   bit     checked;
+  // AXI beats of the pass from the model, and beats it writes to the scratchpad
+  longint rd_beats;
+  longint wr_beats;
+  longint spad_beats;
+  // Seen at the port, cycles from job start, -1 where nothing was seen
+  longint first_request;
+  longint last_read;
+  longint last_response;
+  // Bounds on the launch and on the last write response
+  longint start_low;
+  longint start_high;
+  longint end_low;
+  longint end_high;
 } rtm_pass_t;
+
+// Outcome of the deadline rule at one check
+typedef enum int {
+  RTM_RULE_LAUNCH,
+  RTM_RULE_REFUSE,
+  RTM_RULE_EITHER
+} rtm_rule_e;
 
 class rtm_plan;
   int        stages;
+  int        chain_w;
   rtm_job    job;
+
+  // Passes the job ran, in order, from the model
   rtm_pass_t passes[$];
 
-  // Deadline point read from the record
+  // Deadline point of the record
   bit        deadline;
   int        dl_level;
   int        dl_pass;
   rtm_pass_t refused;
 
+  // Index of the first write-out pass after a refusal, and the deadline checks made
+  int        write_out = -1;
+  int        checks = 0;
+
   // Problems found while reading the record
   string     faults[$];
 
-  function new(int build_stages, rtm_job the_job);
+  // A chain of 0 pixels never stripes
+  function new(int build_stages, rtm_job the_job, int build_chain_w = 0);
     stages = build_stages;
     job = the_job;
+    chain_w = build_chain_w;
   endfunction
 
   static function string kind_name(int kind);
@@ -40,37 +69,73 @@ class rtm_plan;
     endcase
   endfunction
 
-  // Nominal length from the interface table, unstriped levels
+  function bit striped(int level);
+    return chain_w > 0 && level >= 1 && rtm_level_width(job.width, level) > chain_w;
+  endfunction
+
+  // Read widths of the stripes of a level
+  function void stripe_widths(int level, ref int widths[$]);
+    int width = rtm_level_width(job.width, level);
+    int core = chain_w - 2 * stages;
+    widths.delete();
+    for (int low = 0; low < width; low += core) begin
+      int high = low + core < width ? low + core : width;
+      int read_low = low - stages > 0 ? low - stages : 0;
+      int read_high = high + stages < width ? high + stages : width;
+      widths.push_back(read_high - read_low);
+    end
+  endfunction
+
+  // Nominal length from the table of the interface specification (section Deadline)
   function longint nominal(int kind, int level);
     longint width = rtm_level_width(job.width, level);
     longint height = rtm_level_height(job.height, level);
     case (kind)
-      RTM_PASS_PYR: return (longint'(job.width) * job.height + 3) / 4 + 1024;
-      RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL:
+      RTM_PASS_PYR: return pyr_nominal(job.width, job.height);
+      RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL: begin
+        if (kind == RTM_PASS_SOLVE && striped(level)) begin
+          int widths[$];
+          longint total = 1024;
+          stripe_widths(level, widths);
+          foreach (widths[i]) total += longint'(widths[i]) * height + longint'(stages) * (widths[i] + 17);
+          return total;
+        end
         return width * height + longint'(stages) * (width + 17) + 1024;
+      end
       default: return width * height + 1024;
     endcase
   endfunction
 
-  // A pass moves at most one pixel a clock, PYR at most four
+  static function longint pyr_nominal(int width0, int height0);
+    return (longint'(width0) * height0 + 3) / 4 + 32 * longint'(height0) + 2048;
+  endfunction
+
+  // A pass moves at most one pixel a clock through the chain, PYR at most four
   function longint least(int kind, int level);
+    longint height = rtm_level_height(job.height, level);
     if (kind == RTM_PASS_PYR) return (longint'(job.width) * job.height + 3) / 4;
-    return longint'(rtm_level_width(job.width, level)) * rtm_level_height(job.height, level);
+    if (kind == RTM_PASS_SOLVE && striped(level)) begin
+      int widths[$];
+      longint total = 0;
+      stripe_widths(level, widths);
+      foreach (widths[i]) total += longint'(widths[i]) * height;
+      return total;
+    end
+    return longint'(rtm_level_width(job.width, level)) * height;
   endfunction
 
   // Nominal write-out from the state that a pass leaves
   function longint writeout_after(int kind, int level);
     longint total = 0;
+    int finest = level - 1;
     if (kind == RTM_PASS_SOLVE0 || kind == RTM_PASS_SOLVE) total += nominal(RTM_PASS_PROP, level);
-    for (int l = level - 1; l >= 1; l--) total += nominal(RTM_PASS_ZERO, l);
+    if (kind == RTM_PASS_GRAD) begin
+      // Level l has no du, and below the coarsest level F(l+1) exists
+      if (level == job.levels) return 0;
+      finest = level;
+    end
+    for (int l = finest; l >= 1; l--) total += nominal(RTM_PASS_ZERO, l);
     return total;
-  endfunction
-
-  // Kind of the n-th counted pass of a level
-  function int counted_kind(int index, int cap);
-    if (index == 1) return RTM_PASS_SOLVE0;
-    if (index == cap) return RTM_PASS_FINAL;
-    return RTM_PASS_SOLVE;
   endfunction
 
   function rtm_pass_t make(int kind, int level, bit checked);
@@ -80,6 +145,16 @@ class rtm_plan;
     pass.nominal = nominal(kind, level);
     pass.least = least(kind, level);
     pass.checked = checked;
+    pass.rd_beats = 0;
+    pass.wr_beats = 0;
+    pass.spad_beats = 0;
+    pass.first_request = -1;
+    pass.last_read = -1;
+    pass.last_response = -1;
+    pass.start_low = 0;
+    pass.start_high = 0;
+    pass.end_low = 0;
+    pass.end_high = 0;
     return pass;
   endfunction
 
@@ -89,76 +164,78 @@ class rtm_plan;
     for (int l = job.levels; l >= 1; l--) begin
       int cap = int'(job.caps[l-1]);
       if (cap == 0) total += nominal(RTM_PASS_ZERO, l);
+      else if (striped(l))
+        total += nominal(RTM_PASS_GRAD, l) + longint'(cap) * nominal(RTM_PASS_SOLVE, l) +
+            nominal(RTM_PASS_PROP, l);
       else if (cap == 1) total += nominal(RTM_PASS_SOLVE0, l) + nominal(RTM_PASS_PROP, l);
       else total += longint'(cap) * nominal(RTM_PASS_SOLVE, l);
     end
     return total;
   endfunction
 
-  // Rebuild the passes of a job with a done record
-  function void from_record(bit [RTM_CMPL_W-1:0] record);
-    bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
-    bit [31:0] counts = record[RTM_CMPL_PASSES_LSB+:32];
+  // Passes of the model for this job, refused at deadline check `refuse` (0 for none)
+  function bit from_model(int refuse);
+    int count = rtm_dpi_job_plan(job.desc(), refuse);
+    int model_deadline;
     passes.delete();
     faults.delete();
-    deadline = status[RTM_CQS_DEADLINE];
-    dl_level = int'(status[RTM_CQS_DL_LEVEL_LSB+:3]);
-    dl_pass = int'(status[RTM_CQS_DL_PASS_LSB+:8]);
-    passes.push_back(make(RTM_PASS_PYR, 0, 0));
-    if (status[RTM_CQS_SEQ_START]) return;
-
-    if (deadline && (dl_level < 1 || dl_level > job.levels)) begin
-      faults.push_back($sformatf("DL_LEVEL %0d outside 1 to %0d", dl_level, job.levels));
-      return;
+    if (count < 0) return 0;
+    rtm_dpi_plan_info(checks, write_out, model_deadline, dl_level, dl_pass);
+    deadline = model_deadline != 0;
+    for (int i = 0; i < count; i++) begin
+      int kind, level, rd_beats, wr_beats, spad_beats;
+      rtm_pass_t pass;
+      rtm_dpi_plan_pass(i, kind, level, rd_beats, wr_beats, spad_beats);
+      pass = make(kind, level, i > 0 && (write_out < 0 || i < write_out));
+      pass.rd_beats = rd_beats;
+      pass.wr_beats = wr_beats;
+      pass.spad_beats = spad_beats;
+      passes.push_back(pass);
     end
+    return 1;
+  endfunction
 
-    for (int l = job.levels; l >= 1; l--) begin
-      int cap = int'(job.caps[l-1]);
-      int count = int'(counts[8*(l-1)+:8]);
-      bit early = status[RTM_CQS_EARLY_LSB+l-1];
-
-      if (deadline && l == dl_level) begin
-        if (count != dl_pass)
-          faults.push_back($sformatf("level %0d ran %0d passes, DL_PASS says %0d", l, count, dl_pass));
-        if (dl_pass > cap)
-          faults.push_back($sformatf("DL_PASS %0d above the cap %0d of level %0d", dl_pass, cap, l));
-        if (cap >= 2 && dl_pass == cap)
-          faults.push_back($sformatf("deadline at level %0d after its FINAL pass", l));
-        for (int i = 1; i <= dl_pass && i <= cap; i++)
-          passes.push_back(make(counted_kind(i, cap), l, 1));
-
-        // Identify the refused pass
-        if (cap == 0) refused = make(RTM_PASS_ZERO, l, 1);
-        else if (dl_pass == 0) refused = make(RTM_PASS_SOLVE0, l, 1);
-        else if (early || dl_pass == cap) refused = make(RTM_PASS_PROP, l, 1);
-        else refused = make(counted_kind(dl_pass + 1, cap), l, 1);
-
-        // Write-out launched without checks
-        if (dl_pass > 0) passes.push_back(make(RTM_PASS_PROP, l, 0));
-        else if (l < job.levels) passes.push_back(make(RTM_PASS_ZERO, l, 0));
-        if (dl_pass > 0 || l < job.levels)
-          for (int finer = l - 1; finer >= 1; finer--) passes.push_back(make(RTM_PASS_ZERO, finer, 0));
-        for (int finer = l - 1; finer >= 1; finer--)
-          if (counts[8*(finer-1)+:8] != 0)
-            faults.push_back($sformatf("level %0d below DL_LEVEL ran %0d passes", finer,
-                                       counts[8*(finer-1)+:8]));
-        return;
-      end
-
-      if (cap == 0) begin
-        passes.push_back(make(RTM_PASS_ZERO, l, 1));
-        continue;
-      end
-      for (int i = 1; i <= count && i <= cap; i++) passes.push_back(make(counted_kind(i, cap), l, 1));
-      if (!(count == cap && cap >= 2)) passes.push_back(make(RTM_PASS_PROP, l, 1));
+  // Launch and end bounds of every pass from its port times. A launch lies
+  // after the end of the pass before it and no later than its first request,
+  // and every pass lasts at least its least length. The end of a pass is its
+  // last write response when all of its writes go over AXI. job_end bounds
+  // the last pass.
+  function void bound_times(longint job_end);
+    longint next_start = job_end;
+    for (int i = passes.size() - 1; i >= 0; i--) begin
+      longint high = next_start - passes[i].least;
+      if (passes[i].first_request >= 0 && passes[i].first_request < high)
+        high = passes[i].first_request;
+      passes[i].start_high = high;
+      passes[i].end_high = next_start;
+      next_start = high;
     end
-    if (deadline) faults.push_back($sformatf("DL_LEVEL %0d not reached by the pass list", dl_level));
+    foreach (passes[i]) begin
+      longint low = i == 0 ? 0 : passes[i-1].end_low;
+      longint done = low + passes[i].least;
+      passes[i].start_low = low;
+      if (passes[i].last_read > done) done = passes[i].last_read;
+      if (passes[i].last_response > done) done = passes[i].last_response;
+      passes[i].end_low = done;
+      if (passes[i].wr_beats > 0 && passes[i].spad_beats == 0 && passes[i].last_response >= 0)
+        passes[i].end_high = passes[i].last_response;
+    end
+  endfunction
+
+  // Bounds of the length from launch to the last write response
+  function longint length_low(int index);
+    return passes[index].end_low - passes[index].start_high;
+  endfunction
+
+  function longint length_high(int index);
+    return passes[index].end_high - passes[index].start_low;
   endfunction
 
   function string describe();
     string text = "";
     foreach (passes[i]) begin
       if (i != 0) text = {text, " "};
+      if (i == write_out) text = {text, "| "};
       text = {text, $sformatf("%s%0d", kind_name(passes[i].kind), passes[i].level)};
     end
     if (deadline)

@@ -33,6 +33,7 @@ class rtm_scoreboard;
   // Build of the design under test
   int                stages = 32;
   int                line_w = 960;
+  int                chain_w = 960;
   bit                tri_en = 1;
   bit                post_en = 1;
 
@@ -45,15 +46,25 @@ class rtm_scoreboard;
   longint            clamped_total = 0;
   int unsigned       clamped_jobs = 0;
 
+  // Pass times at the port, and the passes of the last done job
+  rtm_pass_log       pass_log;
+  rtm_plan           last_plan;
+  int unsigned       rule_checks = 0;
+  int unsigned       rule_either = 0;
+  int unsigned       rule_either_jobs = 0;
+
   function new(virtual rtm_sys_if sys_bus, virtual rtm_axi_if axi_bus, rtm_axi_mem memory);
     sys = sys_bus;
     axi = axi_bus;
     mem = memory;
+    pass_log = new(axi_bus);
   endfunction
 
-  function void set_build(int build_stages, int build_line_w, bit build_tri, bit build_post);
+  function void set_build(int build_stages, int build_line_w, int build_chain_w, bit build_tri,
+                          bit build_post);
     stages = build_stages;
     line_w = build_line_w;
+    chain_w = build_chain_w;
     tri_en = build_tri;
     post_en = build_post;
   endfunction
@@ -92,6 +103,7 @@ class rtm_scoreboard;
     pending.delete();
     records.delete();
     record_jobs.delete();
+    pass_log.on_reset();
     rtm_dpi_engine_reset();
   endfunction
 
@@ -115,6 +127,7 @@ class rtm_scoreboard;
     mem.attr = entry.job.attr;
     mem.check_attr = 1;
     running.push_back(entry);
+    pass_log.begin_job(now);
   endfunction
 
   // Every pushed job completed and every record was read
@@ -140,8 +153,13 @@ class rtm_scoreboard;
                       $sformatf("record tag 0x%0h belongs to %s", record[RTM_CMPL_TAG_LSB+:32],
                                 entry.job.describe()));
 
-    // Compare every write and every record field but cycles with the model
-    mismatches = rtm_dpi_job_check(entry.job.desc(), record, int'(verbose_check));
+    // Decide the deadline from the port, then compare every write and every
+    // record field but cycles with the model refused where the engine refused
+    pass_log.active = 0;
+    if (outcome_of(record) == RTM_OUT_DONE)
+      mismatches = time_job(entry.job, record, elapsed);
+    else
+      mismatches = rtm_dpi_job_check(entry.job.desc(), record, int'(verbose_check));
     rtm_report::check(mismatches == 0,
                       $sformatf("model check of %s (outcome %0d, error 0x%02h): %0d mismatches",
                                 entry.job.describe(), outcome_of(record), err_code_of(record),
@@ -162,7 +180,7 @@ class rtm_scoreboard;
                                   record[RTM_CMPL_WR_BYTES_LSB+:32], last_rd_bytes, last_wr_bytes));
     end
     check_error_code(entry.job, record);
-    if (outcome_of(record) == RTM_OUT_DONE) check_deadline(entry.job, record);
+    if (outcome_of(record) == RTM_OUT_DONE) check_bound(entry.job, record);
     cov.sample_outcome(outcome_of(record), record[RTM_CMPL_STATUS_LSB+:32]);
     if (record[RTM_CMPL_CLAMPED_LSB+:32] != 0) begin
       clamped_jobs++;
@@ -189,74 +207,165 @@ class rtm_scoreboard;
     cov.sample_error(expected, 0);
   endfunction
 
-  // Deadline rule against the nominal lengths. T is bounded from the record: a
-  // pass lasts at least one cycle a pixel (PYR four pixels a cycle), and the
-  // record's cycle count covers every pass.
-  function void check_deadline(rtm_job job, bit [RTM_CMPL_W-1:0] record);
-    rtm_plan plan = new(stages, job);
+  // Deadline check the engine refused at, from the record: the check of the
+  // model list at the level and pass count of DL_LEVEL and DL_PASS whose
+  // traffic matches the port. 0 without DEADLINE, -1 when none matches.
+  function int refused_check(rtm_job job, rtm_plan full, bit [RTM_CMPL_W-1:0] record,
+                             output rtm_plan actual);
     bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
-    longint cycles = longint'(record[RTM_CMPL_CYCLES_LSB+:32]);
+    int level = int'(status[RTM_CQS_DL_LEVEL_LSB+:3]);
+    int count = 0;
+    actual = full;
+    if (!status[RTM_CQS_DEADLINE]) return 0;
+    for (int k = 1; k < full.passes.size(); k++) begin
+      rtm_pass_t pass = full.passes[k];
+      if (pass.level == level && count == int'(status[RTM_CQS_DL_PASS_LSB+:8])) begin
+        rtm_plan candidate = new(stages, job, chain_w);
+        if (candidate.from_model(k) && candidate.deadline && candidate.dl_level == level &&
+            candidate.dl_pass == count && candidate.passes.size() > 0) begin
+          rtm_pass_t copy[$] = candidate.passes;
+          if (pass_log.split(copy) == "") begin
+            actual = candidate;
+            return k;
+          end
+        end
+      end
+      if (pass.level == level &&
+          pass.kind inside {RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL})
+        count++;
+    end
+    return -1;
+  endfunction
+
+  // Decide at every deadline check of a done job, from the pass times at the
+  // port and the rule of the interface specification (section Deadline),
+  // whether the pass had to launch, had to be refused, or was within the
+  // margin where either is right. Then check the job against the model,
+  // refused where the engine refused. Returns the model's mismatches.
+  function int time_job(rtm_job job, bit [RTM_CMPL_W-1:0] record, longint elapsed);
+    rtm_plan full = new(stages, job, chain_w);
+    rtm_plan actual;
+    bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
     longint budget = longint'(job.budget);
-    longint start_least = 0;
-    longint last_solve_least = -1;
-    longint writeout_least = 0;
-    longint job_nominal;
+    int refused;
+    int last_check;
+    int either = 0;
+    int expected = 0;
+    string problem;
     string what;
 
-    plan.from_record(record);
-    cov.sample_plan(plan, status);
-    if (status[RTM_CQS_DEADLINE]) deadline_jobs++;
+    if (!full.from_model(0)) begin
+      rtm_report::fail($sformatf("%s: model run for the pass list failed", job.describe()));
+      return rtm_dpi_job_check(job.desc(), record, int'(verbose_check));
+    end
+    refused = refused_check(job, full, record, actual);
+    if (refused < 0) begin
+      rtm_report::fail($sformatf("%s: DL_LEVEL %0d and DL_PASS %0d match no deadline check of the model list %s",
+                                 job.describe(), status[RTM_CQS_DL_LEVEL_LSB+:3],
+                                 status[RTM_CQS_DL_PASS_LSB+:8], full.describe()));
+      return rtm_dpi_job_check(job.desc(), record, int'(verbose_check));
+    end
+    if (refused > 0) actual.refused = full.passes[refused];
+    last_plan = actual;
+
+    // Split the port traffic into passes and bound their times
+    problem = pass_log.split(actual.passes);
+    rtm_report::check(problem == "",
+                      $sformatf("%s: port traffic splits into the passes %s (%s)", job.describe(),
+                                actual.describe(), problem == "" ? "every beat placed" : problem));
+    if (problem != "") return rtm_dpi_job_check_at(job.desc(), record, refused, int'(verbose_check));
+    actual.bound_times(elapsed);
+    for (int i = 1; i < actual.passes.size(); i++) begin
+      rtm_pass_t previous = actual.passes[i-1];
+      rtm_pass_t pass = actual.passes[i];
+      longint previous_last = previous.last_read > previous.last_response ? previous.last_read :
+          previous.last_response;
+      if (pass.first_request >= 0 && previous_last >= 0)
+        rtm_report::check(pass.first_request > previous_last,
+                          $sformatf("%s: %s%0d requests at cycle %0d, after the last response of %s%0d at %0d",
+                                    job.describe(), rtm_plan::kind_name(pass.kind), pass.level,
+                                    pass.first_request, rtm_plan::kind_name(previous.kind),
+                                    previous.level, previous_last));
+    end
+
     if (budget == 0 || status[RTM_CQS_SEQ_START]) begin
       rtm_report::check(!status[RTM_CQS_DEADLINE],
                         $sformatf("%s: no DEADLINE without a budget or in a sequence start (CQ_STATUS 0x%08h)",
                                   job.describe(), status));
-      return;
+      return rtm_dpi_job_check_at(job.desc(), record, refused, int'(verbose_check));
     end
-    budget_jobs++;
-    job_nominal = plan.job_nominal();
-    what = $sformatf("%s budget %0d, nominal job %0d, %0d cycles, passes %s", job.describe(), budget,
-                     job_nominal, cycles, plan.describe());
-    rtm_report::note({"deadline check: ", what});
 
-    // Record fields of the refusal
-    foreach (plan.faults[i]) rtm_report::fail({what, ": ", plan.faults[i]});
-    if (plan.deadline)
-      rtm_report::check(status[RTM_CQS_NO_FLOW] == (plan.dl_level == job.levels && plan.dl_pass == 0),
-                        $sformatf("%s: NO_FLOW %0b with DL_LEVEL %0d DL_PASS %0d", what,
-                                  status[RTM_CQS_NO_FLOW], plan.dl_level, plan.dl_pass));
+    // Apply the rule at every check up to the refusal
+    what = $sformatf("%s budget %0d, %0d cycles, passes %s", job.describe(), budget,
+                     record[RTM_CMPL_CYCLES_LSB+:32], actual.describe());
+    last_check = refused > 0 ? refused : full.passes.size() - 1;
+    for (int i = 1; i <= last_check; i++) begin
+      rtm_pass_t pass = full.passes[i];
+      longint time_low = actual.passes[i-1].end_low - cycle_slack;
+      longint time_high = (i < actual.passes.size() ? actual.passes[i].start_high : elapsed) + cycle_slack;
+      longint length_low = pass.nominal;
+      longint length_high = pass.nominal;
+      longint writeout = actual.writeout_after(pass.kind, pass.level);
+      longint sum_low, sum_high;
+      rtm_rule_e rule;
+      string step;
 
-    // Every launched pass passed its check: T_min + nominal + write-out fits the budget
-    foreach (plan.passes[i]) begin
-      rtm_pass_t pass = plan.passes[i];
-      if (pass.checked) begin
-        longint need = start_least + pass.nominal + plan.writeout_after(pass.kind, pass.level);
-        rtm_report::check(need <= budget,
-                          $sformatf("%s: %s at level %0d launched although T >= %0d, N >= %0d and R = %0d exceed the budget",
-                                    what, rtm_plan::kind_name(pass.kind), pass.level, start_least,
-                                    pass.nominal, plan.writeout_after(pass.kind, pass.level)));
-        if (pass.kind == RTM_PASS_SOLVE && plan.deadline && pass.level == plan.dl_level)
-          last_solve_least = start_least;
-      end else if (i != 0) begin
-        writeout_least += pass.least;
+      // The last pass of the same kind at the same level raises N
+      for (int j = i - 1; j >= 1; j--) begin
+        if (full.passes[j].kind == pass.kind && full.passes[j].level == pass.level) begin
+          if (actual.length_low(j) - cycle_slack > length_low)
+            length_low = actual.length_low(j) - cycle_slack;
+          if (actual.length_high(j) + cycle_slack > length_high)
+            length_high = actual.length_high(j) + cycle_slack;
+          break;
+        end
       end
-      start_least += pass.least;
+      sum_low = time_low + length_low + writeout;
+      sum_high = time_high + length_high + writeout;
+      if (sum_high <= budget) rule = RTM_RULE_LAUNCH;
+      else if (sum_low > budget) rule = RTM_RULE_REFUSE;
+      else rule = RTM_RULE_EITHER;
+      if (rule == RTM_RULE_REFUSE && expected == 0) expected = i;
+      step = $sformatf("check %0d, %s%0d: T %0d to %0d, N %0d to %0d, R %0d, sum %0d to %0d",
+                       i, rtm_plan::kind_name(pass.kind), pass.level, time_low, time_high,
+                       length_low, length_high, writeout, sum_low, sum_high);
+      rule_checks++;
+      if (rule == RTM_RULE_EITHER) begin
+        either++;
+        rule_either++;
+        rtm_report::note($sformatf("deadline rule: %s: %s is within the margin, launch or refusal accepted",
+                                   what, step));
+      end
+      if (i < refused || refused == 0)
+        rtm_report::check(rule != RTM_RULE_REFUSE,
+                          $sformatf("%s: launched at %s, which the rule refuses", what, step));
+      else
+        rtm_report::check(rule != RTM_RULE_LAUNCH,
+                          $sformatf("%s: refused at %s, which the rule launches", what, step));
     end
+    if (either > 0) rule_either_jobs++;
+    rtm_report::note($sformatf("deadline rule: %s: %0d checks, %0d within the margin, refusal expected at %s, engine %s",
+                               what, last_check, either,
+                               expected > 0 ? $sformatf("check %0d", expected) : "none",
+                               refused > 0 ? $sformatf("check %0d", refused) : "none"));
+    return rtm_dpi_job_check_at(job.desc(), record, refused, int'(verbose_check));
+  endfunction
 
-    // The refused pass failed its check: T_max + N_max + R exceeds the budget
-    if (plan.deadline && plan.faults.size() == 0) begin
-      longint time_max = cycles - writeout_least + cycle_slack;
-      longint length_max = plan.refused.nominal;
-      longint need;
-      if (plan.refused.kind == RTM_PASS_SOLVE && last_solve_least >= 0 &&
-          time_max - last_solve_least > length_max)
-        length_max = time_max - last_solve_least;
-      need = time_max + length_max + plan.writeout_after(plan.refused.kind, plan.refused.level);
-      rtm_report::check(need > budget,
-                        $sformatf("%s: %s at level %0d refused although T <= %0d, N <= %0d and R = %0d fit the budget",
-                                  what, rtm_plan::kind_name(plan.refused.kind), plan.refused.level,
-                                  time_max, length_max,
-                                  plan.writeout_after(plan.refused.kind, plan.refused.level)));
-    end
+  // Deadline bound and record fields of a done job
+  function void check_bound(rtm_job job, bit [RTM_CMPL_W-1:0] record);
+    rtm_plan plan = new(stages, job, chain_w);
+    bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
+    longint cycles = longint'(record[RTM_CMPL_CYCLES_LSB+:32]);
+    longint budget = longint'(job.budget);
+    longint job_nominal = plan.job_nominal();
+    string what;
+
+    if (last_plan != null && last_plan.job.tag == job.tag) cov.sample_plan(last_plan, status);
+    if (status[RTM_CQS_DEADLINE]) deadline_jobs++;
+    if (budget == 0 || status[RTM_CQS_SEQ_START]) return;
+    budget_jobs++;
+    what = $sformatf("%s budget %0d, nominal job %0d, %0d cycles", job.describe(), budget,
+                     job_nominal, cycles);
 
     // With memory that sustains the pass rates
     if (memory_nominal) begin
@@ -276,6 +385,7 @@ class rtm_scoreboard;
 
       // Note the last write response of the running job
       if (axi.bvalid === 1'b1 && axi.bready === 1'b1 && running.size() > 0) running[0].last_b = now;
+      pass_log.sample(now);
 
       if (sys.desc_fire === 1'b1) on_desc(sys.desc_data);
       if (sys.cmpl_fire === 1'b1) on_cmpl(sys.cmpl_data);

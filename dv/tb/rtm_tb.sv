@@ -5,6 +5,7 @@ module rtm_tb #(
     parameter integer LINE_W  = 960,
     parameter integer CHAIN_W = 960,
     parameter integer SPAD_EN = 1,
+    parameter integer SPAD_KIB = 512,
     parameter integer POST_EN = 1,
     parameter integer TRI_EN  = 1
 );
@@ -25,6 +26,7 @@ module rtm_tb #(
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
       .SPAD_EN(SPAD_EN),
+      .SPAD_KIB(SPAD_KIB),
       .POST_EN(POST_EN),
       .TRI_EN (TRI_EN)
   ) u_dut (
@@ -131,10 +133,11 @@ module rtm_tb #(
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", timeout));
     void'($urandom(seed));
-    $display("rtm_tb: test %s, seed %0d, build STAGES=%0d LINE_W=%0d CHAIN_W=%0d SPAD_EN=%0d POST_EN=%0d TRI_EN=%0d",
-             test_name, seed, STAGES, LINE_W, CHAIN_W, SPAD_EN, POST_EN, TRI_EN);
+    $display("rtm_tb: test %s, seed %0d, build STAGES=%0d LINE_W=%0d CHAIN_W=%0d SPAD_EN=%0d SPAD_KIB=%0d POST_EN=%0d TRI_EN=%0d",
+             test_name, seed, STAGES, LINE_W, CHAIN_W, SPAD_EN, SPAD_KIB, POST_EN, TRI_EN);
 
-    env = new(sys, apb, axi, STAGES, LINE_W, CHAIN_W, SPAD_EN != 0, POST_EN != 0, TRI_EN != 0);
+    env = new(sys, apb, axi, STAGES, LINE_W, CHAIN_W, SPAD_EN != 0, SPAD_KIB, POST_EN != 0,
+              TRI_EN != 0);
     test = create_test(test_name, env);
     if (test == null) begin
       rtm_report::fail($sformatf("unknown test '%s' (+TEST=name)", test_name));

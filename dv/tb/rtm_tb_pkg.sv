@@ -10,6 +10,7 @@ package rtm_tb_pkg;
     input int line_w,
     input int chain_w,
     input int spad_en,
+    input int spad_kib,
     input int post_en,
     input int tri_en
   );
@@ -48,6 +49,33 @@ package rtm_tb_pkg;
     input bit [RTM_CMPL_W-1:0] cmpl,
     input int verbose
   );
+  import "DPI-C" function int rtm_dpi_job_check_at(
+    input bit [RTM_DESC_W-1:0] desc,
+    input bit [RTM_CMPL_W-1:0] cmpl,
+    input int refuse,
+    input int verbose
+  );
+
+  // Pass list of the model for a job, refused at one deadline check
+  import "DPI-C" function int rtm_dpi_job_plan(
+    input bit [RTM_DESC_W-1:0] desc,
+    input int refuse
+  );
+  import "DPI-C" function void rtm_dpi_plan_info(
+    output int checks,
+    output int write_out,
+    output int deadline,
+    output int dl_level,
+    output int dl_pass
+  );
+  import "DPI-C" function void rtm_dpi_plan_pass(
+    input int index,
+    output int kind,
+    output int level,
+    output int rd_beats,
+    output int wr_beats,
+    output int spad_beats
+  );
 
   `include "rtm_report.svh"
   `include "rtm_layout.svh"
@@ -55,6 +83,7 @@ package rtm_tb_pkg;
   `include "rtm_axi_mem.svh"
   `include "rtm_job.svh"
   `include "rtm_plan.svh"
+  `include "rtm_pass_log.svh"
   `include "rtm_job_random.svh"
   `include "rtm_coverage.svh"
   `include "rtm_scoreboard.svh"

@@ -220,7 +220,7 @@ class rtm_test_directed extends rtm_test_record_base;
   endfunction
 
   function longint pyr_nominal(rtm_job job);
-    return (longint'(job.width) * job.height + 3) / 4 + 1024;
+    return rtm_plan::pyr_nominal(job.width, job.height);
   endfunction
 
   // Wait for an AR of one ID, so that a pass of the expected kind runs

@@ -158,7 +158,7 @@ class rtm_test_random extends rtm_test;
     endcase
 
     // Budget from the nominal length of the job
-    plan = new(env.stages, job);
+    plan = new(env.stages, job, env.chain_w);
     nominal = plan.job_nominal();
     case (job.budget_kind)
       rtm_job_random::BudgetTight: begin
@@ -185,7 +185,7 @@ class rtm_test_random extends rtm_test;
 
   // Job timeout from its nominal length
   function int unsigned timeout_of(rtm_job job);
-    rtm_plan plan = new(env.stages, job);
+    rtm_plan plan = new(env.stages, job, env.chain_w);
     if (job.width == 0 || job.height == 0 || job.width > 2 * env.line_w || job.levels < 1 ||
         job.levels > 4)
       return 20_000;

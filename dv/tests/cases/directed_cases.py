@@ -9,6 +9,20 @@ import numpy as np
 
 # Textured sequences, one per size, shifted by (1.25, -0.5) pixels a frame
 TEXTURE_SIZES = [(960, 540), (194, 40), (166, 56), (344, 56), (322, 40)]
+
+# The smallest legal sizes of one to four levels and odd sizes near them, for
+# the sweep of pass lengths, and narrow striped sizes for the striped build
+SWEEP_SIZES = [
+    (7, 7), (8, 7), (7, 12), (11, 9), (40, 7), (7, 40),
+    (13, 13), (16, 14), (17, 15), (19, 20), (20, 13),
+    (25, 25), (27, 29), (31, 26),
+    (49, 49), (51, 55), (55, 50), (101, 75),
+    (81, 7), (97, 13), (163, 25),
+    (13, 200), (61, 120), (81, 100),
+]
+
+# Sizes around the fit of levels 3 and 4 in a 32 KiB scratchpad
+SPAD_SIZES = [(480, 280), (480, 281), (200, 150)]
 FLAT_SIZE = (128, 96)
 CONST_SIZE = (64, 48)
 ZOOM_SIZE = (128, 96)
@@ -82,7 +96,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     count = 0
     for frame in range(FRAMES):
-        for width, height in TEXTURE_SIZES:
+        for width, height in TEXTURE_SIZES + SWEEP_SIZES + SPAD_SIZES:
             write(args.out, "dtex", width, height, frame, shifted(width, height, frame, args.seed))
             count += 1
         write(args.out, "flat", *FLAT_SIZE, frame, flat_patches(*FLAT_SIZE, frame, args.seed))

@@ -29,6 +29,8 @@ package rtm_top_tests_pkg;
   `include "rtm_test_stripes.svh"
   `include "rtm_test_spad.svh"
   `include "rtm_test_targets.svh"
+  `include "rtm_test_pass_lengths.svh"
+  `include "rtm_test_spad_fit.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -171,6 +173,14 @@ package rtm_top_tests_pkg;
       end
       "target_stripe_spad": begin
         rtm_test_target_stripe_spad test = new(env);
+        return test;
+      end
+      "pass_lengths": begin
+        rtm_test_pass_lengths test = new(env);
+        return test;
+      end
+      "spad_fit": begin
+        rtm_test_spad_fit test = new(env);
         return test;
       end
       default: return null;

@@ -1180,23 +1180,42 @@ height H.
    * - Pass
      - Nominal length, cycles
    * - SOLVE0, SOLVE, FINAL
-     - ``W * H + STAGES * (W + 17) + 1024``
+     - ``W * H + 64 * H + STAGES * (W + 17) + 1024``
    * - SOLVE at a striped level
      - ``1024`` plus, for each stripe of read width Ws,
-       ``Ws * H + STAGES * (Ws + 17)``
+       ``Ws * H + 64 * H + STAGES * (Ws + 17)``
    * - PROP, ZERO, GRAD
-     - ``W * H + 1024``
+     - ``W * H + 64 * H + 1024``
    * - PYR
-     - ``ceil(W0 * H0 / 4) + 1024``, never checked
+     - ``ceil(W0 * H0 / 4) + 32 * H0 + 2048``, never checked
 
-The general form is ``W * H + H * B + F`` with no per-row overhead (B = 0). The
-fill F of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage,
-with a stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline
-fill. Other passes have a fill of 1,024 cycles.
+The general form is ``W * H + H * B + F``. The per-row term B is 64 cycles for
+every pass but PYR, and a striped pass has it once for each stripe. The fill F
+of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage, with a
+stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline fill.
+The other passes but PYR have a fill of 1,024 cycles.
+
+The per-row term covers narrow levels. Every row of every plane is read as
+bursts of its own, and with 16 read bursts in flight at 200 cycles of latency
+a burst takes 12.5 cycles on average. A pass over a narrow level is therefore
+limited by the bursts it reads a row and not by one pixel a clock. The
+longest is SOLVE0 below the coarsest level in three-frame mode, which takes
+about 61 cycles a row on a level 7 pixels wide.
+
+PYR runs from job start, and its first read request comes about 850 cycles
+after job start. Its fill of 2,048 cycles covers that start, the read latency,
+and the write responses of the last rows of every level. On a narrow picture
+its level-0 rows take about 13 cycles each whatever the width. On a wide
+picture the stalls of the required memory model slow the rate of four pixels
+a clock a little. B = 32 covers both at every width up to 1,920.
+
+The test ``pass_lengths`` of ``make test-top`` times every pass of the
+smallest legal sizes, of odd and narrow tall sizes, and PYR of the widest
+picture, with the required memory model, against this table.
 
 Every launched pass leaves room for its own write-out, and the only unchecked
 pass, PYR, is shorter than the longest level-1 pass. A job therefore completes
-within ``BUDGET`` plus the longest level-1 pass, which is 550,688 cycles at
+within ``BUDGET`` plus the longest level-1 pass, which is 585,248 cycles at
 1920 x 1080 in the default build. The bound assumes that memory sustains the
 pass rates, which the required memory model does with 200 cycles of latency
 and 30% random stalls. With slower memory the measured lengths raise N(P), but

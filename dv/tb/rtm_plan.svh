@@ -97,13 +97,20 @@ class rtm_plan;
           int widths[$];
           longint total = 1024;
           stripe_widths(level, widths);
-          foreach (widths[i]) total += longint'(widths[i]) * height + longint'(stages) * (widths[i] + 17);
+          foreach (widths[i])
+            total += longint'(widths[i]) * height + row_cost(height) +
+                longint'(stages) * (widths[i] + 17);
           return total;
         end
-        return width * height + longint'(stages) * (width + 17) + 1024;
+        return width * height + row_cost(height) + longint'(stages) * (width + 17) + 1024;
       end
-      default: return width * height + 1024;
+      default: return width * height + row_cost(height) + 1024;
     endcase
+  endfunction
+
+  // Per-row term of every pass but PYR, 64 cycles a row
+  static function longint row_cost(longint height);
+    return 64 * height;
   endfunction
 
   static function longint pyr_nominal(int width0, int height0);

@@ -42,6 +42,7 @@ module rtm_seq_layout #(
   localparam integer LEVELS = 4;
   localparam [31:0] PASS_FIXED = 32'd1024;
   localparam [11:0] FILL_EXTRA = 12'd17;
+  localparam integer ROW_SHIFT = 6;
   localparam [11:0] CHAIN_LINE = CHAIN_W[11:0];
   localparam [31:0] SPAD_BYTES = SPAD_KIB * 1024;
   localparam CORE_RAW = CHAIN_W - 2 * STAGES;
@@ -175,7 +176,7 @@ module rtm_seq_layout #(
       end
       ST_SPIX: begin
         mul_a = {4'd0, height_reg[index_reg]};
-        mul_b = {16'd0, stripe_sum_reg};
+        mul_b = {16'd0, stripe_sum_reg} + ({22'd0, stripe_count_reg} << ROW_SHIFT);
       end
       ST_SFILL: begin
         mul_a = STAGES[15:0];
@@ -208,6 +209,9 @@ module rtm_seq_layout #(
       .core_lo   (window_core_lo),
       .core_hi   (window_core_hi)
   );
+
+  // Per-row term of the nominal lengths
+  wire [31:0] row_cost = {20'd0, height_reg[index_reg]} << ROW_SHIFT;
 
   // Step through the levels, one multiply or add at a time
   wire mul_ready = ~issue_reg & ~mul_busy;
@@ -332,7 +336,7 @@ module rtm_seq_layout #(
         end
       end
       ST_NOM: begin
-        other_nominal_reg[index_reg] <= pixels_reg + PASS_FIXED;
+        other_nominal_reg[index_reg] <= pixels_reg + row_cost + PASS_FIXED;
       end
       ST_SUM: begin
         iter_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;

@@ -41,11 +41,12 @@ class rtm_test_deadline_reset extends rtm_test_record_base;
 
   // Nominal pass lengths of the deadline rule
   function longint solve_nominal(int width, int height);
-    return longint'(width) * height + env.stages * (width + 17) + 1024;
+    return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 17) +
+        1024;
   endfunction
 
   function longint copy_nominal(int width, int height);
-    return longint'(width) * height + 1024;
+    return longint'(width) * height + rtm_plan::row_cost(height) + 1024;
   endfunction
 
   // Fixed latency and no stalls, so that PYR takes the same time in every job

@@ -172,11 +172,12 @@ class rtm_test_directed extends rtm_test_record_base;
 
   // Nominal pass lengths of the deadline rule
   function longint iterate_nominal(int width, int height);
-    return longint'(width) * height + env.stages * (width + 17) + 1024;
+    return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 17) +
+        1024;
   endfunction
 
   function longint copy_nominal(int width, int height);
-    return longint'(width) * height + 1024;
+    return longint'(width) * height + rtm_plan::row_cost(height) + 1024;
   endfunction
 
   function int stripe_core();
@@ -194,7 +195,8 @@ class rtm_test_directed extends rtm_test_record_base;
       int read_low = (low - env.stages > 0) ? low - env.stages : 0;
       int read_high = (high + env.stages < width) ? high + env.stages : width;
       int read_width = read_high - read_low;
-      length += longint'(read_width) * height + env.stages * (read_width + 17);
+      length += longint'(read_width) * height + rtm_plan::row_cost(height) +
+          env.stages * (read_width + 17);
     end
     return length;
   endfunction

@@ -948,12 +948,12 @@ module tb_seq #(
         int lo, hi, read_lo, read_hi, read_w;
         stripe_window(job, level, s, lo, hi, read_lo, read_hi);
         read_w = (hi > lo) ? read_hi - read_lo : 0;
-        total += longint'(read_w) * h + STAGES * (read_w + 17);
+        total += longint'(read_w) * h + 64 * h + STAGES * (read_w + 17);
       end
       return total;
     end
-    if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + STAGES * (w + 1 + 16) + 1024;
-    return w * h + 1024;
+    if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + 64 * h + STAGES * (w + 1 + 16) + 1024;
+    return w * h + 64 * h + 1024;
   endfunction
 
   // Planned-pass cost N + R, lower and upper bound
@@ -1870,7 +1870,7 @@ module tb_seq #(
       if (slow_solve != 0) for (int l = 0; l < 4; l++) job.caps[l] = 4 + int'($urandom % 4);
       job.thresh = ($urandom % 2 == 0) ? 0 : job.thresh;
       job.budget = 1 + longint'($urandom % 32'(nominal_job(job) + 20000));
-      if (slow_solve != 0) job.budget = 4000 + longint'($urandom % 16000);
+      if (slow_solve != 0) job.budget = 6000 + longint'($urandom % 24000);
       run_job(job, FAULT_NONE, 0);
     end
     slow_solve = 0;

@@ -128,10 +128,11 @@ class rtm_test_pass_lengths extends rtm_test_directed;
     rtm_report::check(!env.spad_en || striped_build(),
                       "build without the scratchpad or with levels 1 and 2 only, so that every pass is seen at the port");
 
-    // PYR alone on the widest shortest picture and on a narrow tall one, where
-    // it has the least room under its nominal length
+    // PYR alone on the widest pictures, short and tall, and on a narrow tall
+    // one, where it has the least room under its nominal length
     if (!striped_build()) begin
       run_pyramid(2 * env.line_w, 7, 1);
+      run_pyramid(2 * env.line_w, 120, 4);
       run_pyramid(7, 256, 1);
     end
     shapes(list);

@@ -522,6 +522,8 @@ class rtm_test_random extends rtm_test;
                     events_run[EventFill], events_run[EventStray], monitor_reads));
     phase($sformatf("deadline checks on %0d jobs with a budget, %0d ended by the deadline; %0d jobs clamped samples (%0d in all)",
                     env.sb.budget_jobs, env.sb.deadline_jobs, env.sb.clamped_jobs, env.sb.clamped_total));
+    phase($sformatf("deadline rule applied at %0d checks, %0d of them within the margin on %0d jobs",
+                    env.sb.rule_checks, env.sb.rule_either, env.sb.rule_either_jobs));
     wait_idle(50_000, "end of the run");
   endtask
 endclass

@@ -1187,10 +1187,10 @@ height H.
    * - PROP, ZERO, GRAD
      - ``W * H + 64 * H + 1024``
    * - PYR
-     - ``ceil(W0 * H0 / 4) + 32 * H0 + 2048``, never checked
+     - ``ceil(W0 * H0 / 4) + 64 * H0 + 2048``, never checked
 
 The general form is ``W * H + H * B + F``. The per-row term B is 64 cycles for
-every pass but PYR, and a striped pass has it once for each stripe. The fill F
+every pass, and a striped pass has it once for each stripe. The fill F
 of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage, with a
 stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline fill.
 The other passes but PYR have a fill of 1,024 cycles.
@@ -1205,9 +1205,9 @@ about 61 cycles a row on a level 7 pixels wide.
 PYR runs from job start, and its first read request comes about 850 cycles
 after job start. Its fill of 2,048 cycles covers that start, the read latency,
 and the write responses of the last rows of every level. On a narrow picture
-its level-0 rows take about 13 cycles each whatever the width. On a wide
-picture the stalls of the required memory model slow the rate of four pixels
-a clock a little. B = 32 covers both at every width up to 1,920.
+its level-0 rows take about 13 cycles each whatever the width. A level-0 row
+1,920 pixels wide takes about 518 cycles, 38 more than at four pixels a
+clock.
 
 The test ``pass_lengths`` of ``make test-top`` times every pass of the
 smallest legal sizes, of odd and narrow tall sizes, and PYR of the widest

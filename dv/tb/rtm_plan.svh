@@ -108,13 +108,13 @@ class rtm_plan;
     endcase
   endfunction
 
-  // Per-row term of every pass but PYR, 64 cycles a row
+  // Per-row term of every pass, 64 cycles a row
   static function longint row_cost(longint height);
     return 64 * height;
   endfunction
 
   static function longint pyr_nominal(int width0, int height0);
-    return (longint'(width0) * height0 + 3) / 4 + 32 * longint'(height0) + 2048;
+    return (longint'(width0) * height0 + 3) / 4 + row_cost(height0) + 2048;
   endfunction
 
   // A pass moves at most one pixel a clock through the chain, PYR at most four

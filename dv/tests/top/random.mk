@@ -18,11 +18,6 @@ TOP_TESTS_no_post += $(RANDOM_SMALL_TESTS)
 RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) \
   $(foreach v,no_tri no_spad no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
 
-# no_post/random_small_2 fails the nominal-length check: with 200 cycles of
-# memory latency the PYR pass of a 7 x 7 picture runs past its nominal length,
-# so a job whose budget is at the nominal job length ends with DEADLINE.
-TOP_KNOWN_FAIL += no_post/random_small_2
-
 # Pictures with translation, zoom and rotation for every size the random jobs draw
 # This fragment is read before the Makefile defines CASE_DIR and TB_DEPS, so
 # prerequisites are named here in full

@@ -1149,6 +1149,11 @@ are cleared at job start, and a measured length runs from launch to the last
 write response. R(after P) is the nominal length of the write-out from the
 state that P leaves.
 
+A launch is not visible at the ports. It comes after the last write response
+of the pass before it and no later than the first request of the pass. T and
+a measured length can each differ by up to 4 cycles from the AXI handshakes
+that bound them.
+
 .. list-table::
    :header-rows: 1
 

@@ -36,7 +36,8 @@ Tests
      - the class-based top-level testbench: one simulation a test, the
        scoreboard comparing every AXI write and every completion field with
        the model through DPI-C, on the default, no-three-frame,
-       no-scratchpad, no-post and striped builds (below)
+       no-scratchpad, no-post, striped and layout (``SPAD_KIB=32``) builds
+       (below)
    * - ``coefficients``, ``accuracy``
      - the default coefficients against their derivation, and the
        fixed-point model against the double model on 256 x 192 sequences
@@ -77,12 +78,56 @@ and strides, and a share of invalid descriptors. Around the jobs they draw
 memory latency, stalls and read interleave, fill and overflow the queue, read
 status while jobs run, and inject aborts, AXI errors on a random channel,
 stray responses and resets at random cycles. ``RANDOM_SEEDS`` and
-``RANDOM_OTHER_SEEDS`` set the seeds. Every job with a budget is checked
-against the deadline rule, recomputed in the testbench from the record and
-the nominal lengths. ``make coverage-random`` builds the testbench with the
-cover points of the test plan (pass kind by level, outcome, error by channel,
-deadline refusal by pass kind, queue full, early stop by level) and lists the
-bins hit.
+``RANDOM_OTHER_SEEDS`` set the seeds. On the default build a quarter of the
+jobs move the picture by 40 level-1 rows a frame, past the warp cache window,
+on the two largest sizes with three or four levels. Each of these runs must
+have at least one job with a nonzero clamped count, which is compared with
+the model like every record field. ``make coverage-random`` builds the
+testbench with the cover points of the test plan (pass kind by level,
+outcome, error by channel, deadline refusal by pass kind, queue full, early
+stop by level) and lists the bins hit.
+
+Pass times and the deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard times every pass of a done job at the AXI port. It splits the
+requests and responses of the job into the passes of the model by the AXI
+beats that the model gives each pass, so that each pass has a first request,
+a last read beat and a last write response. A launch lies between the end of
+the pass before it and the first request of the pass. A pass with no AXI
+traffic, in the scratchpad, is bounded by its neighbours and by one pixel a
+clock. The scoreboard checks that no pass requests before the last response
+of the pass before it.
+
+At every deadline check of a job with a budget, the scoreboard applies the
+rule of the interface specification (section Deadline) to these bounds,
+widened by the 4 cycles that the specification allows T to differ from the
+port. A check
+whose sum exceeds the budget at its lower bound must refuse, and one whose
+sum fits at its upper bound must launch. The engine must launch every pass
+up to the one it refuses, and refuse at a check that does not have to
+launch. A check between the two bounds accepts either outcome. It is printed
+as ``within the margin`` and counted in the summary of the random runs. The
+model then runs the job refused at the check where the engine refused, and
+every write is compared. The check runs in every test, among them the random
+runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline`` and
+``target_deadline``.
+
+``pass_lengths`` times every pass of jobs on the smallest legal sizes, odd
+sizes near them and narrow tall sizes (7 x 7 to 101 x 75, 13 x 200 and
+61 x 120, one to four levels, two- and three-frame mode, caps that give every
+pass kind). It also times PYR alone on pictures 1,920 pixels wide, 7 and 120
+rows tall, and on a picture 7 pixels wide and 256 rows tall. The memory model
+is the required one (200 cycles of latency and 30 % stalls). Each pass must
+end, and the next pass launch, within its nominal length, and the test prints
+the least room left for every pass kind. It runs on the build without the
+scratchpad, where every pass is seen at the port, and on the striped build
+with striped sizes of one and two levels (81 x 7 to 163 x 25, and 81 x 100).
+
+The layout build (8 stages, 240-pixel lines, ``SPAD_KIB = 32``) has a
+top-level variant, ``spad32``. Its test ``spad_fit`` runs jobs whose levels 3
+and 4 fit in the scratchpad and jobs one row taller that fall back to the
+work buffer, and checks the AXI requests to those planes and every write.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
 ``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and

@@ -13,14 +13,14 @@ from gen_cases import motion_field, render, texture  # noqa: E402
 # Sizes the random job class draws from; keep in step with rtm_job_random
 SIZES = [(7, 7), (13, 15), (27, 25), (49, 51), (66, 34), (101, 75), (128, 96), (190, 142)]
 
-# Motion between consecutive frames at level 0. The large vertical shift of
-# "lift" moves samples out of the warp line cache, so that the clamped count
-# is not zero on the taller pictures.
+# Motion between consecutive frames at level 0. The vertical shift of "lift"
+# is 40 rows at level 1, past the 32 rows of the warp line cache window, so
+# that the clamped count is not zero on the taller pictures.
 MOTIONS = [
     ("translate", "translate", {"tx": 2.5, "ty": -1.5}),
     ("zoom", "zoom", {"scale": 1.03}),
     ("rotate", "rotate", {"degrees": 2.0}),
-    ("lift", "translate", {"tx": 0.0, "ty": 60.0}),
+    ("lift", "translate", {"tx": 0.0, "ty": 80.0}),
 ]
 
 

@@ -524,6 +524,12 @@ class rtm_test_random extends rtm_test;
                     env.sb.budget_jobs, env.sb.deadline_jobs, env.sb.clamped_jobs, env.sb.clamped_total));
     phase($sformatf("deadline rule applied at %0d checks, %0d of them within the margin on %0d jobs",
                     env.sb.rule_checks, env.sb.rule_either, env.sb.rule_either_jobs));
+
+    // The lift motion on the taller pictures carries warp samples past the cache window
+    if (largest_size >= 6)
+      rtm_report::check(env.sb.clamped_jobs > 0,
+                        $sformatf("clamped count compared with a nonzero model value (%0d jobs)",
+                                  env.sb.clamped_jobs));
     wait_idle(50_000, "end of the run");
   endtask
 endclass

@@ -1202,10 +1202,10 @@ The other passes but PYR have a fill of 1,024 cycles.
 
 The per-row term covers narrow levels. Every row of every plane is read as
 bursts of its own, and with 16 read bursts in flight at 200 cycles of latency
-a burst takes 12.5 cycles on average. A pass over a narrow level is therefore
-limited by the bursts it reads a row and not by one pixel a clock. The
-longest is SOLVE0 below the coarsest level in three-frame mode, which takes
-about 61 cycles a row on a level 7 pixels wide.
+a new burst can start only about every 12.5 cycles. A pass over a narrow
+level is therefore limited by the bursts it reads a row and not by one pixel
+a clock. The slowest is SOLVE0 below the coarsest level in three-frame mode,
+which takes about 61 cycles a row on a level 7 pixels wide.
 
 PYR runs from job start, and its first read request comes about 850 cycles
 after job start. Its fill of 2,048 cycles covers that start, the read latency,

@@ -56,10 +56,12 @@ class rtm_test_deadline_reset extends rtm_test_record_base;
     env.mem.stall_pct = 0;
   endfunction
 
+  // Slow enough that the level-1 solve of 128x96 outlasts the room that the
+  // per-row term leaves the 64x48 job
   function void slow_memory();
-    env.mem.lat_min = 100;
-    env.mem.lat_max = 300;
-    env.mem.stall_pct = 50;
+    env.mem.lat_min = 800;
+    env.mem.lat_max = 1000;
+    env.mem.stall_pct = 60;
   endfunction
 
   function bit in_level1(rtm_job job, bit [31:0] addr);

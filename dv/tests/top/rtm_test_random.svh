@@ -158,7 +158,7 @@ class rtm_test_random extends rtm_test;
     endcase
 
     // Budget from the nominal length of the job
-    plan = new(env.stages, job);
+    plan = new(env.stages, job, env.chain_w);
     nominal = plan.job_nominal();
     case (job.budget_kind)
       rtm_job_random::BudgetTight: begin
@@ -185,7 +185,7 @@ class rtm_test_random extends rtm_test;
 
   // Job timeout from its nominal length
   function int unsigned timeout_of(rtm_job job);
-    rtm_plan plan = new(env.stages, job);
+    rtm_plan plan = new(env.stages, job, env.chain_w);
     if (job.width == 0 || job.height == 0 || job.width > 2 * env.line_w || job.levels < 1 ||
         job.levels > 4)
       return 20_000;
@@ -522,6 +522,14 @@ class rtm_test_random extends rtm_test;
                     events_run[EventFill], events_run[EventStray], monitor_reads));
     phase($sformatf("deadline checks on %0d jobs with a budget, %0d ended by the deadline; %0d jobs clamped samples (%0d in all)",
                     env.sb.budget_jobs, env.sb.deadline_jobs, env.sb.clamped_jobs, env.sb.clamped_total));
+    phase($sformatf("deadline rule applied at %0d checks, %0d of them within the margin on %0d jobs",
+                    env.sb.rule_checks, env.sb.rule_either, env.sb.rule_either_jobs));
+
+    // The lift motion on the taller pictures carries warp samples past the cache window
+    if (largest_size >= 6)
+      rtm_report::check(env.sb.clamped_jobs > 0,
+                        $sformatf("clamped count compared with a nonzero model value (%0d jobs)",
+                                  env.sb.clamped_jobs));
     wait_idle(50_000, "end of the run");
   endtask
 endclass

@@ -105,8 +105,10 @@ stalls on every channel.
 | Default two-frame job, job start to last write response | 6.0 M cycles | 4,932,944 cycles (met) | `make target-default` |
 | AXI traffic of the default job, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,933,251 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
-| Deadline bound at full size, job cut at level 2 | budget plus the longest level-1 pass (550,688 cycles) | 2,673,637 cycles with a budget of 2,785,568 (met) | `make target-deadline` |
-| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,645,678 cycles, within the budget | `make target-deadline-slow` |
+| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,155,142 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
+| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,905,712 cycles, refused at a SOLVE pass, within the budget | `make target-deadline-slow` |
+| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 456 cycles (SOLVE0, 19 x 20) | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
+| Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,251,316 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Simulation speed of the default top-level build | | 4,932,946 cycles in 543 s of CPU time (about 9,100 cycles a CPU-second, 1,010 s of wall time on a loaded 8-core machine) | `make target-default` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
@@ -171,19 +173,14 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| PYR longer than its nominal length on tiny pictures | With 200 cycles of memory latency, the PYR pass of a 7 x 7 picture takes about 1,250 cycles against its nominal `ceil(W0 * H0 / 4) + 1024` = 1,037 of the interface specification (section Deadline). A job whose budget equals its nominal length can then end with `DEADLINE`. The bound itself holds, because T is measured, but the random check that a budget at the nominal job length is never cut fails in `no_post/random_small_2`, which is listed in `TOP_KNOWN_FAIL` of `dv/tests/top/random.mk`. |
 | `make pnr` | Configured (`syn/config.mk`, 8 stages, 240-pixel lines, `SPAD_KIB=32`) but not run. No layout figures exist, and the hold and slew figures of the whole top are estimates before placement. |
 | Timing margin | The worst setup paths of the whole top are inside the pyramid (+83.4 ps, 43 cells deep, from the kernel coefficient into the level-1 vertical filter) and from the pyramid's row-width logic into the credits of DMA read channel 0 (+89.3 ps, 43 cells deep). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 at the DMA side, and the kernel products once per job, would remove them. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
 | Coverage target | Line and branch coverage of the RTL is not measured. `make coverage-random` measures the cover points of the test plan, 70 of 99 bins: refusals of SOLVE after the first pass, FINAL and PROP, the ALIGN descriptor error and AXI errors on channels 1, 2, 5, 7, 8 and 9 were not hit, and the MODE error cannot occur on the coverage build. |
 | CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
-| Deadline stop point | The scoreboard replays the engine's own stop point (`DL_LEVEL`, `DL_PASS`) in the model. The random runs check that every launched pass fitted and that the refused one did not, with bounds that assume one pixel a clock, so a refusal one pass early or late within those bounds goes unnoticed. |
-| Scratchpad size in the model | The model places levels 3 and 4 in a 512 KiB scratchpad. A build with a smaller `SPAD_KIB` (the layout build) is tested by `test-seq` and `test-spad` only, not at the top level. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
 | Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |
 | Counterexamples of abc engines | When `abc bmc3` or `abc pdr` fails on a harness read with `read_slang` (`iter_chain`), `yosys-witness` stops with an internal assertion while it converts the trace. The run still ends as a failure, but without a trace, so you rerun the task with `smtbmc` to see one. |
 | DMA proofs | The formal harness of the DMA ties the scratchpad port off, so the scratchpad path is covered by simulation only (`test-dma`, `test-top`). |
-| Clamp count in random runs | `CQ_CLAMPED` stayed 0 in every random job. `flow_off_image` checks a nonzero count against the model. |
-| File length | `rtl/seq/rtm_seq.v` (794 lines) and `rtl/dma/rtm_dma.v` (685 lines) are longer than the house limit of about 600 lines. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -114,7 +114,7 @@ stalls on every channel.
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
-| DMA rate, no memory stalls (R, W) | 1 beat a clock | 1.000, 0.994 | `make test-dma` |
+| DMA rate, no memory stalls (R, W, RD0 through its register slice) | 1 beat a clock | 1.000, 1.000, 1.000 | `make test-dma` |
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |

@@ -14,3 +14,4 @@ formal/pack/rtm_pack_sva.sv
 formal/pack/rtm_unpack_sva.sv
 formal/iter_stage/rtm_iter_stage_order_sva.sv
 formal/dma/rtm_dma_resp_sva.sv
+formal/dma/rtm_dma_path_sva.sv

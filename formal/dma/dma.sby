@@ -4,25 +4,30 @@ read
 read_legal
 write
 write_legal
-stray
+route
+drain
+window
 cover
 
 [options]
 ready: mode bmc
 ready: depth 14
 read: mode bmc
-read: depth 14
+read: depth 20
 read_legal: mode bmc
-read_legal: depth 14
+read_legal: depth 20
 write: mode bmc
-write: depth 14
+write: depth 20
 write_legal: mode bmc
-write_legal: depth 14
-stray: mode bmc
-stray: depth 14
+write_legal: depth 20
+route: mode bmc
+route: depth 20
+drain: mode bmc
+drain: depth 20
+window: mode prove
+window: depth 4
 cover: mode cover
-# A beat reaches a read stream only after its AR handshake, c_delivered at step 10
-cover: depth 12
+cover: depth 16
 
 [engines]
 ready: smtbmc boolector
@@ -30,22 +35,36 @@ read: smtbmc boolector
 read_legal: smtbmc boolector
 write: smtbmc boolector
 write_legal: smtbmc boolector
-stray: smtbmc boolector
+route: smtbmc boolector
+drain: smtbmc boolector
+window: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-read -formal rtm_dma_skid.v rtm_dma_rr_arb.v rtm_dma_walker.v
-read -formal rtm_dma_rd_chan.v rtm_dma_wr_chan.v rtm_dma_addr.v
-read -formal rtm_dma_wdata.v rtm_dma_resp.v rtm_dma.v
-read -formal rtm_fifo.v rtm_ram_1r1w.v
-ready: read -formal -DRTM_FV_CHECK_READY rtm_dma_fv.sv
-read: read -formal -DRTM_FV_CHECK_READ rtm_dma_fv.sv
-read_legal: read -formal -DRTM_FV_CHECK_READ -DRTM_FV_NO_STRAY rtm_dma_fv.sv
-write: read -formal -DRTM_FV_CHECK_WRITE rtm_dma_fv.sv
-write_legal: read -formal -DRTM_FV_CHECK_WRITE -DRTM_FV_NO_STRAY rtm_dma_fv.sv
-stray: read -formal -DRTM_FV_CHECK_STRAY rtm_dma_fv.sv
-cover: read -formal rtm_dma_fv.sv
+ready: read_slang -D RTM_FV_CHECK_READY --top rtm_dma_fv -f files.f
+read: read_slang -D RTM_FV_CHECK_READ --top rtm_dma_fv -f files.f
+read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY --top rtm_dma_fv -f files.f
+write: read_slang -D RTM_FV_CHECK_WRITE --top rtm_dma_fv -f files.f
+write_legal: read_slang -D RTM_FV_CHECK_WRITE -D RTM_FV_NO_STRAY --top rtm_dma_fv -f files.f
+route: read_slang -D RTM_FV_CHECK_ROUTE --top rtm_dma_fv -f files.f
+drain: read_slang -D RTM_FV_CHECK_DRAIN --top rtm_dma_fv -f files.f
+window: read_slang -D RTM_FV_WINDOW -G SPAD_KIB=32 --top rtm_dma_fv -f files.f
+cover: read_slang --top rtm_dma_fv -f files.f
 prep -top rtm_dma_fv
+
+[file files.f]
+rtm_dma_skid.v
+rtm_dma_rr_arb.v
+rtm_dma_walker.v
+rtm_dma_rd_chan.v
+rtm_dma_wr_chan.v
+rtm_dma_addr.v
+rtm_dma_wdata.v
+rtm_dma_resp.v
+rtm_dma.v
+rtm_fifo.v
+rtm_ram_1r1w.v
+rtm_dma_fv.sv
 
 [files]
 rtl/rtm_defs.vh

@@ -91,7 +91,7 @@ status of planned means that the test is not yet in the repository.
        waits for ``STATUS.DRAINED`` first. The DMA discards responses for IDs
        with nothing outstanding and sets ``STICKY.STRAY``.
      - ``test-dma`` (stray responses, also in the cycle of the handshake, reset
-       in mid-traffic), ``formal`` (``dma:stray``, bounded), ``test-top``
+       in mid-traffic), ``formal`` (``dma:route``, bounded), ``test-top``
        ``reset_mid_pass``, ``abort``, ``stray``
      - passing
    * - R7

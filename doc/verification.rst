@@ -112,16 +112,60 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
    * - ``iter_stage:w4h2`` to ``w6h3``, ``centre``
      - rows leave a stage in order, once each, after the row below entered
      - unbounded, at four fixed sizes
-   * - ``dma:ready``, ``read_legal``, ``write_legal``, ``read``, ``write``,
-       ``stray``
-     - RREADY and BREADY high out of reset, burst limits, no W before its
-       AW, stray responses kept out of FIFOs and counters
-     - bounded, 14 steps, at reduced FIFO depths and limits, with the
-       scratchpad port tied off
+   * - ``dma:window``
+     - every AW burst of a write channel lies inside the window of its
+       command (base, row bytes, rows, stride), and every scratchpad write
+       lies inside it and below ``SPAD_KIB``
+     - unbounded (k-induction, smtbmc yices, 4 steps), rows of up to
+       128 bytes, ``SPAD_KIB=32``, @WINDOW@
+   * - ``dma:route``
+     - every read beat reaches the stream of its ID, in arrival order, none
+       is lost without an abort or an error response, and stray beats reach
+       no stream
+     - bounded, @ROUTE_DEPTH@ steps (abc bmc3), @ROUTE@
+   * - ``dma:drain``
+     - after an abort, ``drained`` follows at most 4 cycles after memory
+       has answered every request
+     - bounded, 24 steps (abc bmc3), @DRAIN@
+   * - ``dma:ready``
+     - RREADY and BREADY high out of reset, no W before its AW, and from the
+       second cycle of reset no valid or ready toward memory, the streams or
+       the scratchpad, and no channel busy after it
+     - bounded, 24 steps (abc bmc3), @READY@
+   * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
+     - outstanding burst limits, with stray responses and without
+     - bounded, 24 steps (abc bmc3), @LIMITS@
+   * - ``dma:cover``
+     - full read and write limits, a stray beat, a scratchpad read and
+       write, a whole read job on its stream and a drain after an abort
+     - reached within @COVER_DEPTH@ steps (smtbmc boolector), @COVER@
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
      - unbounded (PDR), cover at 16 steps
+
+The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
+the scratchpad and drives both of its ports. Commands go to read channels 0
+and 1 and write channels 0 and 1, in either target, with two rows at most,
+FIFOs of 16 beats (the least the channel credit counters allow) and two
+bursts outstanding in each direction. Memory answers in any order across IDs,
+with any delay, error responses and stray IDs. The scratchpad accepts with
+any delay and answers a read after exactly its read latency. Read beats carry
+their channel and arrival number in byte 0, so the streams can be checked
+without a data model. The window and route properties are also bound as
+concurrent checkers in every simulation (``rtm_dma_path_sva``). In
+simulation, the scratchpad bound is the port's 512 KiB, because the DMA
+does not know ``SPAD_KIB``.
+
+The bounded tasks run with rows of up to 64 bytes, so a burst has at most 2
+beats and a job at most 4 beats. A read FIFO never holds more than one job,
+because a channel takes its next command only after its stream has taken
+the last beat of the one before. The cover ``c_full_job`` delivers the last
+beat of a whole job at step @FULL_JOB@, so every bounded depth covers the
+longest burst of the harness and a full FIFO. Bursts of 16 beats, the
+longest the DMA issues, are not reached by these bounded tasks. They are
+reached by ``dma:window``, which is unbounded, and the length and page rules
+are checked by the simulation checkers.
 
 Mutants
 -------

@@ -8,8 +8,9 @@ FORMAL_JOBS ?= 2
 # Proofs and covers, as proof:task of formal/<proof>/<proof>.sby, the
 # longest first so that the parallel runs finish together
 FORMAL_RUNS := \
-  dma:ready dma:read_legal dma:write_legal iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
-  dma:cover pack:prove pack:bmc_wide dma:read dma:write dma:stray spad:prove spad:cover \
+  dma:window dma:route iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 dma:cover \
+  pack:prove pack:bmc_wide dma:read dma:write dma:read_legal dma:write_legal dma:ready \
+  dma:drain spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
   fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram
 

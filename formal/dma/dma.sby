@@ -1,56 +1,59 @@
 [tasks]
-ready
-read
-read_legal
-write
-write_legal
-route
-drain
+ready bit
+read bit
+read_legal bit
+write bit
+write_legal bit
+route bit
+drain bit
 window
 cover
 
 [options]
 ready: mode bmc
-ready: depth 14
+ready: depth 24
 read: mode bmc
-read: depth 20
+read: depth 24
 read_legal: mode bmc
-read_legal: depth 20
+read_legal: depth 24
 write: mode bmc
-write: depth 20
+write: depth 24
 write_legal: mode bmc
-write_legal: depth 20
+write_legal: depth 24
 route: mode bmc
-route: depth 20
+route: depth 16
 drain: mode bmc
-drain: depth 20
+drain: depth 16
 window: mode prove
 window: depth 4
 cover: mode cover
 cover: depth 16
 
 [engines]
-ready: smtbmc boolector
-read: smtbmc boolector
-read_legal: smtbmc boolector
-write: smtbmc boolector
-write_legal: smtbmc boolector
-route: smtbmc boolector
-drain: smtbmc boolector
+ready: abc bmc3
+read: abc bmc3
+read_legal: abc bmc3
+write: abc bmc3
+write_legal: abc bmc3
+route: abc bmc3
+drain: abc bmc3
 window: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-ready: read_slang -D RTM_FV_CHECK_READY --top rtm_dma_fv -f files.f
-read: read_slang -D RTM_FV_CHECK_READ --top rtm_dma_fv -f files.f
-read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY --top rtm_dma_fv -f files.f
-write: read_slang -D RTM_FV_CHECK_WRITE --top rtm_dma_fv -f files.f
-write_legal: read_slang -D RTM_FV_CHECK_WRITE -D RTM_FV_NO_STRAY --top rtm_dma_fv -f files.f
-route: read_slang -D RTM_FV_CHECK_ROUTE --top rtm_dma_fv -f files.f
-drain: read_slang -D RTM_FV_CHECK_DRAIN --top rtm_dma_fv -f files.f
-window: read_slang -D RTM_FV_WINDOW -G SPAD_KIB=32 --top rtm_dma_fv -f files.f
-cover: read_slang --top rtm_dma_fv -f files.f
+ready: read_slang -D RTM_FV_CHECK_READY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+read: read_slang -D RTM_FV_CHECK_READ -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+write: read_slang -D RTM_FV_CHECK_WRITE -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+write_legal: read_slang -D RTM_FV_CHECK_WRITE -D RTM_FV_NO_STRAY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+route: read_slang -D RTM_FV_CHECK_ROUTE -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+drain: read_slang -D RTM_FV_CHECK_DRAIN -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+window: read_slang -D RTM_FV_WINDOW -G SPAD_KIB=32 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
+cover: read_slang -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 prep -top rtm_dma_fv
+bit: memory_map -formal
+bit: techmap
+bit: setundef -anyseq
 
 [file files.f]
 rtm_dma_skid.v

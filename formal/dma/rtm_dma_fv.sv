@@ -53,6 +53,7 @@ module rtm_dma_fv #(
 
   localparam integer NUM_RD = RTM_NUM_RD;
   localparam integer NUM_WR = RTM_NUM_WR;
+  localparam integer RD_IDS = 8;
   localparam integer DATA_W = RTM_AXI_DATA_W;
   localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
   localparam integer LAT = RTM_SPAD_RD_LAT;
@@ -319,11 +320,12 @@ module rtm_dma_fv #(
   wire b_fire = m_axi_bvalid & m_axi_bready;
 
   // Read bursts outstanding per ID, lengths queued in issue order
-  reg  [     OUT_W-1:0] rd_id_out_reg    [0:NUM_RD-1];
-  reg  [BEAT_CNT_W-1:0] rd_id_beat_reg   [0:NUM_RD-1];
-  reg  [    RD_Q_W-1:0] rd_id_head_reg   [0:NUM_RD-1];
-  reg  [    RD_Q_W-1:0] rd_id_tail_reg   [0:NUM_RD-1];
-  reg  [           3:0] rd_len_reg       [0:NUM_RD*RD_Q_D-1];
+  // Sized for every value of the low three ID bits, so no read is out of range
+  reg  [     OUT_W-1:0] rd_id_out_reg    [0:RD_IDS-1];
+  reg  [BEAT_CNT_W-1:0] rd_id_beat_reg   [0:RD_IDS-1];
+  reg  [    RD_Q_W-1:0] rd_id_head_reg   [0:RD_IDS-1];
+  reg  [    RD_Q_W-1:0] rd_id_tail_reg   [0:RD_IDS-1];
+  reg  [           3:0] rd_len_reg       [0:RD_IDS*RD_Q_D-1];
   reg  [     OUT_W-1:0] rd_out_reg;
 
   wire                  r_is_rd = (m_axi_rid < NUM_RD);
@@ -338,7 +340,7 @@ module rtm_dma_fv #(
   integer id;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (id = 0; id < NUM_RD; id = id + 1) begin
+      for (id = 0; id < RD_IDS; id = id + 1) begin
         rd_id_out_reg[id]  <= {OUT_W{1'b0}};
         rd_id_beat_reg[id] <= {BEAT_CNT_W{1'b0}};
         rd_id_head_reg[id] <= {RD_Q_W{1'b0}};
@@ -356,7 +358,7 @@ module rtm_dma_fv #(
       if (r_done) begin
         rd_id_head_reg[r_idx] <= rd_id_head_reg[r_idx] + 1'b1;
       end
-      for (id = 0; id < NUM_RD; id = id + 1) begin
+      for (id = 0; id < RD_IDS; id = id + 1) begin
         rd_id_out_reg[id] <= rd_id_out_reg[id] +
             {{(OUT_W - 1) {1'b0}}, ar_fire && m_axi_arid == id} -
             {{(OUT_W - 1) {1'b0}}, r_done && m_axi_rid == id};
@@ -486,22 +488,30 @@ module rtm_dma_fv #(
   localparam integer SEQ_W = 6;
   localparam [1:0] STRAY_TAG = 2'd3;
 
-  reg [SEQ_W-1:0] arrive_reg[0:NUM_RD-1];
+  reg [SEQ_W-1:0] arrive_reg[0:RD_IDS-1];
   wire [7:0] r_tag = r_known ? {m_axi_rid[1:0], arrive_reg[r_idx]} : {STRAY_TAG, {SEQ_W{1'b0}}};
   assign r_data = {{(DATA_W - 8) {1'b0}}, r_tag};
 
   generate
-    for (c = 0; c < NUM_RD; c = c + 1) begin : g_arrive
+    for (c = 0; c < RD_IDS; c = c + 1) begin : g_arrive
+      wire spad_here;
+
+      if (c < NUM_RD) begin : g_spad
+        assign spad_here = spad_rd_resp[c];
+        assign spad_rd_data[c*DATA_W+:DATA_W] = {
+          {(DATA_W - 8) {1'b0}}, (c < RD_CHANNELS) ? c[1:0] : STRAY_TAG, arrive_reg[c]
+        };
+      end else begin : g_none
+        assign spad_here = 1'b0;
+      end
+
       always @(posedge clk) begin
         if (!rst_n) begin
           arrive_reg[c] <= {SEQ_W{1'b0}};
-        end else if ((r_legal && r_idx == c) || spad_rd_resp[c]) begin
+        end else if ((r_legal && r_idx == c) || spad_here) begin
           arrive_reg[c] <= arrive_reg[c] + 1'b1;
         end
       end
-      assign spad_rd_data[c*DATA_W+:DATA_W] = {
-        {(DATA_W - 8) {1'b0}}, (c < RD_CHANNELS) ? c[1:0] : STRAY_TAG, arrive_reg[c]
-      };
     end
   endgenerate
 
@@ -617,6 +627,8 @@ module rtm_dma_fv #(
       c_wr_full : cover (wr_out_reg == MAX_WR_OUT);
       c_stray : cover (r_stray && rd_out_reg != {OUT_W{1'b0}});
       c_delivered : cover (m_rd_valid[1] && m_rd_ready[1] && m_rd_data[DATA_W+:8] == 8'h41);
+      c_full_job : cover (m_rd_valid[0] && m_rd_ready[0] && m_rd_eof[0] &&
+                          m_rd_data[7:0] == 8'(MAX_BEATS * MAX_ROWS - 1));
       c_spad_read : cover (m_rd_valid[0] && m_rd_ready[0] && u_dma.g_rd[0].u_chan.spad_reg);
       c_spad_write : cover (spad_written_reg == 2'd2);
       c_drained : cover (settled && drained && ch_busy != 10'd0);

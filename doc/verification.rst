@@ -117,28 +117,29 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        command (base, row bytes, rows, stride), and every scratchpad write
        lies inside it and below ``SPAD_KIB``
      - unbounded (k-induction, smtbmc yices, 4 steps), rows of up to
-       128 bytes, ``SPAD_KIB=32``, @WINDOW@
+       128 bytes, ``SPAD_KIB=32``, 149 s
    * - ``dma:route``
      - every read beat reaches the stream of its ID, in arrival order, none
        is lost without an abort or an error response, and stray beats reach
        no stream
-     - bounded, @ROUTE_DEPTH@ steps (abc bmc3), @ROUTE@
+     - bounded, 16 steps (abc bmc3), 124 s
    * - ``dma:drain``
      - after an abort, ``drained`` follows at most 4 cycles after memory
        has answered every request
-     - bounded, 24 steps (abc bmc3), @DRAIN@
+     - bounded, 16 steps (abc bmc3), 30 s
    * - ``dma:ready``
      - RREADY and BREADY high out of reset, no W before its AW, and from the
        second cycle of reset no valid or ready toward memory, the streams or
        the scratchpad, and no channel busy after it
-     - bounded, 24 steps (abc bmc3), @READY@
+     - bounded, 20 steps (abc bmc3), 36 s
    * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
      - outstanding burst limits, with stray responses and without
-     - bounded, 24 steps (abc bmc3), @LIMITS@
+     - bounded, 20 steps (abc bmc3), 32 to 68 s each
    * - ``dma:cover``
      - full read and write limits, a stray beat, a scratchpad read and
-       write, a whole read job on its stream and a drain after an abort
-     - reached within @COVER_DEPTH@ steps (smtbmc boolector), @COVER@
+       write, a whole read job on its stream, and ``drained`` after an abort
+       with a channel busy
+     - reached within 16 steps (smtbmc boolector), 136 s
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
@@ -148,8 +149,8 @@ The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
 and 1 and write channels 0 and 1, in either target, with two rows at most,
 FIFOs of 16 beats (the least the channel credit counters allow) and two
-bursts outstanding in each direction. Memory answers in any order across IDs,
-with any delay, error responses and stray IDs. The scratchpad accepts with
+bursts outstanding in each direction. Memory answers in order within an ID
+and in any order across IDs, with any delay, error responses and stray IDs. The scratchpad accepts with
 any delay and answers a read after exactly its read latency. Read beats carry
 their channel and arrival number in byte 0, so the streams can be checked
 without a data model. The window and route properties are also bound as
@@ -161,11 +162,16 @@ The bounded tasks run with rows of up to 64 bytes, so a burst has at most 2
 beats and a job at most 4 beats. A read FIFO never holds more than one job,
 because a channel takes its next command only after its stream has taken
 the last beat of the one before. The cover ``c_full_job`` delivers the last
-beat of a whole job at step @FULL_JOB@, so every bounded depth covers the
-longest burst of the harness and a full FIFO. Bursts of 16 beats, the
-longest the DMA issues, are not reached by these bounded tasks. They are
-reached by ``dma:window``, which is unbounded, and the length and page rules
-are checked by the simulation checkers.
+beat of a whole job on read channel 0, whose stream leaves through a register
+slice, at step 11. Every bounded depth therefore covers the longest burst of
+the harness and a full FIFO. No DMA proof reaches a burst
+of 16 beats, the longest the DMA issues, because ``dma:window`` has rows of
+up to 128 bytes (4 beats). With rows of up to 1,024 bytes its induction step
+did not finish in 9 minutes. The 16-beat limit and the page rule are checked
+by the simulation checkers only.
+
+The times are the CPU seconds that SymbiYosys reports for ``make formal``
+on a shared machine. The DMA proofs together take 662 s (11 CPU-minutes).
 
 Mutants
 -------

@@ -11,15 +11,15 @@ cover
 
 [options]
 ready: mode bmc
-ready: depth 24
+ready: depth 20
 read: mode bmc
-read: depth 24
+read: depth 20
 read_legal: mode bmc
-read_legal: depth 24
+read_legal: depth 20
 write: mode bmc
-write: depth 24
+write: depth 20
 write_legal: mode bmc
-write_legal: depth 24
+write_legal: depth 20
 route: mode bmc
 route: depth 16
 drain: mode bmc

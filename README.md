@@ -177,7 +177,7 @@ weakness found in review.
 | Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived, because M11 and M21 hold the two waivers. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change, and a SymbiYosys miter of the unit at `STAGES=1` did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS`. |
 | Deadline stop point | The scoreboard replays the engine's own stop point (`DL_LEVEL`, `DL_PASS`) in the model. The random runs check that every launched pass fitted and that the refused one did not, with bounds that assume one pixel a clock, so a refusal one pass early or late within those bounds goes unnoticed. |
 | Scratchpad size in the model | The model places levels 3 and 4 in a 512 KiB scratchpad. A build with a smaller `SPAD_KIB` (the layout build) is tested by `test-seq` and `test-spad` only, not at the top level. |
-| DMA proofs | The formal harness of the DMA ties the scratchpad port off, so the scratchpad path is covered by simulation only (`test-dma`, `test-top`). |
+| DMA proofs | The DMA proofs take 11 CPU-minutes together (`make formal`), over the 10-minute aim. The bounded ones (`dma:route` and `dma:drain` at 16 steps, `dma:ready` and the limits at 20) use rows of up to 64 bytes, and `dma:window` (unbounded) rows of up to 128 bytes and two rows, so no proof reaches a 16-beat burst or a third row. Commands go to read and write channels 0 and 1 only. The route proof allows extra beats after an abort, which only the simulation checker rejects. In simulation the scratchpad write bound is the port's 512 KiB, not `SPAD_KIB`. |
 | Clamp count in random runs | `CQ_CLAMPED` stayed 0 in every random job. `flow_off_image` checks a nonzero count against the model. |
 | File length | `rtl/seq/rtm_seq.v` (794 lines) and `rtl/dma/rtm_dma.v` (685 lines) are longer than the house limit of about 600 lines. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -138,8 +138,8 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
    * - ``dma:cover``
      - full read and write limits, a stray beat, a scratchpad read and
        write, a whole read job on its stream, and ``drained`` after an abort
-       with a channel busy
-     - reached within 16 steps (smtbmc boolector), 136 s
+       with reads and writes in flight
+     - reached within 16 steps (smtbmc boolector), 144 s
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
@@ -171,7 +171,7 @@ did not finish in 9 minutes. The 16-beat limit and the page rule are checked
 by the simulation checkers only.
 
 The times are the CPU seconds that SymbiYosys reports for ``make formal``
-on a shared machine. The DMA proofs together take 662 s (11 CPU-minutes).
+on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).
 
 Mutants
 -------

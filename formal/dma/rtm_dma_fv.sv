@@ -613,7 +613,13 @@ module rtm_dma_fv #(
 
   // Show traffic, a stray response, the scratchpad, a delivered beat and a drain
   reg [1:0] spad_written_reg;
+  reg       abort_in_flight_reg;
   always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      abort_in_flight_reg <= 1'b0;
+    end else if (abort_in && rd_out_reg != {OUT_W{1'b0}} && wr_out_reg != {OUT_W{1'b0}}) begin
+      abort_in_flight_reg <= 1'b1;
+    end
     if (!rst_n) begin
       spad_written_reg <= 2'd0;
     end else if ((m_spad_wr_valid[0] & spad_wr_ready[0]) && spad_written_reg != 2'd3) begin
@@ -631,7 +637,7 @@ module rtm_dma_fv #(
                           m_rd_data[7:0] == 8'(MAX_BEATS * MAX_ROWS - 1));
       c_spad_read : cover (m_rd_valid[0] && m_rd_ready[0] && u_dma.g_rd[0].u_chan.spad_reg);
       c_spad_write : cover (spad_written_reg == 2'd2);
-      c_drained : cover (settled && drained && ch_busy != 10'd0);
+      c_drained : cover (settled && drained && abort_in_flight_reg);
     end
   end
 

@@ -167,8 +167,10 @@ slice, at step 11. Every bounded depth therefore covers the longest burst of
 the harness and a full FIFO. No DMA proof reaches a burst
 of 16 beats, the longest the DMA issues, because ``dma:window`` has rows of
 up to 128 bytes (4 beats). With rows of up to 1,024 bytes its induction step
-did not finish in 9 minutes. The 16-beat limit and the page rule are checked
-by the simulation checkers only.
+did not finish in 9 minutes, and with three rows not in 17 minutes, so no
+proof reaches a third row either. The 16-beat limit, the page rule and the
+address of the third and later rows are checked by the simulation checkers
+only.
 
 The times are the CPU seconds that SymbiYosys reports for ``make formal``
 on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).

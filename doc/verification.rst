@@ -157,12 +157,34 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
    * - ``iter_stage:w4h2`` to ``w6h3``, ``centre``
      - rows leave a stage in order, once each, after the row below entered
      - unbounded, at four fixed sizes
-   * - ``dma:ready``, ``read_legal``, ``write_legal``, ``read``, ``write``,
-       ``stray``
-     - RREADY and BREADY high out of reset, burst limits, no W before its
-       AW, stray responses kept out of FIFOs and counters
-     - bounded, 14 steps, at reduced FIFO depths and limits, with the
-       scratchpad port tied off
+   * - ``dma:window``
+     - every AW burst of a write channel lies inside the window of its
+       command (base, row bytes, rows, stride), and every scratchpad write
+       lies inside it and below ``SPAD_KIB``
+     - unbounded (k-induction, smtbmc yices, 4 steps), rows of up to
+       128 bytes, ``SPAD_KIB=32``, 149 s
+   * - ``dma:route``
+     - every read beat reaches the stream of its ID, in arrival order, none
+       is lost without an abort or an error response, and stray beats reach
+       no stream
+     - bounded, 16 steps (abc bmc3), 124 s
+   * - ``dma:drain``
+     - after an abort, ``drained`` follows at most 4 cycles after memory
+       has answered every request
+     - bounded, 16 steps (abc bmc3), 30 s
+   * - ``dma:ready``
+     - RREADY and BREADY high out of reset, no W before its AW, and from the
+       second cycle of reset no valid or ready toward memory, the streams or
+       the scratchpad, and no channel busy after it
+     - bounded, 20 steps (abc bmc3), 36 s
+   * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
+     - outstanding burst limits, with stray responses and without
+     - bounded, 20 steps (abc bmc3), 32 to 68 s each
+   * - ``dma:cover``
+     - full read and write limits, a stray beat, a scratchpad read and
+       write, a whole read job on its stream, and ``drained`` after an abort
+       with reads and writes in flight
+     - reached within 16 steps (smtbmc boolector), 144 s
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
@@ -206,6 +228,36 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        original from one reset on (see Mutants)
      - unbounded (k-induction, 1 step), ``STAGES=1``, ``CHAIN_W=8``, cover at
        24 steps run by hand
+
+The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
+the scratchpad and drives both of its ports. Commands go to read channels 0
+and 1 and write channels 0 and 1, in either target, with two rows at most,
+FIFOs of 16 beats (the least the channel credit counters allow) and two
+bursts outstanding in each direction. Memory answers in order within an ID
+and in any order across IDs, with any delay, error responses and stray IDs. The scratchpad accepts with
+any delay and answers a read after exactly its read latency. Read beats carry
+their channel and arrival number in byte 0, so the streams can be checked
+without a data model. The window and route properties are also bound as
+concurrent checkers in every simulation (``rtm_dma_path_sva``). In
+simulation, the scratchpad bound is the port's 512 KiB, because the DMA
+does not know ``SPAD_KIB``.
+
+The bounded tasks run with rows of up to 64 bytes, so a burst has at most 2
+beats and a job at most 4 beats. A read FIFO never holds more than one job,
+because a channel takes its next command only after its stream has taken
+the last beat of the one before. The cover ``c_full_job`` delivers the last
+beat of a whole job on read channel 0, whose stream leaves through a register
+slice, at step 11. Every bounded depth therefore covers the longest burst of
+the harness and a full FIFO. No DMA proof reaches a burst
+of 16 beats, the longest the DMA issues, because ``dma:window`` has rows of
+up to 128 bytes (4 beats). With rows of up to 1,024 bytes its induction step
+did not finish in 9 minutes, and with three rows not in 17 minutes, so no
+proof reaches a third row either. The 16-beat limit, the page rule and the
+address of the third and later rows are checked by the simulation checkers
+only.
+
+The times are the CPU seconds that SymbiYosys reports for ``make formal``
+on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).
 
 Mutants
 -------

@@ -182,5 +182,5 @@ weakness found in review.
 | Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |
 | Counterexamples of abc engines | When `abc bmc3` or `abc pdr` fails on a harness read with `read_slang` (`iter_chain`), `yosys-witness` stops with an internal assertion while it converts the trace. The run still ends as a failure, but without a trace, so you rerun the task with `smtbmc` to see one. |
-| DMA proofs | The formal harness of the DMA ties the scratchpad port off, so the scratchpad path is covered by simulation only (`test-dma`, `test-top`). |
+| DMA proofs | The DMA proofs take 11 CPU-minutes together (`make formal`), over the 10-minute aim. The bounded ones (`dma:route` and `dma:drain` at 16 steps, `dma:ready` and the limits at 20) use rows of up to 64 bytes, and `dma:window` (unbounded) rows of up to 128 bytes and two rows, so no proof reaches a 16-beat burst or a third row. Commands go to read and write channels 0 and 1 only. The route proof allows extra beats after an abort, which only the simulation checker rejects. In simulation the scratchpad write bound is the port's 512 KiB, not `SPAD_KIB`. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -43,6 +43,9 @@ TOP_TESTS_no_spad := four_levels
 # TOP_PARAMS_<variant> and TOP_TESTS_<variant>
 include $(sort $(wildcard dv/tests/top/*.mk))
 
+# Code coverage and cover points over the unit and top-level runs
+include dv/coverage/coverage.mk
+
 TOP_RUNS = $(foreach v,$(sort $(TOP_VARIANTS)),$(addprefix $(v)/,$(TOP_TESTS_$(v))))
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
@@ -52,7 +55,8 @@ CASE_DIR := $(TOP_DIR)/cases
 CASE_GEN := dv/tests/cases/translate_minimal.py
 TB_SRCS := dv/tb/rtm_apb_if.sv dv/tb/rtm_axi_if.sv dv/tb/rtm_sys_if.sv dv/tb/rtm_tb_pkg.sv \
   dv/tests/top/rtm_top_tests_pkg.sv dv/tb/rtm_tb.sv
-TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh) $(wildcard formal/*/*_sva.sv)
+TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh) $(wildcard formal/*/*_sva.sv) \
+  $(wildcard dv/coverage/*.vlt dv/coverage/*.cpp)
 
 # Mutants
 MUTANT_TABLE := dv/mutants/table.csv
@@ -68,7 +72,7 @@ MUTANT_KNOWN_SURVIVORS ?= M24
 # the first free cores
 CI_TARGETS ?= $(if $(strip $(MUTANT_UNITS)),mutants) test-top formal \
   $(filter test-seq test-iter test-warp,$(UNIT_TESTS)) \
-  $(filter-out test-seq test-iter test-warp,$(UNIT_TESTS)) accuracy lint elab coefficients
+  $(filter-out test-seq test-iter test-warp,$(UNIT_TESTS)) accuracy lint elab coefficients coverage
 
 .PHONY: help lint elab test test-top target-default mutants mutants-draw mutants-relocate ci \
   check-rtl-lists tb-build top-cases
@@ -82,7 +86,7 @@ help:
 	@echo "  target-default  full-size default job, latency and traffic (not part of test)"
 	@echo "  target-three-frame, target-deadline, target-deadline-slow, target-stripe-spad"
 	@echo "                  the other full-size runs (not part of test)"
-	@echo "  coverage-random cover points of the random runs (COVER_SEEDS=\"1 2 3\")"
+	@echo "  coverage        line and branch coverage of rtl/ and the cover points, over test and test-top"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
 	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
 	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad)"
@@ -144,21 +148,22 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	@if [ -z "$(TOP_PARAMS_$*)" ]; then echo "ERROR: no testbench variant $*"; exit 1; fi
 	@mkdir -p $(TOP_DIR)/$*
 	$(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique $(COVERAGE_TOP_FLAGS) \
 	  --top-module rtm_tb -Mdir $(TOP_DIR)/$*/obj -o Vrtm_tb \
 	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$*) \
 	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
-	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS))
+	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS))
 
 # Run one test of one variant into its own log and result file
 $(TOP_DIR)/%.run: $(CASE_DIR)/.done
 	@variant=$$(dirname $*); name=$$(basename $*); \
 	bin=$(TOP_DIR)/$$variant/obj/Vrtm_tb; \
-	rm -f $(TOP_DIR)/$*.result; \
+	rm -f $(TOP_DIR)/$*.result $(call coverage_path,$(TOP_DIR)/$*.dat); \
 	echo "test-top: $* started"; \
 	if [ -x $$bin ] && timeout $(TOP_TIMEOUT) $$bin +TEST=$$name +SEED=$(TOP_SEED) \
 	    +CASES=$(CASE_DIR) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_RUN_ARGS) \
+	    $(call coverage_file,$(TOP_DIR)/$*.dat) \
 	    > $(TOP_DIR)/$*.log 2>&1; \
 	then echo pass > $(TOP_DIR)/$*.result; \
 	else echo fail > $(TOP_DIR)/$*.result; fi; \
@@ -205,7 +210,7 @@ endif
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --baseline-build $(abspath $(BUILD)) \
-	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 COVERAGE_BUILD=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
 	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
 mutants-draw:
@@ -239,6 +244,10 @@ ci:
 # Start the mutants after the unit tests and elab, so that their baselines reuse
 # those builds instead of building them again
 ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
+
+# Merge the coverage data after the tests that write it, without running them again
+ci-run-coverage: $(addprefix ci-run-,$(filter test-%,$(CI_TARGETS)))
+ci-run-coverage: export COVERAGE_TESTS :=
 
 # Time each target with the shell keyword, which counts the CPU time of
 # every child process as well

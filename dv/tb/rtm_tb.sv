@@ -11,6 +11,9 @@ module rtm_tb #(
   import rtm_tb_pkg::*;
   import rtm_top_tests_pkg::*;
 
+  // Coverage data of a run that ends in $fatal
+  import "DPI-C" function void rtm_coverage_save();
+
   logic clk = 1'b0;
 
   rtm_sys_if sys (.clk(clk));
@@ -147,8 +150,12 @@ module rtm_tb #(
     test.run();
     env.sb.final_checks();
 
-    if (rtm_report::summary()) $finish;
-    else $fatal(1, "test %s failed", test_name);
+    if (rtm_report::summary()) begin
+      $finish;
+    end else begin
+      rtm_coverage_save();
+      $fatal(1, "test %s failed", test_name);
+    end
   end
 
   // Fail a hung test
@@ -157,6 +164,7 @@ module rtm_tb #(
     rtm_report::fail($sformatf("watchdog: test %s still running after %0d cycles", test_name,
                                timeout));
     void'(rtm_report::summary());
+    rtm_coverage_save();
     $fatal(1, "watchdog expired");
   end
 endmodule

@@ -29,6 +29,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_stripes.svh"
   `include "rtm_test_spad.svh"
   `include "rtm_test_targets.svh"
+  `include "rtm_test_cover.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -171,6 +172,18 @@ package rtm_top_tests_pkg;
       end
       "target_stripe_spad": begin
         rtm_test_target_stripe_spad test = new(env);
+        return test;
+      end
+      "cover_axi_errors": begin
+        rtm_test_cover_axi_errors test = new(env);
+        return test;
+      end
+      "cover_deadline_final": begin
+        rtm_test_cover_deadline test = new(env, 3);
+        return test;
+      end
+      "cover_deadline_prop": begin
+        rtm_test_cover_deadline test = new(env, 1);
         return test;
       end
       default: return null;

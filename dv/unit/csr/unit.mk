@@ -15,6 +15,7 @@ CSR_SRCS := rtl/common/rtm_ram_1r1w.v rtl/common/rtm_fifo.v \
   dv/unit/csr/tb_csr.sv
 
 UNIT_TESTS += test-csr
+COVERAGE_FILES += $(addprefix $(CSR_DIR)/,$(addsuffix .dat,$(CSR_BUILDS)))
 
 .PHONY: test-csr
 
@@ -24,14 +25,16 @@ $(CSR_DIR)/%/Vtb_csr: $(CSR_SRCS) dv/unit/csr/unit.mk rtl/rtm_defs.vh
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_csr -Mdir $(CSR_DIR)/$* -o Vtb_csr +incdir+rtl \
-	  $(CSR_PARAMS_$*) -CFLAGS -O0 $(CSR_SRCS)
+	  $(CSR_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(CSR_SRCS)
 
 test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))
 	@pass=0; fail=0; \
 	for name in $(CSR_BUILDS); do \
 	  echo "test-csr: $$name started"; \
+	  rm -f $(call coverage_path,$(CSR_DIR)/$$name.dat,$(CSR_CASES)); \
 	  timeout 600 $(CSR_DIR)/$$name/Vtb_csr +verilator+rand+reset+2 \
-	    +verilator+seed+$(CSR_SEED) $(if $(CSR_CASES),+CASES=$(CSR_CASES)) > $(CSR_DIR)/$$name.log 2>&1 || true; \
+	    +verilator+seed+$(CSR_SEED) $(if $(CSR_CASES),+CASES=$(CSR_CASES)) \
+	    $(call coverage_file,$(CSR_DIR)/$$name.dat,$(CSR_CASES)) > $(CSR_DIR)/$$name.log 2>&1 || true; \
 	  grep -E '^(test|FAIL|ERROR)|%Error|Assertion' $(CSR_DIR)/$$name.log || true; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CSR_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(CSR_DIR)/$$name.log; then \

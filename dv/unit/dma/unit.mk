@@ -15,6 +15,7 @@ DMA_UNIT_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_s
 DMA_UNIT_TB := dv/unit/dma/rtm_dma_tb_pkg.sv dv/unit/dma/rtm_dma_tb.sv
 
 UNIT_TESTS += test-dma
+COVERAGE_FILES += $(DMA_UNIT_DIR)/test.dat
 
 .PHONY: test-dma
 
@@ -24,7 +25,7 @@ UNIT_TESTS += test-dma
 $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f rtl/dma/sva.f
 	@mkdir -p $(DMA_UNIT_DIR)
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_dma_tb -Mdir $(DMA_UNIT_DIR)/obj -o Vrtm_dma_tb \
 	  +incdir+rtl $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
 	  -CFLAGS -O0
@@ -32,9 +33,9 @@ $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f 
 # Run the simulation and pass only on its own clean summary line
 test-dma: $(DMA_UNIT_BIN)
 	@echo "test-dma: running seed $(DMA_UNIT_SEED)"
-	@rm -f $(DMA_UNIT_DIR)/test.status; \
+	@rm -f $(DMA_UNIT_DIR)/test.status $(call coverage_path,$(DMA_UNIT_DIR)/test.dat,$(DMA_CASES)); \
 	( timeout 1800 $(DMA_UNIT_BIN) +SEED=$(DMA_UNIT_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(DMA_UNIT_SEED) \
+	  +verilator+seed+$(DMA_UNIT_SEED) $(call coverage_file,$(DMA_UNIT_DIR)/test.dat,$(DMA_CASES)) \
 	  $(if $(strip $(DMA_CASES)),+CASES=$(strip $(DMA_CASES))) 2>&1; echo $$? > $(DMA_UNIT_DIR)/test.status ) \
 	  | tee $(DMA_UNIT_DIR)/test.log; \
 	status=$$(cat $(DMA_UNIT_DIR)/test.status 2>/dev/null || echo 1); \

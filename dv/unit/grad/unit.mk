@@ -21,6 +21,7 @@ GRAD_SRCS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stre
 GRAD_CPP = dv/unit/grad/grad_dpi.cpp $(RTM_MODEL_DP_SRCS)
 
 UNIT_TESTS += test-grad
+COVERAGE_FILES += $(addprefix $(GRAD_DIR)/,$(addsuffix .dat,$(GRAD_BUILDS)))
 
 .PHONY: test-grad
 
@@ -28,7 +29,7 @@ $(GRAD_DIR)/%/Vtb_grad: $(GRAD_SRCS) dv/unit/grad/grad_dpi.cpp $(wildcard dv/mod
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(GRAD_DIR)/$*
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_grad -Mdir $(GRAD_DIR)/$* -o Vtb_grad +incdir+rtl \
 	  $(GRAD_PARAMS_$*) $(GRAD_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
@@ -38,7 +39,9 @@ test-grad: $(addprefix $(GRAD_DIR)/,$(addsuffix /Vtb_grad,$(GRAD_BUILDS)))
 	@pass=0; fail=0; \
 	for name in $(GRAD_BUILDS); do \
 	  echo "test-grad: $$name started"; \
+	  rm -f $(call coverage_path,$(GRAD_DIR)/$$name.dat,$(GRAD_CASES)); \
 	  if timeout 600 $(GRAD_DIR)/$$name/Vtb_grad +SEED=$(GRAD_SEED) +verilator+rand+reset+2 \
+	      $(call coverage_file,$(GRAD_DIR)/$$name.dat,$(GRAD_CASES)) \
 	      +verilator+seed+$(GRAD_SEED) $(if $(strip $(GRAD_CASES)),+CASES=$(GRAD_CASES)) 2>&1 | tee $(GRAD_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GRAD_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(GRAD_DIR)/$$name.log; then \

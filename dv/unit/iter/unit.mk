@@ -22,6 +22,7 @@ ITER_DEPS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stre
   $(ITER_TB) $(ITER_DPI) $(wildcard dv/model/*.cpp dv/model/*.h)
 
 UNIT_TESTS += test-iter
+COVERAGE_FILES += $(ITER_OUT)/run.dat
 
 .PHONY: test-iter
 
@@ -31,7 +32,7 @@ $(ITER_BIN): $(ITER_DEPS)
 	@mkdir -p $(ITER_OUT)
 	@echo "test-iter: building"
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) --timescale 1ns/1ps \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_iter_tb -Mdir $(ITER_OUT)/obj -o ../Vrtm_iter_tb \
 	  +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
 	  -f rtl/iter/files.f -f rtl/iter/sva.f $(ITER_TB) \
@@ -43,7 +44,9 @@ $(ITER_BIN): $(ITER_DEPS)
 test-iter: $(ITER_BIN)
 	@echo "test-iter: running"
 	@log=$(ITER_OUT)/run.log; \
+	rm -f $(call coverage_path,$(ITER_OUT)/run.dat,$(ITER_CASES)); \
 	timeout $(ITER_TIMEOUT) $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) \
+	  $(call coverage_file,$(ITER_OUT)/run.dat,$(ITER_CASES)) \
 	  $(if $(strip $(ITER_CASES)),+CASES=$(ITER_CASES)) 2>&1 \
 	  | tee $$log | grep -v -E '^(- |\[)' || true; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \

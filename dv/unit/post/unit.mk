@@ -23,6 +23,7 @@ POST_SRCS := rtl/common/rtm_fifo.v rtl/common/rtm_pack.v rtl/common/rtm_ram_1r1w
 POST_CPP = dv/unit/post/post_dpi.cpp $(RTM_MODEL_DP_SRCS)
 
 UNIT_TESTS += test-post
+COVERAGE_FILES += $(addprefix $(POST_DIR)/,$(addsuffix .dat,$(POST_BUILDS)))
 
 .PHONY: test-post
 
@@ -30,7 +31,7 @@ $(POST_DIR)/%/Vtb_post: $(POST_SRCS) dv/unit/post/post_dpi.cpp $(wildcard dv/mod
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(POST_DIR)/$*
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_post -Mdir $(POST_DIR)/$* -o Vtb_post +incdir+rtl \
 	  $(POST_PARAMS_$*) $(POST_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
@@ -40,7 +41,9 @@ test-post: $(addprefix $(POST_DIR)/,$(addsuffix /Vtb_post,$(POST_BUILDS)))
 	@pass=0; fail=0; \
 	for name in $(POST_BUILDS); do \
 	  echo "test-post: $$name started"; \
+	  rm -f $(call coverage_path,$(POST_DIR)/$$name.dat,$(POST_CASES)); \
 	  if timeout 600 $(POST_DIR)/$$name/Vtb_post +SEED=$(POST_SEED) +verilator+rand+reset+2 \
+	      $(call coverage_file,$(POST_DIR)/$$name.dat,$(POST_CASES)) \
 	      +verilator+seed+$(POST_SEED) $(if $(strip $(POST_CASES)),+CASES=$(POST_CASES)) 2>&1 | tee $(POST_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(POST_DIR)/$$name.log | tail -n 1); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(POST_DIR)/$$name.log; then \

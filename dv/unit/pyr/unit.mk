@@ -22,6 +22,7 @@ PYR_SRCS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_pack.
 PYR_CPP = dv/unit/pyr/pyr_dpi.cpp $(RTM_MODEL_DP_SRCS)
 
 UNIT_TESTS += test-pyr
+COVERAGE_FILES += $(addprefix $(PYR_DIR)/,$(addsuffix .dat,$(PYR_BUILDS)))
 
 .PHONY: test-pyr
 
@@ -30,7 +31,7 @@ $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(PYR_DIR)/$*
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_pyr -Mdir $(PYR_DIR)/$* -o Vtb_pyr +incdir+rtl \
 	  $(PYR_PARAMS_$*) $(PYR_SRCS) \
 	  -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
@@ -40,7 +41,9 @@ test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))
 	@pass=0; fail=0; \
 	for name in $(PYR_BUILDS); do \
 	  echo "test-pyr: $$name started"; \
+	  rm -f $(call coverage_path,$(PYR_DIR)/$$name.dat,$(PYR_CASES)); \
 	  if timeout 600 $(PYR_DIR)/$$name/Vtb_pyr +SEED=$(PYR_SEED) +verilator+rand+reset+2 \
+	      $(call coverage_file,$(PYR_DIR)/$$name.dat,$(PYR_CASES)) \
 	      $(if $(PYR_CASES),+CASES=$(PYR_CASES)) \
 	      +verilator+seed+$(PYR_SEED) 2>&1 | tee $(PYR_DIR)/$$name.log; then :; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PYR_DIR)/$$name.log | tail -n 1); \

@@ -21,6 +21,7 @@ SEQ_SRCS := dv/unit/seq/waivers.vlt \
   $(shell cat rtl/seq/files.f rtl/seq/sva.f 2>/dev/null) dv/unit/seq/tb_seq.sv
 
 UNIT_TESTS += test-seq
+COVERAGE_FILES += $(addprefix $(SEQ_DIR)/,$(addsuffix .dat,$(SEQ_BUILDS)))
 
 .PHONY: test-seq
 
@@ -29,14 +30,16 @@ $(SEQ_DIR)/%/Vtb_seq: $(SEQ_SRCS) dv/unit/seq/unit.mk rtl/rtm_defs.vh
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_seq -Mdir $(SEQ_DIR)/$* -o Vtb_seq +incdir+rtl \
-	  $(SEQ_PARAMS_$*) -CFLAGS -O0 $(SEQ_SRCS)
+	  $(SEQ_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SEQ_SRCS)
 
 test-seq: $(addprefix $(SEQ_DIR)/,$(addsuffix /Vtb_seq,$(SEQ_BUILDS)))
 	@pass=0; fail=0; \
 	for name in $(SEQ_BUILDS); do \
 	  echo "test-seq: $$name started"; \
+	  rm -f $(call coverage_path,$(SEQ_DIR)/$$name.dat,$(SEQ_CASES)); \
 	  timeout 900 $(SEQ_DIR)/$$name/Vtb_seq +SEED=$(SEQ_SEED) +verilator+rand+reset+2 \
 	    +verilator+seed+$(SEQ_SEED) $(if $(SEQ_CASES),+CASES=$(SEQ_CASES)) \
+	    $(call coverage_file,$(SEQ_DIR)/$$name.dat,$(SEQ_CASES)) \
 	    > $(SEQ_DIR)/$$name.log 2>&1 || true; \
 	  grep -E '^(test|FAIL|ERROR|scenarios)|%Error|Assertion' $(SEQ_DIR)/$$name.log || true; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SEQ_DIR)/$$name.log | tail -n 1); \

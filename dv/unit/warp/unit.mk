@@ -26,6 +26,7 @@ WARP_PARAMS_default := -GLINE_W=960 -GTRI_EN=1
 WARP_PARAMS_small := -GLINE_W=240 -GTRI_EN=0
 
 UNIT_TESTS += test-warp
+COVERAGE_FILES += $(addprefix $(WARP_DIR)/,$(addsuffix .dat,$(WARP_BUILDS)))
 
 .PHONY: test-warp
 
@@ -34,7 +35,7 @@ $(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
 	  echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(WARP_DIR)/$*
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_warp_tb -Mdir $(WARP_DIR)/$* -o Vrtm_warp_tb \
 	  +incdir+rtl $(WARP_PARAMS_$*) \
 	  $(WARP_RTL) -f rtl/warp/files.f -f rtl/warp/sva.f $(WARP_TB) \
@@ -46,7 +47,9 @@ test-warp: $(foreach b,$(WARP_BUILDS),$(WARP_DIR)/$(b)/Vrtm_warp_tb)
 	@pass=0; fail=0; \
 	for b in $(WARP_BUILDS); do \
 	  echo "test-warp: build $$b"; \
+	  rm -f $(call coverage_path,$(WARP_DIR)/$$b.dat,$(WARP_CASES)); \
 	  timeout $(WARP_TIMEOUT) $(WARP_DIR)/$$b/Vrtm_warp_tb +verilator+rand+reset+2 \
+	    $(call coverage_file,$(WARP_DIR)/$$b.dat,$(WARP_CASES)) \
 	    +verilator+seed+$(WARP_SEED) $(if $(strip $(WARP_CASES)),+CASES=$(WARP_CASES)) 2>&1 | tee $(WARP_DIR)/$$b.log || true; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(WARP_DIR)/$$b.log | tail -n 1); \
 	  if [ -z "$$line" ]; then \

@@ -213,8 +213,8 @@ def main():
             name, percent(line_hit, line_total), line_hit, line_total,
             percent(branch_hit, branch_total), branch_hit, branch_total, excluded_count))
 
-    # Points not hit, as file:line and the kind of point
-    listing = ["%s:%d %s %s" % (key[0], key[1], key[3], key[4]) for key in unhit]
+    # Points not hit, as file:line.column and the kind of point
+    listing = ["%s:%d.%d %s %s" % key for key in unhit]
     print("coverage: %d points not hit" % len(listing))
     for text in listing:
         print("coverage:   not hit %s" % text)

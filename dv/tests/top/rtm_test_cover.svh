@@ -90,13 +90,19 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
   int unsigned run_limit = 40;
   int unsigned runs = 0;
 
-  // Cap of every level: 3 for SOLVE0, SOLVE and FINAL, 1 for SOLVE0 and PROP
+  // Cap of every level: 3 for SOLVE0, SOLVE and FINAL, 1 for SOLVE0 and PROP,
+  // 0 for ZERO
   int          cap;
 
   function new(rtm_env test_env, int level_cap);
     super.new(test_env);
     cap = level_cap;
-    name = cap == 1 ? "cover_deadline_prop" : "cover_deadline_final";
+    name = cap == 0 ? "cover_deadline_zero" : cap == 1 ? "cover_deadline_prop" : "cover_deadline_final";
+  endfunction
+
+  // Passes a level can refuse: ZERO alone, SOLVE0 and PROP, or every counted pass
+  function int passes_per_level();
+    return cap <= 1 ? cap + 1 : cap;
   endfunction
 
   // Position of the refused pass in the job: levels from the coarsest, passes
@@ -109,6 +115,7 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
   endfunction
 
   function int kind_at(int pass);
+    if (cap == 0) return RTM_PASS_ZERO;
     if (pass == 0) return RTM_PASS_SOLVE0;
     if (cap == 1) return RTM_PASS_PROP;
     if (pass == cap - 1) return RTM_PASS_FINAL;
@@ -146,7 +153,7 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
     samples.push_back('{4 * full_cycles + 4 * (new_plan(job).job_nominal()), NoRefusal});
 
     for (int level = top; level >= bottom; level--) begin
-      for (int pass = 0; pass < (cap == 1 ? 2 : cap); pass++) begin
+      for (int pass = 0; pass < passes_per_level(); pass++) begin
         longint target = longint'(levels - level) * 64 + pass;
         longint found = -1;
         while (found < 0 && runs - runs_before < run_limit) begin
@@ -174,8 +181,11 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
           run_job(job);
           runs++;
           order = order_of(env.sb.last_record, levels);
-          rtm_report::note($sformatf("%s: budget %0d refuses pass %0d of level %0d", shape, budget,
-                                     order % 64, levels - order / 64));
+          if (order == NoRefusal)
+            rtm_report::note($sformatf("%s: budget %0d refuses no pass", shape, budget));
+          else
+            rtm_report::note($sformatf("%s: budget %0d refuses pass %0d of level %0d", shape, budget,
+                                       order % 64, levels - order / 64));
           samples.push_back('{budget, order});
         end
         rtm_report::check(found >= 0,

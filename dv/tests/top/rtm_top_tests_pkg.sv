@@ -186,6 +186,10 @@ package rtm_top_tests_pkg;
         rtm_test_cover_deadline test = new(env, 1);
         return test;
       end
+      "cover_deadline_zero": begin
+        rtm_test_cover_deadline test = new(env, 0);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -12,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 HEADER = "# SystemC::Coverage-3"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 ENTRY = re.compile(r"^(\S+):(\d+)(?:\s+(\w+))?\s*(?:#\s*(.*))?$")
+BIN_ENTRY = re.compile(r"^bin\s+(\S+)\s*(?:#\s*(.*))?$")
 
 
 class CoverageError(Exception):
@@ -63,8 +64,9 @@ def unit_of(path):
 
 
 def read_exclusions(path):
-    """Entries file:line [kind], each with its reason on its own or the previous line."""
+    """Entries file:line [kind] and bin name, each with its reason on its own or the previous line."""
     entries = []
+    bin_entries = []
     errors = []
     previous_comment = None
     with open(path, encoding="utf-8") as handle:
@@ -76,6 +78,15 @@ def read_exclusions(path):
             if line.startswith("#"):
                 text = line.lstrip("#").strip()
                 previous_comment = text if previous_comment is None else previous_comment + " " + text
+                continue
+            match = BIN_ENTRY.match(line)
+            if match:
+                reason = (match.group(2) or "").strip() or previous_comment
+                if not reason:
+                    errors.append("%s:%d: bin without a reason" % (path, number))
+                bin_entries.append({"name": match.group(1), "reason": reason,
+                                    "where": "%s:%d" % (path, number)})
+                previous_comment = None
                 continue
             match = ENTRY.match(line)
             if not match:
@@ -89,7 +100,7 @@ def read_exclusions(path):
                             "kind": match.group(3), "reason": reason, "where": "%s:%d" % (path, number),
                             "points": 0})
             previous_comment = None
-    return entries, errors
+    return entries, bin_entries, errors
 
 
 def percent(hit, total):
@@ -136,7 +147,7 @@ def main():
         return 1
     try:
         records = read_records(args.merged)
-        entries, errors = read_exclusions(args.exclusions)
+        entries, bin_entries, errors = read_exclusions(args.exclusions)
     except (CoverageError, OSError) as error:
         print("coverage: ERROR %s" % error)
         print("coverage: 0 passed, 1 failed")
@@ -222,7 +233,20 @@ def main():
         with open(args.unhit, "w") as handle:
             handle.write("".join(text + "\n" for text in listing))
 
-    # Cover points of the test plan
+    # Cover points of the test plan, without the bins that left it
+    left = {}
+    for entry in bin_entries:
+        matched = [key for key in bins if key[1] == entry["name"]]
+        if not matched:
+            problems.append("%s: bin %s is not in the data" % (entry["where"], entry["name"]))
+        for key in matched:
+            left[key] = entry
+            if bins[key] > 0:
+                problems.append("%s: bin %s left the plan but was hit %d times" % (
+                    entry["where"], entry["name"], bins[key]))
+    for key, entry in sorted(left.items()):
+        print("coverage: bin %s left the plan: %s" % (key[1], entry["reason"]))
+    bins = collections.Counter({key: count for key, count in bins.items() if key not in left})
     bins_hit = sum(1 for count in bins.values() if count > 0)
     print("coverage: cover points %d of %d bins hit" % (bins_hit, len(bins)))
     for (group, name), count in sorted(bins.items()):
@@ -240,8 +264,8 @@ def main():
 
     for problem in problems:
         print("coverage: FAIL %s" % problem)
-    print("coverage: lines %.1f %%, branches %.1f %%, cover bins %d of %d, %d exclusions" % (
-        line_figure, branch_figure, bins_hit, len(bins), len(entries)))
+    print("coverage: lines %.1f %%, branches %.1f %%, cover bins %d of %d, %d exclusions, %d bins left the plan" % (
+        line_figure, branch_figure, bins_hit, len(bins), len(entries), len(left)))
     print("coverage: %d passed, %d failed" % (0 if problems else 1, 1 if problems else 0))
     return 1 if problems else 0
 

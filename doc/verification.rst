@@ -79,14 +79,142 @@ status while jobs run, and inject aborts, AXI errors on a random channel,
 stray responses and resets at random cycles. ``RANDOM_SEEDS`` and
 ``RANDOM_OTHER_SEEDS`` set the seeds. Every job with a budget is checked
 against the deadline rule, recomputed in the testbench from the record and
-the nominal lengths. ``make coverage-random`` builds the testbench with the
-cover points of the test plan (pass kind by level, outcome, error by channel,
-deadline refusal by pass kind, queue full, early stop by level) and lists the
-bins hit.
+the nominal lengths.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
 ``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and
 ``target-stripe-spad``. Their figures are in the README.
+
+Coverage
+--------
+
+``make coverage`` reports line and branch coverage of the RTL under
+``rtl/`` and the cover points of the top-level test plan. The unit and
+top-level test builds are the coverage builds: they are compiled with
+``--coverage-line``, and the top-level builds also with ``--coverage-user``
+and the covergroups. Every full run of ``make test`` and ``make test-top``
+writes its own data file, which includes the runs of every shipped build
+(default, no three-frame mode, no scratchpad, no post option and striped)
+and the top-level runs that fail for a listed known issue. A run of selected
+cases (``<UNIT>_CASES``) and the mutant runs write no data, and the mutant
+copies are built without coverage (``COVERAGE_BUILD=0``).
+``scripts/coverage.py`` merges the files with ``verilator_coverage``, sums
+every point over instances and builds, and leaves out the testbenches, the
+bound checkers and the models. It prints the figures of each unit and of the
+whole RTL, lists every point that no run reached, and lists every cover bin
+that was not hit. It fails when a data file is missing, when line or branch
+coverage of the whole RTL is below 90 %, when a bin of the test plan is not
+hit, or when an exclusion is wrong.
+
+Exclusions are in ``dv/coverage/exclusions.txt``, one point a line with its
+reason. An exclusion may only name code that no shipped build can reach at
+run time. The target fails when an excluded point is hit or when an entry
+matches no point.
+
+The cover points of the test plan are the pass kind by level, the outcome
+with the record flags, the descriptor and AXI errors by channel, the deadline
+refusal by pass kind and level, the queue fill with refused pushes, and early
+stop by level. The random runs hit most bins, ``validate`` hits the ALIGN
+error on the default build and the MODE error on the build without
+three-frame mode, and the directed tests below hit the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it hits
+   * - ``cover_axi_errors``
+     - default
+     - an error response on every AXI channel (RD0 to RD5, WR0 to WR3), each
+       checked through the held error, the halt, the interrupt and the clear
+   * - ``cover_deadline_final``
+     - no scratchpad
+     - refusal of SOLVE0, SOLVE and FINAL at every level (caps of 3)
+   * - ``cover_deadline_prop``
+     - no scratchpad
+     - refusal of SOLVE0 and PROP at every level (caps of 1)
+   * - ``cover_deadline_zero``
+     - no scratchpad
+     - refusal of ZERO at the coarsest level of a four-level and of a
+       two-level job (caps of 0)
+
+The deadline tests search the budget by bisection until each pass of the
+list is the refused one, with 800 cycles of latency on every burst. A
+refusal after the first pass of a level needs a pass that runs over its
+nominal length, which slow memory gives on the build without the
+scratchpad. ZERO passes below the coarsest level are refused only in that
+case too, and the random runs hit them. Note that channel bin 0 is also hit by
+descriptor errors, which report channel 0.
+
+These figures were measured by ``make coverage`` over every run of ``make
+test`` and ``make test-top`` at the default seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 100.0 % (18 of 18)
+     - 100.0 % (66 of 66)
+   * - csr
+     - 100.0 % (81 of 81)
+     - 100.0 % (20 of 20)
+   * - dma
+     - 100.0 % (53 of 53)
+     - 100.0 % (96 of 96)
+   * - grad
+     - 100.0 % (175 of 175)
+     - 100.0 % (86 of 86)
+   * - iter
+     - 100.0 % (67 of 67)
+     - 100.0 % (122 of 122)
+   * - post
+     - 100.0 % (25 of 25)
+     - 100.0 % (80 of 80)
+   * - prop
+     - 100.0 % (10 of 10)
+     - 100.0 % (30 of 30)
+   * - pyr
+     - 100.0 % (44 of 44)
+     - 100.0 % (80 of 80)
+   * - seq
+     - 100.0 % (150 of 150)
+     - 99.0 % (198 of 200)
+   * - spad
+     - 100.0 % (16 of 16)
+     - 100.0 % (16 of 16)
+   * - warp
+     - 100.0 % (63 of 63)
+     - 100.0 % (128 of 128)
+
+A line point is a statement block as Verilator counts it. Line coverage of
+the whole RTL is 100.0 % (702 of 702 points) and branch coverage 99.8 % (922
+of 924) after the exclusions, and 97.5 % and 95.1 % without them. The two
+branches not hit are the saturation of the job cycle counter of the completion record
+and of the pass-length counter of the sequencer, which a test reaches only
+after 2^32 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - 33 lines (62 points) of ``rtm_ram_1p`` and ``rtm_ram_1r1w``
+     - constant functions of the RAM macro choice, run only at elaboration
+   * - the default arms of the state cases of ``rtm_seq`` and
+       ``rtm_seq_layout``
+     - the state registers are reset to idle and only loaded with named
+       states
+   * - queue bins of a refused push with an empty or a partly full queue
+     - a push is refused only when the queue is full
+
+All 97 bins that remain in the plan are hit.
+
+Code that no shipped build elaborates (a generate branch of an unused
+parameter value) has no point in any data file and is not counted.
 
 Formal proofs
 -------------

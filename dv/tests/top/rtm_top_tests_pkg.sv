@@ -31,6 +31,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_targets.svh"
   `include "rtm_test_pass_lengths.svh"
   `include "rtm_test_spad_fit.svh"
+  `include "rtm_test_cover.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -181,6 +182,22 @@ package rtm_top_tests_pkg;
       end
       "spad_fit": begin
         rtm_test_spad_fit test = new(env);
+        return test;
+      end
+      "cover_axi_errors": begin
+        rtm_test_cover_axi_errors test = new(env);
+        return test;
+      end
+      "cover_deadline_final": begin
+        rtm_test_cover_deadline test = new(env, 3);
+        return test;
+      end
+      "cover_deadline_prop": begin
+        rtm_test_cover_deadline test = new(env, 1);
+        return test;
+      end
+      "cover_deadline_zero": begin
+        rtm_test_cover_deadline test = new(env, 0);
         return test;
       end
       default: return null;

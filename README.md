@@ -85,7 +85,9 @@ make ci
 
 It runs `make lint`, `make elab`, every unit test, the model self-test, the
 register header check, `make test-top`, `make coefficients`, `make accuracy`,
-`make formal` and `make mutants`, and ends with a summary line. `.ci/run` is
+`make formal`, `make mutants` and `make coverage`, and ends with a summary
+line. The unit and top-level tests are built with Verilator's line and branch
+coverage, and `make coverage` merges their data at the end. `.ci/run` is
 the same command with the tool checks that CI needs. `make help` lists the
 other targets, among them `make target-default` (the full-size default job),
 `make accuracy-full`, `make wordlength` and `make synth`. The verification
@@ -119,7 +121,8 @@ stalls on every channel.
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 37 rows: 33 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by the miter of the solver chain (67 s and 76 s), M21 waived | `make mutants` |
-| Cover points of the random runs | every bin of the test plan | 70 of 99 bins hit (seeds 1 and 3 on the build without the scratchpad) | `make coverage-random` |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (702 of 702), branches 99.8 % (922 of 924) after the exclusions of `dv/coverage/exclusions.txt`, 97.5 % and 95.1 % without them | `make coverage` (in CI) |
+| Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +83.4 ps setup, +32.6 ps hold (met), table below | `make synth` |
 
@@ -176,7 +179,7 @@ weakness found in review.
 | `make pnr` | Configured (`syn/config.mk`, 8 stages, 240-pixel lines, `SPAD_KIB=32`) but not run. No layout figures exist, and the hold and slew figures of the whole top are estimates before placement. |
 | Timing margin | The worst setup paths of the whole top are inside the pyramid (+83.4 ps, 43 cells deep, from the kernel coefficient into the level-1 vertical filter) and from the pyramid's row-width logic into the credits of DMA read channel 0 (+89.3 ps, 43 cells deep). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 at the DMA side, and the kernel products once per job, would remove them. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
-| Coverage target | Line and branch coverage of the RTL is not measured. `make coverage-random` measures the cover points of the test plan, 70 of 99 bins: refusals of SOLVE after the first pass, FINAL and PROP, the ALIGN descriptor error and AXI errors on channels 1, 2, 5, 7, 8 and 9 were not hit, and the MODE error cannot occur on the coverage build. |
+| Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
 | CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
 | Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |

@@ -124,7 +124,7 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (702 of 702), branches 99.8 % (922 of 924) after the exclusions of `dv/coverage/exclusions.txt`, 97.5 % and 95.1 % without them | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +83.4 ps setup, +32.6 ps hold (met), table below | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below | `make synth` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -134,23 +134,38 @@ default build):
 | Unit | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|
 | csr | 18,150 | 3,588 | 13 fakeregfile_32x46 | +645.4 | +52.3 |
-| seq | 24,315 | 3,767 | none | +355.8 | +73.8 |
-| dma | 66,606 | 11,900 | 40 fakeregfile_64x64 | +89.3 | +32.6 |
-| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +709.7 | +100.2 |
-| pyr | 170,490 | 28,990 | 12 fakeregfile_128x64 | +83.4 | +94.7 |
-| warp | 73,445 | 5,509 | 260 fakeregfile_128x64 | +227.5 | +73.8 |
-| grad | 44,823 | 3,870 | 16 fakeregfile_128x64 | +94.5 | +99.4 |
-| iter (32 stages) | 926,761 | 110,009 | 512 fakeregfile_128x64 | +95.0 | +94.7 |
+| seq | 24,476 | 3,767 | none | +164.4 | +73.8 |
+| dma | 68,321 | 12,418 | 40 fakeregfile_64x64 | +231.0 | +32.6 |
+| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +711.8 | +100.2 |
+| pyr | 51,215 | 6,480 | 15 fakeregfile_128x64 | +286.9 | +69.1 |
+| warp | 73,441 | 5,509 | 260 fakeregfile_128x64 | +240.6 | +73.8 |
+| grad | 45,273 | 3,870 | 16 fakeregfile_128x64 | +48.2 | +98.9 |
+| iter (32 stages) | 927,529 | 110,009 | 512 fakeregfile_128x64 | +105.2 | +94.7 |
 | prop | 1,455 | 290 | none | +941.0 | +104.2 |
-| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | +173.5 | +94.7 |
+| post | 27,120 | 3,949 | 8 fakeregfile_128x64 | +46.0 | +94.7 |
 | glue and ports | 4,001 | 545 | none | +913.2 (outputs +369.7) | +113.4 (outputs +67.8) |
-| whole top | 1,408,767 | 175,139 | 925 (808 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +83.4 | +32.6 |
+| whole top | 1,292,445 | 153,147 | 928 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +46.0 | +32.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. These are estimates before placement,
 with ideal clocks and no wires, and each kept module was buffered alone before
-the linked top was repaired again. The mapping took about 25 minutes and the
-timing about 30 minutes on a shared 8-core machine.
+the linked top was repaired again. The timing run took about 14 minutes on a
+shared 8-core machine, with every module but the changed ones taken from the
+synthesis cache. A complete mapping of every module took about 25 minutes in
+an earlier run.
+
+The pyramid now holds the four rows of a column in one RAM word, so it has
+51,215 cells and 6,480 flops instead of 170,490 and 28,990, and its kernel
+products are split over two register stages. The read channel 0 of the DMA
+takes its ready through a register slice. The two paths that led the slack
+list before, the kernel coefficient into the level-1 vertical filter (+83.4
+ps) and the pyramid's row-width logic into the credits of read channel 0
+(+89.3 ps), now have +286.9 ps and +231.0 ps at their worst. The list is now
+led by the confidence of the post stage (+46.0 ps, 39 cells deep) and the
+reciprocal of the gradient unit (+48.2 ps, 37 cells deep), which did not
+change. Their slack was +173.5 ps and +94.5 ps in the previous full run,
+although their RTL is the same, so these estimates move by tens of
+picoseconds between runs.
 
 The accuracy table of the full-size run:
 
@@ -177,7 +192,7 @@ weakness found in review.
 | Issue | Reason and state |
 |---|---|
 | `make pnr` | Configured (`syn/config.mk`, 8 stages, 240-pixel lines, `SPAD_KIB=32`) but not run. No layout figures exist, and the hold and slew figures of the whole top are estimates before placement. |
-| Timing margin | The worst setup paths of the whole top are inside the pyramid (+83.4 ps, 43 cells deep, from the kernel coefficient into the level-1 vertical filter) and from the pyramid's row-width logic into the credits of DMA read channel 0 (+89.3 ps, 43 cells deep). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 at the DMA side, and the kernel products once per job, would remove them. |
+| Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level check | The synthesized netlist has not been simulated from X in Icarus. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
 | CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |

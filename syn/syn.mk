@@ -53,10 +53,10 @@ SYNTH_ENV = TMPDIR=/tmp \
   RTM_TIELO="TIELOx1_ASAP7_75t_R L" \
   RTM_SDC=syn/constraints.sdc
 
-# Synthesize and time one top, $(1) is the module and $(2) the unit name.
+# Synthesize one top into a linked netlist, $(1) is the module and $(2) the unit name.
 # The coarse steps run on the whole design, then every kept module is mapped
 # on its own, SYNTH_JOBS at a time, and the netlists are linked again.
-define synth_one
+define synth_netlist_one
 	@echo "synth: $(1) into $(SYNTH_DIR)/$(2)"
 	@rm -rf $(SYNTH_DIR)/$(2)
 	@mkdir -p $(SYNTH_DIR)/$(2)/modules
@@ -82,6 +82,11 @@ define synth_one
 	    { echo "synth: $(1) linking FAILED, see $(SYNTH_DIR)/$(2)/link.log"; \
 	      grep -i -m 5 -e error $(SYNTH_DIR)/$(2)/link.log || true; }; \
 	fi
+endef
+
+# Synthesize and time one top
+define synth_one
+	$(call synth_netlist_one,$(1),$(2))
 	$(call sta_one,$(1),$(2))
 endef
 
@@ -105,7 +110,7 @@ define sta_one
 	fi
 endef
 
-.PHONY: synth synth-units synth-summary synth-ram-check pnr pnr-check
+.PHONY: synth synth-netlist synth-units synth-summary synth-ram-check pnr pnr-check
 
 synth-tools:
 	@[ -n "$(FLOW_HOME)" ] && [ -d "$(ASAP7_DIR)" ] || { echo "synth: FLOW_HOME does not point to the layout flow"; exit 1; }
@@ -116,6 +121,13 @@ synth-tools:
 synth: synth-tools
 	$(call synth_one,$(SYNTH_TOP),$(if $(filter rtm_top,$(SYNTH_TOP)),top,$(patsubst rtm_%,%,$(SYNTH_TOP))))
 	@$(PYTHON) syn/summary.py $(SYNTH_DIR) $(if $(filter rtm_top,$(SYNTH_TOP)),top,$(patsubst rtm_%,%,$(SYNTH_TOP)))
+
+# Linked netlist of SYNTH_TOP without the timing run
+synth-netlist: synth-tools
+	$(call synth_netlist_one,$(SYNTH_TOP),$(if $(filter rtm_top,$(SYNTH_TOP)),top,$(patsubst rtm_%,%,$(SYNTH_TOP))))
+	@netlist=$(SYNTH_DIR)/$(if $(filter rtm_top,$(SYNTH_TOP)),top,$(patsubst rtm_%,%,$(SYNTH_TOP)))/netlist.v; \
+	  if [ -f $$netlist ]; then echo "synth: netlist written to $$netlist"; \
+	  else echo "synth: no netlist, $$netlist is missing"; exit 1; fi
 
 synth-units: synth-tools
 	@for unit in $(SYNTH_UNITS); do \

@@ -16,6 +16,9 @@ foreach lib [concat $std_libs $macro_libs] {
 tee -o $out_dir/stat.txt stat -top $top {*}$stat_libs
 tee -o $out_dir/stat.json stat -json -top $top {*}$stat_libs
 tee -o $out_dir/check.txt check -mapped
+
+# Write the linked hierarchy as one netlist, without the cell and macro modules
+write_verilog -noattr $out_dir/netlist.v
 puts "synth: $top linked from [llength [read_list $out_dir/modules.txt]] module netlists"
 
 # List the modules without kept instances, which the timing run buffers one by one

@@ -22,6 +22,7 @@ Run the targets from the repository root with `make -f syn/syn.mk`, or with plai
 | Target | What it does |
 |---|---|
 | `synth` | Synthesizes `SYNTH_TOP` (default `rtm_top`) with `SYNTH_PARAMS` (default 32 stages and 960-pixel lines), times it and prints the summary. |
+| `synth-netlist` | Synthesizes `SYNTH_TOP` with `SYNTH_PARAMS` into the linked netlist `netlist.v`, without the timing run. The gate-level checks use it. |
 | `synth-units` | The same for every unit in `SYNTH_UNITS` that has a file list, one after the other. |
 | `synth-sta` | Times the netlist of `SYNTH_UNIT` again, for example after a change of the constraints. |
 | `synth-ram-check` | Simulates the mapped wrappers with the macro models against a reference array, for the array shapes of the design and one shape per macro. |
@@ -40,7 +41,7 @@ A flat mapping of the whole design does not finish in reasonable time, because A
 1. `synth_elab.tcl` elaborates the top with slang, which builds one module per instance. `merge_modules.py` then merges the instances of one source module whose elaborated contents are equal, so every module and parameter set is left exactly once. The 32 solver stages become one `rtm_iter_stage`. A kept module that is elaborated with different parameters is numbered (`rtm_unit_0`, `rtm_unit_1`). Every other module is flattened into its kept parent, and the coarse steps and the memory check run on the whole design.
 2. `synth_map.tcl` maps each kept module on its own, with the other kept modules as black boxes, into `modules/<module>.v`. `SYNTH_JOBS` modules (3 by default) are mapped at a time, the largest first.
    A module whose sources, elaborated contents, scripts and settings are unchanged since an earlier run is not mapped again. Its netlist is taken from `SYNTH_CACHE` (`$(BUILD)/synth/cache` by default), and the run says so. Delete that folder to map every module again.
-3. `synth_link.tcl` reads the module netlists back, links the top, counts the cells of each module and of the whole hierarchy and checks the netlist.
+3. `synth_link.tcl` reads the module netlists back, links the top, counts the cells of each module and of the whole hierarchy, checks the netlist and writes it as one file.
 
 The timing run reads every module netlist, links the top and applies `constraints.sdc`, so the ports of the top carry the input and output delays, and the paths between units are timed through the unit boundaries like any other path. The unit ports themselves have no constraint. The cells of a kept module are counted once per instance.
 
@@ -61,6 +62,7 @@ The reports of each top are written to `$(BUILD)/synth/<unit>/`:
 | `modules/<module>.buffered.v` | The netlist of a module without kept instances after buffering, used by the timing run only |
 | `stat.txt`, `stat.json` | Cells by type, macros and area of each module and of the whole hierarchy |
 | `check.txt` | Netlist check of the linked hierarchy |
+| `netlist.v` | The linked hierarchy in one file, every kept module once, without the cell and macro modules |
 | `setup_paths.txt` | The 20 worst setup paths of each path group, in full |
 | `hold_paths.txt`, `drv.txt` | The worst hold path of each path group, and slew, capacitance and fanout violations |
 | `timing.txt` | Worst setup slack, total negative slack and worst hold slack |

@@ -93,6 +93,8 @@ help:
 	@echo "  accuracy-full   the same at 1920 x 1080"
 	@echo "  wordlength      the word-length study of the datapath chapter"
 	@echo "  synth           Yosys synthesis and timing on ASAP7 (SYNTH_TOP=rtm_<unit>)"
+	@echo "  gls-netlist     netlist of the layout-size top for the gate-level checks"
+	@echo "  gls             gate-level checks on that netlist: start from X, one top-level test"
 	@echo "  ci              every check above but the full-size runs and synthesis"
 	@echo "Unit tests found: $(UNIT_TESTS)"
 	@echo "Variables: BUILD=$(BUILD) VL_JOBS=$(VL_JOBS) TOP_SEED=$(TOP_SEED)"
@@ -250,3 +252,6 @@ ci-run-%:
 	@read -r wall user system < $(BUILD)/ci/$*.time; \
 	echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result) in $$wall s"
 	@cat $(BUILD)/ci/$*.log
+
+# Gate-level checks, read last because they use the testbench and case variables
+include $(wildcard dv/gls/gls.mk)

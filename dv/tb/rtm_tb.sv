@@ -20,14 +20,19 @@ module rtm_tb #(
   // Generate the clock
   always #1 clk = ~clk;
 
-  rtm_top #(
+  // A synthesized netlist has its build fixed and takes no parameters
+  rtm_top
+`ifndef RTM_NETLIST
+  #(
       .STAGES (STAGES),
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
       .SPAD_EN(SPAD_EN),
       .POST_EN(POST_EN),
       .TRI_EN (TRI_EN)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk          (clk),
       .rst_n        (sys.rst_n),
       .s_apb_psel   (apb.psel),
@@ -80,11 +85,19 @@ module rtm_tb #(
       .irq          (sys.irq)
   );
 
-  // Tap the queue handshakes between registers and sequencer
+  // Tap the queue handshakes between registers and sequencer. The netlist
+  // splits the nets of the top into bits, so there the sequencer's ports are read.
+`ifdef RTM_NETLIST
+  assign sys.desc_fire = u_dut.u_seq.s_desc_valid & u_dut.u_seq.s_desc_ready;
+  assign sys.desc_data = u_dut.u_seq.s_desc_data;
+  assign sys.cmpl_fire = u_dut.u_seq.m_cmpl_valid & u_dut.u_seq.m_cmpl_ready;
+  assign sys.cmpl_data = u_dut.u_seq.m_cmpl_data;
+`else
   assign sys.desc_fire = u_dut.desc_valid & u_dut.desc_ready;
   assign sys.desc_data = u_dut.desc_data;
   assign sys.cmpl_fire = u_dut.cmpl_valid & u_dut.cmpl_ready;
   assign sys.cmpl_data = u_dut.cmpl_data;
+`endif
 
   // Count cycles and report progress of long runs
   initial sys.cycle = 0;

@@ -123,6 +123,44 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        within 10 cycles, and the longest wait is reached
      - unbounded (PDR), cover at 16 steps
 
+Gate-level check
+----------------
+
+The gate-level checks run on the synthesized netlist of the layout build
+(8 stages, 240-pixel lines, ``SPAD_KIB=32``). ``make gls-netlist`` writes it
+with the hierarchical synthesis of ``syn/README.md`` and reuses the module
+cache of ``make synth``. The macros are simulated with the models in
+``syn/models`` and the standard cells with the ASAP7 Verilog models of the
+layout flow, read where the flow installs them. ``make gls`` then runs two
+checks on an existing netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``gls-xstart``
+     - Icarus Verilog from unknown state: every flop and macro output starts
+       at X and the netlist holds no initial value. After 16 cycles of reset
+       and while the inputs are idle, APB ``PREADY`` and ``PSLVERR``, every
+       AXI valid and ready and the interrupt must be 0 or 1 in each of 200
+       cycles (the AXI ready inputs low in the first 100, so that no
+       handshake can clear an unknown valid), during four register reads (whose data must be known, the ID
+       register equal to its value) and in 50 further cycles. The testbench
+       also checks that the outputs are unknown before the first clock edge
+       and that every macro model returns X from an unwritten word.
+   * - ``gls-test``
+     - the class-based top-level testbench in Verilator on the netlist,
+       ``one_level_one_pass`` by default (``GLS_TEST``), with the scoreboard
+       comparing every AXI write and completion with the model. The bound
+       checkers of the RTL are left out, and the sequencer's queue ports are
+       tapped at its instance.
+
+Verilator has two states, so ``gls-test`` starts from random values
+(``+verilator+rand+reset+2``) like the RTL runs. The testbench model places
+levels 3 and 4 as in a 512 KiB scratchpad, so only single-level jobs can be
+checked on the layout build. The checks take no timing from the netlist.
+
 Mutants
 -------
 

@@ -73,6 +73,7 @@ module rtm_gls_xstart_tb;
   integer      failures;
   integer      cycle;
   integer      bit_index;
+  reg          ready_level;
 
   wire         macro_done;
   wire [  7:0] macro_failures;
@@ -206,12 +207,12 @@ module rtm_gls_xstart_tb;
       s_apb_pwdata  = 32'd0;
       s_apb_pstrb   = 4'd0;
       s_apb_pprot   = 3'd0;
-      m_axi_awready = 1'b1;
-      m_axi_wready  = 1'b1;
+      m_axi_awready = ready_level;
+      m_axi_wready  = ready_level;
       m_axi_bid     = 4'd0;
       m_axi_bresp   = 2'd0;
       m_axi_bvalid  = 1'b0;
-      m_axi_arready = 1'b1;
+      m_axi_arready = ready_level;
       m_axi_rid     = 4'd0;
       m_axi_rdata   = 256'd0;
       m_axi_rresp   = 2'd0;
@@ -302,6 +303,7 @@ module rtm_gls_xstart_tb;
     failures = 0;
     cycle    = 0;
     rst_n    = 1'b0;
+    ready_level = 1'b0;
     drive_idle;
 
     // Show that the netlist starts unknown
@@ -320,8 +322,13 @@ module rtm_gls_xstart_tb;
     rst_n = 1'b1;
     cycle = 0;
 
-    $display("gls-xstart: %0d idle cycles after reset", IDLE_CYCLES);
-    idle_cycles(IDLE_CYCLES);
+    // Hold the AXI ready inputs low first, so that no handshake can clear an unknown valid
+    $display("gls-xstart: %0d idle cycles after reset with AXI ready low, %0d with it high",
+             IDLE_CYCLES / 2, IDLE_CYCLES - IDLE_CYCLES / 2);
+    idle_cycles(IDLE_CYCLES / 2);
+    ready_level = 1'b1;
+    drive_idle;
+    idle_cycles(IDLE_CYCLES - IDLE_CYCLES / 2);
 
     $display("gls-xstart: APB reads after reset");
     apb_read(REG_STATUS, 1'b0, 32'd0);

@@ -95,7 +95,7 @@ help:
 	@echo "  synth           Yosys synthesis and timing on ASAP7 (SYNTH_TOP=rtm_<unit>)"
 	@echo "  gls-netlist     netlist of the layout-size top for the gate-level checks"
 	@echo "  gls             gate-level checks on that netlist: start from X, one top-level test"
-	@echo "  ci              every check above but the full-size runs and synthesis"
+	@echo "  ci              every check above but the full-size runs, synthesis and gls"
 	@echo "Unit tests found: $(UNIT_TESTS)"
 	@echo "Variables: BUILD=$(BUILD) VL_JOBS=$(VL_JOBS) TOP_SEED=$(TOP_SEED)"
 	@echo "  RANDOM_SEEDS=\"$(RANDOM_SEEDS)\" RANDOM_OTHER_SEEDS=\"$(RANDOM_OTHER_SEEDS)\" (random top-level runs)"

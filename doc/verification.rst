@@ -144,15 +144,18 @@ checks on an existing netlist.
        at X and the netlist holds no initial value. After 16 cycles of reset
        and while the inputs are idle, APB ``PREADY`` and ``PSLVERR``, every
        AXI valid and ready and the interrupt must be 0 or 1 in each of 200
-       cycles (the AXI ready inputs low in the first 100, so that no
-       handshake can clear an unknown valid), during four register reads (whose data must be known, the ID
-       register equal to its value) and in 50 further cycles. The testbench
-       also checks that the outputs are unknown before the first clock edge
-       and that every macro model returns X from an unwritten word.
+       cycles, then during four register reads (whose data must be known,
+       the ID register equal to its value) and in 50 further cycles. The AXI
+       ready inputs are held low in the first 100 cycles, so that no
+       handshake can clear an unknown valid. The testbench also checks that
+       AXI outputs are unknown before the first clock edge, and that an
+       instance of every macro model returns X from an unwritten word.
    * - ``gls-test``
      - the class-based top-level testbench in Verilator on the netlist,
-       ``one_level_one_pass`` by default (``GLS_TEST``), with the scoreboard
-       comparing every AXI write and completion with the model. The bound
+       ``gls_one_job`` by default (``GLS_TEST``): one 64 x 48 flow job of
+       one level and one pass on a preloaded previous pyramid, with the
+       scoreboard comparing every AXI write beat and the completion record
+       with the model. The bound
        checkers of the RTL are left out, and the sequencer's queue ports are
        tapped at its instance.
 

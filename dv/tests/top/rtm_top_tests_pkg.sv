@@ -29,6 +29,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_stripes.svh"
   `include "rtm_test_spad.svh"
   `include "rtm_test_targets.svh"
+  `include "rtm_test_gls.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -51,6 +52,10 @@ package rtm_top_tests_pkg;
       end
       "one_level_three_passes": begin
         rtm_test_one_level test = new(env, 3);
+        return test;
+      end
+      "gls_one_job": begin
+        rtm_test_gls test = new(env);
         return test;
       end
       "reset_mid_pass": begin

@@ -59,7 +59,9 @@ gls-xstart: gls-inputs
 	echo "gls-xstart: $$(( $$(date +%s) - start )) s wall, log $(GLS_DIR)/xstart/run.log"; \
 	grep -q '^gls-xstart: PASS' $(GLS_DIR)/xstart/run.log
 
-# Top-level testbench on the netlist, in Verilator, without the bound checkers of the RTL
+# Top-level testbench on the netlist, in Verilator, without the bound checkers of the RTL.
+# Module inlining is off because the inlining pass of Verilator 5.052 walks the cell list
+# of a module once per cell, and had not finished after 15 minutes on this netlist.
 GLS_TB_BIN := $(GLS_DIR)/tb/obj/Vrtm_tb
 
 $(GLS_TB_BIN): $(GLS_NETLIST) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/gls/gls.mk
@@ -67,7 +69,7 @@ $(GLS_TB_BIN): $(GLS_NETLIST) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/gls/
 	@echo "gls-test: building the testbench on the netlist"
 	@start=$$(date +%s); \
 	nice $(VERILATOR) --binary --timing --assert $(TB_WARN) -Wno-SPECIFYIGN -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps -DRTM_NETLIST \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps -fno-inline -DRTM_NETLIST \
 	  --top-module rtm_tb -Mdir $(GLS_DIR)/tb/obj -o Vrtm_tb \
 	  -Irtl -Idv/tb -Idv/tests/top $(GLS_TB_PARAMS) \
 	  $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS) $(TB_SRCS) \

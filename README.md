@@ -174,7 +174,7 @@ weakness found in review.
 | PYR longer than its nominal length on tiny pictures | With 200 cycles of memory latency, the PYR pass of a 7 x 7 picture takes about 1,250 cycles against its nominal `ceil(W0 * H0 / 4) + 1024` = 1,037 of the interface specification (section Deadline). A job whose budget equals its nominal length can then end with `DEADLINE`. The bound itself holds, because T is measured, but the random check that a budget at the nominal job length is never cut fails in `no_post/random_small_2`, which is listed in `TOP_KNOWN_FAIL` of `dv/tests/top/random.mk`. |
 | `make pnr` | Configured (`syn/config.mk`, 8 stages, 240-pixel lines, `SPAD_KIB=32`) but not run. No layout figures exist, and the hold and slew figures of the whole top are estimates before placement. |
 | Timing margin | The worst setup paths of the whole top are inside the pyramid (+83.4 ps, 43 cells deep, from the kernel coefficient into the level-1 vertical filter) and from the pyramid's row-width logic into the credits of DMA read channel 0 (+89.3 ps, 43 cells deep). They pass before placement, but without wires, and may fail after layout. Registering the ready of RD0 at the DMA side, and the kernel products once per job, would remove them. |
-| Gate-level top-level test | `make gls` runs `gls-xstart`, which passes, but `gls-test` has not yet run on the layout-build netlist. With module inlining on, Verilator 5.052 had not finished its inlining pass after 15 minutes of wall time on the 695,000-cell netlist, and two of these builds were stopped by the out-of-memory killer of the shared machine at 5.8 GB. With inlining off (`-fno-inline`, as `dv/gls/gls.mk` now builds), the build was still in Verilator after 20 minutes of CPU time when work stopped. The test itself (`gls_one_job`, one 64 x 48 flow job, 456 AXI write beats) passes on the RTL with the stages and line lengths of the layout build. |
+| Gate-level top-level test | `make gls` runs `gls-xstart`, which passes, but `gls-test` has not yet run on the layout-build netlist. With module inlining on, Verilator 5.052 had not finished its inlining pass after 15 minutes of wall time on the 695,000-cell netlist, and two of these builds were stopped by the out-of-memory killer of the shared machine at 5.8 GB. With inlining off (`-fno-inline`, as `dv/gls/gls.mk` now builds), the build was still in Verilator, at 8.2 GB, after 57 minutes of CPU time (61 minutes of wall time) and was stopped. The test itself (`gls_one_job`, one 64 x 48 flow job, 456 AXI write beats) passes on the RTL with the stages and line lengths of the layout build. |
 | Coverage target | Line and branch coverage of the RTL is not measured. `make coverage-random` measures the cover points of the test plan, 70 of 99 bins: refusals of SOLVE after the first pass, FINAL and PROP, the ALIGN descriptor error and AXI errors on channels 1, 2, 5, 7, 8 and 9 were not hit, and the MODE error cannot occur on the coverage build. |
 | CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
 | Mutant M24 survives | It removes the reset term of the pass-configuration registers of the solver chain (`rtl/iter/rtm_iter.v`), which are loaded at every pass start before they are used, so no test can observe it. It is not waived, because M11 and M21 hold the two waivers. No equivalence proof has finished: eqy cuts both designs at every matched register, so each partition starts from free state and cannot use the reset that hides the change, and a SymbiYosys miter of the unit at `STAGES=1` did not converge with abc pdr in 15 minutes. It is listed in `MUTANT_KNOWN_SURVIVORS`. |

@@ -104,7 +104,11 @@ help:
 	@echo "  accuracy-full   the same at 1920 x 1080"
 	@echo "  wordlength      the word-length study of the datapath chapter"
 	@echo "  synth           Yosys synthesis and timing on ASAP7 (SYNTH_TOP=rtm_<unit>)"
-	@echo "  ci              every check above but the full-size runs and synthesis"
+	@echo "  gls-netlist     netlist of the layout-size top for the gate-level checks"
+	@echo "  gls             gls-xstart and gls-test on that netlist (not part of ci)"
+	@echo "  gls-xstart      the netlist from X in Icarus, control outputs known after reset"
+	@echo "  gls-test        one top-level test on the netlist in Verilator (GLS_TEST=gls_one_job)"
+	@echo "  ci              every check above but the full-size runs, synthesis and gls"
 	@echo "Unit tests found: $(UNIT_TESTS)"
 	@echo "Variables: BUILD=$(BUILD) VL_JOBS=$(VL_JOBS) TOP_SEED=$(TOP_SEED)"
 	@echo "  RANDOM_SEEDS=\"$(RANDOM_SEEDS)\" RANDOM_OTHER_SEEDS=\"$(RANDOM_OTHER_SEEDS)\" (random top-level runs)"
@@ -266,3 +270,6 @@ ci-run-%:
 	@read -r wall user system < $(BUILD)/ci/$*.time; \
 	echo "===== ci: $* $$(cat $(BUILD)/ci/$*.result) in $$wall s"
 	@cat $(BUILD)/ci/$*.log
+
+# Gate-level checks, read last because they use the testbench and case variables
+include $(wildcard dv/gls/gls.mk)

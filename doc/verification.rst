@@ -387,6 +387,49 @@ only.
 The times are the CPU seconds that SymbiYosys reports for ``make formal``
 on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).
 
+Gate-level check
+----------------
+
+The gate-level checks run on the synthesized netlist of the layout build
+(8 stages, 240-pixel lines, ``SPAD_KIB=32``). ``make gls-netlist`` writes it
+with the hierarchical synthesis of ``syn/README.md`` and reuses the module
+cache of ``make synth``. The macros are simulated with the models in
+``syn/models`` and the standard cells with the ASAP7 Verilog models of the
+layout flow, read where the flow installs them. ``make gls`` then runs two
+checks on an existing netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``gls-xstart``
+     - Icarus Verilog from unknown state: every flop and macro output starts
+       at X and the netlist holds no initial value. After 16 cycles of reset
+       and while the inputs are idle, APB ``PREADY`` and ``PSLVERR``, every
+       AXI valid and ready and the interrupt must be 0 or 1 in each of 200
+       cycles, then during four register reads (whose data must be known,
+       the ID register equal to its value) and in 50 further cycles. The AXI
+       ready inputs are held low in the first 100 cycles, so that no
+       handshake can clear an unknown valid. The testbench also checks that
+       AXI outputs are unknown before the first clock edge, and that an
+       instance of every macro model returns X from an unwritten word.
+   * - ``gls-test``
+     - the class-based top-level testbench in Verilator on the netlist,
+       ``gls_one_job`` by default (``GLS_TEST``): one 64 x 48 flow job of
+       one level and one pass on a preloaded previous pyramid, with the
+       scoreboard comparing every AXI write beat and the completion record
+       with the model. The bound
+       checkers of the RTL are left out, and the sequencer's queue ports are
+       tapped at its instance.
+
+Verilator has two states, so ``gls-test`` starts from random values
+(``+verilator+rand+reset+2``) like the RTL runs. The testbench model places
+levels 3 and 4 as in a 512 KiB scratchpad, so only single-level jobs can be
+checked on the layout build. The checks take no timing from the netlist.
+Both stay outside ``make ci``, because the netlist takes about 20 minutes to
+synthesize and its testbench build is long (README known issues).
+
 Mutants
 -------
 

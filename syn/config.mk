@@ -4,7 +4,7 @@ export PLATFORM = asap7
 
 # Whole design by default, one unit with DESIGN_NAME=rtm_<unit>
 export DESIGN_NAME ?= rtm_top
-RTM_UNIT = $(patsubst rtm_%,%,$(DESIGN_NAME))
+RTM_UNIT ?= $(patsubst rtm_%,%,$(DESIGN_NAME))
 export DESIGN_NICKNAME ?= rotuma_$(RTM_UNIT)
 
 # Collect the sources from the design file lists

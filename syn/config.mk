@@ -44,15 +44,26 @@ export ADDER_MAP_FILE :=
 # (spad, one per bank).
 RTM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32
+RTM_MACRO_LIBS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS = $(RTM_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Lay out the solver stage once and place it eight times as a hard block.
+# The flow adds the block's abstract and its _typ model, which synthesis
+# reads, and the timing reads the model of each corner instead.
+ifeq ($(DESIGN_NAME),rtm_iter)
+  export BLOCKS = rtm_iter_stage
+  RTM_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_rtm_iter_stage/$(FLOW_VARIANT)
+  RTM_BLOCK_WC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_WC.lib
+  RTM_BLOCK_BC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_BC.lib
+endif
 
 # Slow and fast corners, the macros have a single timing view
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(RTM_MACRO_LIBS) $(RTM_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RTM_MACRO_LIBS) $(RTM_BLOCK_BC_LIBS)
 
 # Floorplan and placement
 export CORE_UTILIZATION = 40

@@ -172,19 +172,50 @@ pnr-macros: synth-tools
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 .PHONY: pnr-macros
 
-# Layout flow, whole design or one unit with PNR_TOP=rtm_<unit>
-PNR_TOP ?= rtm_top
+# Layout flow at the layout size, every top in PNR_TOPS one after the
+# other, or the one in PNR_TOP. The solver stage goes first as the hard block
+# of rtm_iter.
+PNR_TOPS = rtm_iter rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp rtm_dma rtm_pyr
+PNR_TOP ?=
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
-  WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/rtm_iter_stage/config.mk
+PNR_DESIGN = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_ONE)
+PNR_CORNERS = RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
+
+# Flow folders of a top, the block first
+pnr_runs = $(if $(filter rtm_iter,$(1)),rotuma_iter_rtm_iter_stage) rotuma_$(patsubst rtm_%,%,$(1))
 
 pnr: synth-tools
-	@echo "pnr: $(PNR_TOP) through the layout flow into $(PNR_DIR) on $(PNR_CORES) cores"
-	$(PNR_FLOW)
+	@fail=0; \
+	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
+	  $(MAKE) --no-print-directory -f syn/syn.mk pnr-one BUILD=$(BUILD) PNR_ONE=$$top PNR_CORES=$(PNR_CORES) \
+	    || { echo "pnr: $$top FAILED in the flow"; fail=1; }; \
+	done; \
+	$(MAKE) --no-print-directory -f syn/syn.mk pnr-report BUILD=$(BUILD) PNR_TOP="$(PNR_TOP)" || fail=1; \
+	[ $$fail -eq 0 ]
+
+# Lay out one top, and the solver stage before rtm_iter. The stage's
+# abstract is written once per corner and once as the _typ model that the
+# parent's synthesis reads.
+pnr-one:
+	@echo "pnr: $(PNR_ONE) through the layout flow into $(PNR_DIR) on $(PNR_CORES) cores"
+	@if [ "$(PNR_ONE)" = rtm_iter ]; then \
+	  echo "pnr: rtm_iter_stage as the hard block of rtm_iter"; \
+	  $(PNR_BLOCK) generate_abstract; \
+	  $(PNR_BLOCK) do-generate_abstract CORNERS=; \
+	  $(PNR_BLOCK) run $(PNR_CORNERS); \
+	fi
+	$(PNR_DESIGN) finish
+	$(PNR_DESIGN) run $(PNR_CORNERS)
+
+# Report every top laid out so far, or the one in PNR_TOP
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(foreach top,$(or $(PNR_TOP),$(PNR_TOPS)),$(call pnr_runs,$(top)))
 
 # Check the flow configuration up to synthesis
 pnr-check: synth-tools
-	@echo "pnr-check: $(PNR_TOP) through flow synthesis into $(PNR_DIR)"
-	$(PNR_FLOW) synth
+	@echo "pnr-check: $(or $(PNR_TOP),rtm_top) through flow synthesis into $(PNR_DIR)"
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(or $(PNR_TOP),rtm_top) synth
+.PHONY: pnr-one pnr-report

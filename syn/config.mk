@@ -57,6 +57,7 @@ ifeq ($(DESIGN_NAME),rtm_iter)
   RTM_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_rtm_iter_stage/$(FLOW_VARIANT)
   RTM_BLOCK_WC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_WC.lib
   RTM_BLOCK_BC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_BC.lib
+  export PDN_TCL = $(RTM_ROOT)/syn/pdn_blocks.tcl
 endif
 
 # Slow and fast corners, the macros have a single timing view
@@ -70,4 +71,10 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# The stage blocks take every routing layer, so rtm_iter keeps wider
+# channels between its macros
+ifeq ($(DESIGN_NAME),rtm_iter)
+  export MACRO_PLACE_HALO = 10 10
+else
+  export MACRO_PLACE_HALO = 2 2
+endif

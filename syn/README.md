@@ -25,11 +25,8 @@ Run the targets from the repository root with `make -f syn/syn.mk`, or with plai
 | `synth-units` | The same for every unit in `SYNTH_UNITS` that has a file list, one after the other. |
 | `synth-sta` | Times the netlist of `SYNTH_UNIT` again, for example after a change of the constraints. |
 | `synth-ram-check` | Simulates the mapped wrappers with the macro models against a reference array, for the array shapes of the design and one shape per macro. |
-| `pnr-macros` | Counts the macros of every unit and of the top at the layout size. |
-| `pnr-check` | Runs the OpenROAD flow with `syn/config.mk` up to synthesis. |
-| `pnr` | Runs the whole OpenROAD flow with `syn/config.mk`. |
 
-A unit is synthesized alone with, for example, `make -f syn/syn.mk synth SYNTH_TOP=rtm_iter`. Its parameters are taken from `SYNTH_PARAMS`, and a parameter the unit does not declare is ignored. The layout targets take `PNR_TOP=rtm_<unit>` the same way, and `PNR_CORES` sets the number of cores (all of them by default).
+A unit is synthesized alone with, for example, `make -f syn/syn.mk synth SYNTH_TOP=rtm_iter`. Its parameters are taken from `SYNTH_PARAMS`, and a parameter the unit does not declare is ignored. The layout targets are described under Layout below.
 
 The technology mapping uses the ABC script of the layout flow (`SYNTH_ABC=speed`), and `SYNTH_ABC=fast` selects the shorter built-in ABC script instead. The summary names the script used. Run the targets under `nice` on a shared machine.
 
@@ -73,12 +70,34 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 
 Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is left out of the timing (a false path from `rst_n` in `sta.tcl`), because its tree is built only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
 
-## Layout configuration
+## Layout
 
-`config.mk` builds the whole design at 8 stages and 240-pixel lines in every unit, with the scratchpad, post stage and three-frame mode built in. It uses the slang front end, the macro define, the slow and fast corners with the macros added to both, a 2 um macro halo and an empty adder map. A unit is built alone with `DESIGN_NAME=rtm_<unit>` through `PNR_TOP`.
+`make pnr` takes the design through the OpenROAD flow of `FLOW_HOME` to a routed layout, one block at a time, and then prints the layout report (`make pnr-report`). The whole top is well past 40,000 cells at any size, so it is laid out unit by unit. Every run reads the same `config.mk` and `constraints.sdc` at the layout size: 8 solver stages, 240-pixel lines in every unit and a 32 KiB scratchpad (`SPAD_KIB=32`), with the scratchpad, post stage and three-frame mode built in. The unit is chosen with `DESIGN_NAME=rtm_<unit>`, and a parameter that the unit does not declare is ignored.
+
+| Run | Top | Organisation |
+|---|---|---|
+| Solver stage | `rtm_iter_stage` | Whole, then written out as an abstract (LEF and one Liberty model per corner) |
+| Solver | `rtm_iter` | Its own logic (head, shared gradient delay, accumulator) with the eight stages placed as hard blocks (`BLOCKS`) |
+| Other units | `rtm_prop`, `rtm_csr`, `rtm_seq`, `rtm_post`, `rtm_spad`, `rtm_grad`, `rtm_warp`, `rtm_dma`, `rtm_pyr` | Whole, each alone |
+
+The stage block has its own `rtm_iter_stage/config.mk`, which includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and both are 240 in `VERILOG_TOP_PARAMS`, so the block is built with the line width of its instances. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The stage blocks occupy every routing layer, so `rtm_iter` keeps a 10 um halo around its macros for the routing channels, and `pdn_blocks.tcl` connects the power grid to the blocks on M5 and M6 and to the RAM macros on M4 and M5.
+
+The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
+
+| Target | What it does |
+|---|---|
+| `pnr` | Lays out every top above in that order, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores. |
+| `pnr-one` | Lays out `PNR_ONE`, with the stage block first for `rtm_iter` |
+| `pnr-report` | Prints the figures of every run, or of `PNR_TOP` |
+| `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default |
+| `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
+
+After the final step of each run, `pnr_corners.tcl` loads the routed layout with its extracted parasitics and writes `6_corners.rpt` into the run's report folder: the worst slack and total negative slack of setup and hold at each corner, the number of signal nets without a routed wire, and the worst paths of each corner. `pnr_report.py` reads that file, the flow's metrics of the final step (`6_report.json`), the router's violation report (`5_route_drc.rpt`, checked against the router's own count in `5_2_route.json`) and the step logs. It prints, per run, the standard cells, macros, core area and utilization, the slack figures of both corners, the router DRC violations, the unrouted nets, the flow time and the peak memory. A run passes when every net is routed, the router reports no violation and no slack is negative at either corner. A missing report, a missing figure or a line it cannot parse fails the run.
+
+The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
 
 ## Limits
 
 - The macros have a single Liberty view, so the slow-corner timing of their pins is the typical timing. The fast corner uses the same view.
 - The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
-- The whole design needs the file list of every unit. A missing list makes `synth` and `pnr` fail.
+- The whole design needs the file list of every unit. A missing list makes `synth` fail, and `pnr` fails for that unit.

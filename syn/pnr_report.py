@@ -144,29 +144,65 @@ def report_run(work, run):
         faults.append("router DRC")
     if unrouted:
         faults.append("unrouted nets")
-    return faults
+    line = (f"cells {int(figures['cells'])}, macros {int(figures['macros'])}, "
+            f"util {100 * figures['utilization']:.1f} %, "
+            + ", ".join(f"{corner} setup {timing[corner]['setup_ws']:.1f}/{timing[corner]['setup_tns']:.1f} "
+                        f"hold {timing[corner]['hold_ws']:.1f}/{timing[corner]['hold_tns']:.1f}"
+                        for corner in CORNERS)
+            + f", DRC {drc}, unrouted {unrouted}, flow {hours}:{rest // 60:02d}:{rest % 60:02d}")
+    return faults, line
+
+
+def find_runs(works, run):
+    # Take every work folder that holds a log folder of the run
+    return [work for work in works if (work / "logs" / PLATFORM / run / VARIANT).is_dir()]
 
 
 def main():
-    if len(sys.argv) < 3:
+    args = sys.argv[1:]
+    if "--" in args:
+        split = args.index("--")
+        works, runs = args[:split], args[split + 1:]
+    else:
+        works, runs = args[:1], args[1:]
+    if not works or not runs:
         print("usage: pnr_report.py <flow work folder> <run>...")
+        print("       pnr_report.py <flow work folder>... -- <run>...")
         return 2
-    work = Path(sys.argv[1])
+    works = [Path(work) for work in works]
     passed = failed = 0
-    for run in sys.argv[2:]:
-        print(f"pnr-report: {run}")
-        try:
-            faults = report_run(work, run)
-        except ReportError as error:
-            print(f"  FAILED, {error}")
+    rows = []
+    for run in runs:
+        found = find_runs(works, run)
+        if not found:
+            print(f"pnr-report: {run}")
+            print(f"  FAILED, the run has no log folder in {' or '.join(str(work) for work in works)}")
+            rows.append((run, "-", "FAILED, not laid out"))
             failed += 1
             continue
-        if faults:
-            print(f"  FAILED, {', '.join(faults)}")
-            failed += 1
-        else:
-            print("  passed")
-            passed += 1
+        for work in found:
+            print(f"pnr-report: {run}" + (f" in {work}" if len(works) > 1 else ""))
+            try:
+                faults, line = report_run(work, run)
+            except ReportError as error:
+                print(f"  FAILED, {error}")
+                rows.append((run, str(work), f"FAILED, {error}"))
+                failed += 1
+                continue
+            if faults:
+                verdict = f"FAILED, {', '.join(faults)}"
+                failed += 1
+            else:
+                verdict = "passed"
+                passed += 1
+            print(f"  {verdict}")
+            rows.append((run, str(work), f"{line}, {verdict}"))
+
+    # Repeat one line per run for the overview
+    print("pnr-report: summary")
+    for run, work, text in rows:
+        where = f" in {work}" if len(works) > 1 and work != "-" else ""
+        print(f"  {run}{where}: {text}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

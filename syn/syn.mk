@@ -210,9 +210,12 @@ pnr-one:
 	$(PNR_DESIGN) finish
 	$(PNR_DESIGN) run $(PNR_CORNERS)
 
-# Report every top laid out so far, or the one in PNR_TOP
+# Report every top laid out so far, or the one in PNR_TOP, from the flow
+# folders in PNR_REPORT_DIRS
+PNR_REPORT_DIRS ?= $(PNR_DIR)
+
 pnr-report:
-	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(foreach top,$(or $(PNR_TOP),$(PNR_TOPS)),$(call pnr_runs,$(top)))
+	@$(PYTHON) syn/pnr_report.py $(PNR_REPORT_DIRS) -- $(foreach top,$(or $(PNR_TOP),$(PNR_TOPS)),$(call pnr_runs,$(top)))
 
 # Check the flow configuration up to synthesis
 pnr-check: synth-tools

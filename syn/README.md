@@ -88,7 +88,7 @@ The configuration uses the slang front end, the macro define, an empty adder map
 |---|---|
 | `pnr` | Lays out every top above in that order, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores. |
 | `pnr-one` | Lays out `PNR_ONE`, with the stage block first for `rtm_iter` |
-| `pnr-report` | Prints the figures of every run, or of `PNR_TOP` |
+| `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default |
 | `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
 

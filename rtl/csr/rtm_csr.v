@@ -96,6 +96,7 @@ module rtm_csr #(
   wire                  rd_access = access & ~s_apb_pwrite;
 
   // Address decode
+  reg  [          11:0] addr_reg;
   reg                   hit;
   reg  [          31:0] rd_value;
 
@@ -169,11 +170,21 @@ module rtm_csr #(
     end
   end
 
+  // Hold the address of the transfer through its access phase
+  // The read data and PSLVERR are decoded from this register rather than from
+  // PADDR, so that no path runs from PADDR to PRDATA. It has no reset, because
+  // a transfer can begin in the last cycle of reset.
+  always @(posedge clk) begin
+    if (!(s_apb_psel && s_apb_penable)) begin
+      addr_reg <= s_apb_paddr;
+    end
+  end
+
   // Decode read data and the mapped address space
   always @(*) begin
     hit      = 1'b1;
     rd_value = 32'd0;
-    case (s_apb_paddr)
+    case (addr_reg)
       RTM_REG_ID:            rd_value = RTM_ID_VALUE;
       RTM_REG_BUILD_STAGES:  rd_value = BUILD_STAGES_VALUE;
       RTM_REG_BUILD_LINES:   rd_value = BUILD_LINES_VALUE;

@@ -101,4 +101,4 @@ The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memo
 - The macros have a single Liberty view, so the slow-corner timing of their pins is the typical timing. The fast corner uses the same view.
 - The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
 - The whole design needs the file list of every unit. A missing list makes `synth` fail, and `pnr` fails for that unit.
-- The port delays of `constraints.sdc` are taken from the ideal clock edge, while the registers of a laid-out block are clocked after the insertion delay of its own clock tree (about 200 ps at the slow corner in the solver stage, `rtm_csr` and `rtm_seq`). Every path from an input port to a register therefore starts with a hold violation of about that size, which the flow repairs with delay buffers after clock tree synthesis. In `rtm_seq`, whose descriptor and completion inputs reach almost a thousand registers, the repair stops at the flow's buffer limit with the hold slack still at -91 ps. The same buffers lengthen the setup paths from the inputs. A minimum input delay that includes the insertion delay of the clock at the launching registers outside the block (for example with `-reference_pin` on a register clock pin) would model the full chip better, and no run has used it yet.
+- The port delays of `constraints.sdc` are taken from the ideal clock edge, while the registers of a laid-out block are clocked after the insertion delay of its own clock tree. Every path from an input port to a register therefore starts with a hold violation of about that delay (-232 ps in the solver stage, -211 ps in `rtm_csr` and -186 ps in `rtm_seq` at the slow corner after clock tree synthesis), which the flow repairs with delay buffers after clock tree synthesis. In `rtm_seq`, whose descriptor and completion inputs reach almost a thousand registers, the repair stops at the flow's buffer limit with the hold slack still at -91 ps. The same buffers lengthen the setup paths from the inputs. A minimum input delay that includes the insertion delay of the clock at the launching registers outside the block (for example with `-reference_pin` on a register clock pin) would model the full chip better, and no run has used it yet.

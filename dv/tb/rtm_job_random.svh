@@ -37,6 +37,7 @@ class rtm_job_random extends rtm_job;
 
   int               max_cap;
   string            motion = "translate";
+  string            force_motion = "";
 
   constraint c_mode {
     tri_mode dist {0 := 3, 1 := 1};
@@ -116,6 +117,14 @@ class rtm_job_random extends rtm_job;
       2: motion = "lift";
       default: motion = "translate";
     endcase
+
+    // Keep a forced motion free of early stops, budgets and chaining
+    if (force_motion != "") begin
+      motion = force_motion;
+      thresh_kind = ThreshOff;
+      budget_kind = BudgetOff;
+      start_kind = StartPreloaded;
+    end
     draw_size();
     width = size_widths[size_index];
     height = size_heights[size_index];

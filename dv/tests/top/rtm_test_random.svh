@@ -23,6 +23,7 @@ class rtm_test_random extends rtm_test;
   int unsigned events_run[6];
   bit          monitor_on = 0;
   int unsigned monitor_reads = 0;
+  string       next_motion = "";
 
   function new(rtm_env test_env, string test_name);
     string digits;
@@ -112,7 +113,8 @@ class rtm_test_random extends rtm_test;
 
     job.set_build(env.stages, env.line_w, env.tri_en, env.post_en);
     job.largest_size = largest;
-    if (!allow_invalid) job.invalid_pct = 0;
+    job.force_motion = next_motion;
+    if (!allow_invalid || next_motion != "") job.invalid_pct = 0;
     if (!job.randomize()) rtm_report::fail({label, ": randomize failed"});
     job.tag = env.new_tag();
 
@@ -515,6 +517,14 @@ class rtm_test_random extends rtm_test;
       if ($urandom_range(0, 99) < event_pct) what = event_e'($urandom_range(EventAbort, EventStray));
       run_one(what);
     end
+
+    // Add lift jobs until one clamps, because the random mix can miss it
+    for (int extra = 0; extra < 4 && largest_size >= 6 && env.sb.clamped_jobs == 0; extra++) begin
+      phase("no job clamped samples yet, adding a lift job");
+      next_motion = "lift";
+      run_one(EventNone);
+    end
+    next_motion = "";
     monitor_on = 0;
 
     phase($sformatf("seed %0d: %0d jobs, events abort %0d reset %0d axi_error %0d fill %0d stray %0d, %0d status reads while running",

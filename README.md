@@ -105,7 +105,7 @@ stalls on every channel.
 |---|---|---|---|
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
-| Default two-frame job, job start to last write response | 6.0 M cycles | 4,932,944 cycles (met) | `make target-default` |
+| Default two-frame job, job start to last write response | 6.0 M cycles | 4,921,816 cycles (met) | `make target-default` |
 | AXI traffic of the default job, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,933,251 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,155,142 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
@@ -113,7 +113,6 @@ stalls on every channel.
 | Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 456 cycles (SOLVE0, 19 x 20) | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,251,316 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
-| Simulation speed of the default top-level build | | 4,932,946 cycles in 543 s of CPU time (about 9,100 cycles a CPU-second, 1,010 s of wall time on a loaded 8-core machine) | `make target-default` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
@@ -121,8 +120,9 @@ stalls on every channel.
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 37 rows: 33 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by the miter of the solver chain (67 s and 76 s), M21 waived | `make mutants` |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (702 of 702), branches 99.8 % (922 of 924) after the exclusions of `dv/coverage/exclusions.txt`, 97.5 % and 95.1 % without them | `make coverage` (in CI) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 waived | `make mutants` (in CI) |
+| Formal proofs and covers | every task passes | 36 of 36 tasks passed, unbounded or to the depth that the verification chapter gives for each | `make formal` (in CI) |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (712 of 712), branches 99.8 % (926 of 928), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below | `make synth` |

@@ -207,4 +207,9 @@ weakness found in review.
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |
 | Counterexamples of abc engines | When `abc bmc3` or `abc pdr` fails on a harness read with `read_slang` (`iter_chain`), `yosys-witness` stops with an internal assertion while it converts the trace. The run still ends as a failure, but without a trace, so you rerun the task with `smtbmc` to see one. |
 | DMA proofs | The DMA proofs take 11 CPU-minutes together (`make formal`), over the 10-minute aim. The bounded ones (`dma:route` and `dma:drain` at 16 steps, `dma:ready` and the limits at 20) use rows of up to 64 bytes, and `dma:window` (unbounded) rows of up to 128 bytes and two rows, so no proof reaches a 16-beat burst or a third row. Commands go to read and write channels 0 and 1 only. The route proof allows extra beats after an abort, which only the simulation checker rejects. In simulation the scratchpad write bound is the port's 512 KiB, not `SPAD_KIB`. |
+| Deadline margin branch | The testbench accepts either outcome at a deadline check whose rule sum lies within the 4 cycles by which T can differ from the port. No check of any run has fallen inside that margin yet, so that branch of the check has never been exercised. |
+| Clamped jobs in random runs | Each default random run must have a job with clamped warp samples. Where the random mix has none, up to four lift jobs are added at the end of the run until one clamps, so the check depends on these added jobs for some seeds (`random_2` needed one). |
+| Checks of the read channel 0 slice | The bound checker of the DMA counts the beats held in the slice of read channel 0 from a FIFO pop output of the read channel that only the checker uses, and it names channel 0 itself. The rate of the slice is checked against 0.9 beats a clock (`MIN_RATE` of `test-dma`), although it measures 1.000. No formal property covers the slice on its own. |
+| Pyramid column bypass | The same-column bypass of the packed pyramid rows is used only by levels one transfer wide, so it is exercised by the small unit cases (`small_8x8`, `tiny_5x3`) and by the mutant M49 run, not by the larger cases. A mutant that moves a digit between the low and high kernel parts of `rtm_pyr_mul.v` would be equivalent at the level and could not be proved so by eqy on that module alone. |
+| Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and it ignores timing. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

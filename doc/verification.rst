@@ -328,7 +328,10 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        unchanged, records are shown and popped in completion order, and a pop
        of an empty queue changes nothing. One arbitrary entry of each queue
        is followed (its tag, or its AXI attributes and clamp
-       count in ``csr:fields``).
+       count in ``csr:fields``). The APB master follows the protocol (an
+       access phase after a setup phase or a wait state, with the address
+       held), and the read decode is proved to see the address of the
+       transfer.
      - unbounded (k-induction, 4 steps), cover at 40 steps
    * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``
      - every channel command of a pass lies in the buffer of its plane, with

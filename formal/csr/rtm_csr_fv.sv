@@ -92,6 +92,27 @@ module rtm_csr_fv #(
     if (!past_valid_reg) assume (!rst_n);
   end
 
+  // Follow the APB protocol: an access phase comes after a setup phase or a
+  // wait state, with the address and direction held
+  reg        apb_open_reg;
+  reg [11:0] apb_addr_reg;
+  reg        apb_write_reg;
+  always @(posedge clk) begin
+    apb_open_reg  <= s_apb_psel & ~(s_apb_penable & s_apb_pready);
+    apb_addr_reg  <= s_apb_paddr;
+    apb_write_reg <= s_apb_pwrite;
+  end
+
+  always @(*) begin
+    if (s_apb_psel && s_apb_penable)
+      assume (past_valid_reg && apb_open_reg && s_apb_paddr == apb_addr_reg && s_apb_pwrite == apb_write_reg);
+  end
+
+  // The read decode sees the address of the transfer in its access phase
+  always @(*) begin
+    if (past_valid_reg && s_apb_psel && s_apb_penable) a_addr_held : assert (u_csr.addr_reg == s_apb_paddr);
+  end
+
   // Decode the APB access as the specification defines it
   wire access = s_apb_psel & s_apb_penable & s_apb_pready;
   wire read = access & ~s_apb_pwrite;

@@ -109,8 +109,8 @@ stalls on every channel.
 | AXI traffic of the default job, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,520 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,522 cycles of the three-frame job in 548 s of CPU time, about 9,000 cycles a CPU-second | `make target-three-frame` |
-| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,155,142 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
-| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,905,712 cycles, refused at a SOLVE pass, within the budget | `make target-deadline-slow` |
+| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
+| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
 | Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 456 cycles (SOLVE0, 19 x 20) | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,251,316 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |

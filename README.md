@@ -128,6 +128,7 @@ stalls on every channel.
 | `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below | `make synth` |
 | Layout of `rtm_prop` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative slack at either corner | 1,987 cells, 531.7 um2 of core at 47.9 %, WC setup +513.0 ps and hold +5.0 ps, BC setup +679.8 ps and hold +23.0 ps, 0 DRC violations, 0 unrouted nets, 13 min of flow time (passed) | `make pnr PNR_TOP=rtm_prop`, `make pnr-report` |
+| Layout of `rtm_post` alone at the layout size | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, WC setup +122.6 ps and hold +76.5 ps, BC setup +725.7 ps and hold +9.8 ps, 0 DRC violations, 0 unrouted nets, 54 min of flow time (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-report` |
 | Layout of the solver stage `rtm_iter_stage`, the hard block of `rtm_iter` | the same | 29,089 cells and 2 macros, 10,499.1 um2 at 42.0 %, WC setup +15.2 ps and hold +100.2 ps, BC setup +704.9 ps and hold -1.6 ps (total -2.4 ps), 0 DRC violations, 0 unrouted nets, 2 h 29 min of flow time (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 306 s of wall time) | `make gls` (`gls-xstart`) |
 | Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 695,000 cells, 107,533 flops, 1,260 s of wall time on a loaded 8-core machine | `make gls-netlist` |
@@ -197,7 +198,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | The layout runs are incomplete. `rtm_prop` passes. The solver stage was routed without a DRC violation but misses hold at the fast corner by 1.6 ps, in its first attempt. `rtm_iter` stopped in the flow's synthesis in its first attempt, because it passes parameters to the stage (`AVG_MUL_HI` and others) while the laid-out block's timing model has none, so the parent must instantiate the block without parameter overrides. `rtm_csr` failed both of its attempts, the first by running out of memory in detailed routing with WC setup at -4.8 ps after global routing on the path from `PADDR` to `PRDATA` (since removed by decoding the read from a held address), the second in clock tree synthesis with hold at -12.8 ps when the hold repair reached the flow's buffer limit (setup +10.3 ps). `rtm_seq` failed its first attempt the same way (hold -91.2 ps after 5,206 buffers). The hold failures come from the port constraints, as `syn/README.md` (section Limits) describes. `rtm_post` was being laid out, and `rtm_spad`, `rtm_grad`, `rtm_warp`, `rtm_dma` and `rtm_pyr` were not laid out. At the layout size `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741 before the flow (`make gls-netlist`), past the 60,000 that take 18 GB in the flow, so they will need a reduced size or a hard block. No figure of the layout exists for the whole top, and its hold and slew figures are estimates before placement. |
+| `make pnr` | The layout runs are incomplete. `rtm_prop` and `rtm_post` pass. The solver stage was routed without a DRC violation but misses hold at the fast corner by 1.6 ps, in its first attempt. `rtm_iter` stopped in the flow's synthesis in its first attempt, because it passes parameters to the stage (`AVG_MUL_HI` and others) while the laid-out block's timing model has none, so the parent must instantiate the block without parameter overrides. `rtm_csr` failed both of its attempts, the first by running out of memory in detailed routing with WC setup at -4.8 ps after global routing on the path from `PADDR` to `PRDATA` (since removed by decoding the read from a held address), the second in clock tree synthesis with hold at -12.8 ps when the hold repair reached the flow's buffer limit (setup +10.3 ps). `rtm_seq` failed its first attempt the same way (hold -91.2 ps after 5,206 buffers). The hold failures come from the port constraints, as `syn/README.md` (section Limits) describes. `rtm_post` passes. `rtm_spad` was being laid out, and `rtm_grad`, `rtm_warp`, `rtm_dma` and `rtm_pyr` were not laid out. At the layout size `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741 before the flow (`make gls-netlist`), past the 60,000 that take 18 GB in the flow, so they will need a reduced size or a hard block. No figure of the layout exists for the whole top, and its hold and slew figures are estimates before placement. |
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level top-level test | `make gls` runs `gls-xstart`, which passes, but `gls-test` has not yet run on the layout-build netlist. With module inlining on, Verilator 5.052 had not finished its inlining pass after 15 minutes of wall time on the 695,000-cell netlist, and two of these builds were stopped by the out-of-memory killer of the shared machine at 5.8 GB. With inlining off (`-fno-inline`, as `dv/gls/gls.mk` now builds), the build was still in Verilator, at 8.2 GB, after 57 minutes of CPU time (61 minutes of wall time) and was stopped. The test itself (`gls_one_job`, one 64 x 48 flow job, 456 AXI write beats) passes on the RTL with the stages and line lengths of the layout build. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |

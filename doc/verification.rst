@@ -427,9 +427,9 @@ checks on an existing netlist.
        tapped at its instance.
 
 Verilator has two states, so ``gls-test`` starts from random values
-(``+verilator+rand+reset+2``) like the RTL runs. The testbench model places
-levels 3 and 4 as in a 512 KiB scratchpad, so only single-level jobs can be
-checked on the layout build. The checks take no timing from the netlist.
+(``+verilator+rand+reset+2``) like the RTL runs. The testbench takes the
+build parameters of the netlist, ``SPAD_KIB`` among them, for its model. The
+checks take no timing from the netlist.
 Both stay outside ``make ci``, because the netlist takes about 20 minutes to
 synthesize and its testbench build is long (README known issues).
 

@@ -7,9 +7,7 @@ GLS_SYNTH_CACHE ?= $(BUILD)/synth/cache
 GLS_NETLIST := $(GLS_DIR)/synth/top/netlist.v
 GLS_STAT := $(GLS_DIR)/synth/top/stat.txt
 
-# The testbench has no SPAD_KIB, its model places levels 3 and 4 as in a 512 KiB
-# scratchpad. The test is a one-level job, so the scratchpad is never used.
-GLS_TB_PARAMS := $(addprefix -G,$(filter-out SPAD_KIB=%,$(GLS_PARAMS)))
+GLS_TB_PARAMS := $(addprefix -G,$(GLS_PARAMS))
 GLS_TEST ?= gls_one_job
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 7200

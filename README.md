@@ -198,7 +198,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | The layout runs are incomplete. `rtm_prop` and `rtm_post` pass. The solver stage was routed without a DRC violation but misses hold at the fast corner by 1.6 ps, in its first attempt. `rtm_iter` stopped in the flow's synthesis in its first attempt, because it passes parameters to the stage (`AVG_MUL_HI` and others) while the laid-out block's timing model has none, so the parent must instantiate the block without parameter overrides. `rtm_csr` failed both of its attempts, the first by running out of memory in detailed routing with WC setup at -4.8 ps after global routing on the path from `PADDR` to `PRDATA` (since removed by decoding the read from a held address), the second in clock tree synthesis with hold at -12.8 ps when the hold repair reached the flow's buffer limit (setup +10.3 ps). `rtm_seq` failed its first attempt the same way (hold -91.2 ps after 5,206 buffers). The hold failures come from the port constraints, as `syn/README.md` (section Limits) describes. `rtm_post` passes. `rtm_spad` was being laid out, and `rtm_grad`, `rtm_warp`, `rtm_dma` and `rtm_pyr` were not laid out. At the layout size `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741 before the flow (`make gls-netlist`), past the 60,000 that take 18 GB in the flow, so they will need a reduced size or a hard block. No figure of the layout exists for the whole top, and its hold and slew figures are estimates before placement. |
+| `make pnr` | The layout runs are incomplete. `rtm_prop` and `rtm_post` pass. The solver stage was routed without a DRC violation but misses hold at the fast corner by 1.6 ps, in its first attempt. `rtm_iter` stopped in the flow's synthesis in its first attempt, because it passes parameters to the stage (`AVG_MUL_HI` and others) while the laid-out block's timing model has none, so the parent must instantiate the block without parameter overrides. `rtm_csr` failed both of its attempts, the first by running out of memory in detailed routing with WC setup at -4.8 ps after global routing on the path from `PADDR` to `PRDATA` (since removed by decoding the read from a held address), the second in clock tree synthesis with hold at -12.8 ps when the hold repair reached the flow's buffer limit (setup +10.3 ps). `rtm_seq` failed its first attempt the same way (hold -91.2 ps after 5,206 buffers). The hold failures come from the port constraints, as `syn/README.md` (section Limits) describes. `rtm_spad` failed its first attempt the same way (hold -310.4 ps before repair and -183.3 ps after 3,889 buffers, at the bank data registers that its write data inputs feed). `rtm_grad` was being laid out, and `rtm_warp`, `rtm_dma` and `rtm_pyr` were not laid out. At the layout size `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741 before the flow (`make gls-netlist`), past the 60,000 that take 18 GB in the flow, so they will need a reduced size or a hard block. No figure of the layout exists for the whole top, and its hold and slew figures are estimates before placement. |
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level top-level test | `make gls` runs `gls-xstart`, which passes, but `gls-test` has not yet run on the layout-build netlist. With module inlining on, Verilator 5.052 had not finished its inlining pass after 15 minutes of wall time on the 695,000-cell netlist of the design before the packed pyramid rows, and two of these builds were stopped by the out-of-memory killer of the shared machine at 5.8 GB. With inlining off (`-fno-inline`, as `dv/gls/gls.mk` now builds), the build was still in Verilator, at 8.2 GB, after 57 minutes of CPU time (61 minutes of wall time) and was stopped. The test itself (`gls_one_job`, one 64 x 48 flow job, 456 AXI write beats) passes on the RTL of the layout build (`spad32` variant of `make test-top`, in CI). |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |

@@ -123,9 +123,9 @@ stalls on every channel.
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 waived | `make mutants` (in CI) |
 | Formal proofs and covers | every task passes | 36 of 36 tasks passed, unbounded or to the depth that the verification chapter gives for each | `make formal` (in CI) |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (712 of 712), branches 99.8 % (926 of 928), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (713 of 713), branches 99.8 % (928 of 930), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone (`.ci/run`) | half an hour | 20 min 33 s of wall time on 8 cores, 157 CPU-minutes (mutants 70, formal 31, test-top 28), 18 of 18 targets passed | `.ci/run` |
+| `make ci` on a clean clone (`.ci/run`) | half an hour | 25 min 12 s of wall time on 8 cores shared with a layout run, 120 CPU-minutes (test-top 47, mutants 35, formal 18), 19 of 19 targets passed | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below | `make synth` |
 | Layout of `rtm_prop` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative slack at either corner | 1,987 cells, 531.7 um2 of core at 47.9 %, WC setup +513.0 ps and hold +5.0 ps, BC setup +679.8 ps and hold +23.0 ps, 0 DRC violations, 0 unrouted nets, 13 min of flow time (passed) | `make pnr PNR_TOP=rtm_prop`, `make pnr-report` |
 | Layout of `rtm_post` alone at the layout size | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, WC setup +122.6 ps and hold +76.5 ps, BC setup +725.7 ps and hold +9.8 ps, 0 DRC violations, 0 unrouted nets, 54 min of flow time (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-report` |
@@ -202,7 +202,7 @@ weakness found in review.
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level top-level test | `make gls` runs `gls-xstart`, which passes, but `gls-test` has not yet run on the layout-build netlist. With module inlining on, Verilator 5.052 had not finished its inlining pass after 15 minutes of wall time on the 695,000-cell netlist of the design before the packed pyramid rows, and two of these builds were stopped by the out-of-memory killer of the shared machine at 5.8 GB. With inlining off (`-fno-inline`, as `dv/gls/gls.mk` now builds), the build was still in Verilator, at 8.2 GB, after 57 minutes of CPU time (61 minutes of wall time) and was stopped. The test itself (`gls_one_job`, one 64 x 48 flow job, 456 AXI write beats) passes on the RTL of the layout build (`spad32` variant of `make test-top`, in CI). |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
-| CI time on two cores | `.ci/run` used 157 CPU-minutes (20 min 33 s of wall time on 8 cores). On a 2-core machine that is about 80 minutes, inside the 120-minute limit but over the half-hour aim. Most of it is the C++ compile of the mutants' testbenches, the DMA proofs (`dma:stray` 870 s, `dma:write` 640 s) and the top-level builds. |
+| CI time on two cores | `.ci/run` used 120 CPU-minutes in its last run, so a 2-core machine needs about an hour, inside the 120-minute limit but over the half-hour aim. Most of it is the top-level builds and runs with coverage, the C++ compile of the mutants' testbenches and the DMA proofs. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
 | Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |

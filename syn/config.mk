@@ -54,6 +54,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # reads, and the timing reads the model of each corner instead.
 ifeq ($(DESIGN_NAME),rtm_iter)
   export BLOCKS = rtm_iter_stage
+  # The parent reads the stage from the block's model, not from its source,
+  # and instantiates it without parameters (the block is laid out at its own)
+  export VERILOG_FILES := $(filter-out %/rtm_iter_stage.v,$(VERILOG_FILES))
+  export VERILOG_DEFINES += -D RTM_ITER_STAGE_BLOCK
   RTM_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_rtm_iter_stage/$(FLOW_VARIANT)
   RTM_BLOCK_WC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_WC.lib
   RTM_BLOCK_BC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_BC.lib
@@ -65,6 +69,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(RTM_MACRO_LIBS) $(RTM_BLOCK_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RTM_MACRO_LIBS) $(RTM_BLOCK_BC_LIBS)
+
+# Repair hold to 5 ps above zero: detailed routing moves the hold slack of
+# a repaired path by a few picoseconds either way
+export HOLD_SLACK_MARGIN = 5
 
 # Floorplan and placement
 export CORE_UTILIZATION = 40

@@ -391,14 +391,17 @@ module rtm_iter #(
       .slots  (delay_slots)
   );
 
-  // Chain the stages
+  // Chain the stages. The layout build places the stage as a hard block laid
+  // out at the layout size of its own, which takes no parameters.
+`ifdef RTM_ITER_STAGE_BLOCK
+`define RTM_ITER_STAGE_PARAMS
+`else
+`define RTM_ITER_STAGE_PARAMS #(.LINE_W(CHAIN_W), .DIM_W(DIM_W))
+`endif
   genvar k;
   generate
     for (k = 0; k < STAGES; k = k + 1) begin : g_stage
-      rtm_iter_stage #(
-          .LINE_W(CHAIN_W),
-          .DIM_W (DIM_W)
-      ) u_stage (
+      rtm_iter_stage `RTM_ITER_STAGE_PARAMS u_stage (
           .clk       (clk),
           .rst_n     (rst_n),
           .restart   (restart),
@@ -419,6 +422,7 @@ module rtm_iter #(
       );
     end
   endgenerate
+`undef RTM_ITER_STAGE_PARAMS
 
   // Accumulate the change of the core columns at the last stage. The sum
   // settles four clocks after the last record, and a pass_start before then

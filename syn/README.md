@@ -68,7 +68,14 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 
 ## Timing constraints
 
-`constraints.sdc` holds the clock and the port delays used by both flows. Every port except `clk` has an input or output delay of a quarter of the period as its maximum. The minimum input delay is 50 ps, and the minimum output delay is -20 ps, which models a 20 ps hold requirement outside the block.
+`constraints.sdc` holds the clock and the port delays used by both flows. Every port of a block is driven or taken by a register of a neighbouring unit on the same balanced clock tree, so its delays are taken from the clock edge at the clock pin of one flip-flop of the block (`-reference_pin`, the first flip-flop that `all_registers` returns). Before clock tree synthesis, and in the synthesis timing, that edge is the ideal clock edge. After it, the edge arrives with the block's own insertion delay, as it would at the neighbour's register, so the ports do not start with a hold violation of the whole insertion delay.
+
+| Delay | Value | Model |
+|---|---|---|
+| Input, maximum | 416.75 ps | A quarter of the period outside the block |
+| Input, minimum | 20 ps | Fastest clock-to-Q of a neighbouring register at the fast corner (about 40 ps) less a 20 ps skew budget between units |
+| Output, maximum | 416.75 ps | A quarter of the period outside the block |
+| Output, minimum | -30 ps | Hold time of the receiving register (up to 10 ps) plus the same 20 ps skew budget |
 
 Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is left out of the timing (a false path from `rst_n` in `sta.tcl`), because its tree is built only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
 
@@ -82,9 +89,9 @@ Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repai
 | Solver | `rtm_iter` | Its own logic (head, shared gradient delay, accumulator) with the eight stages placed as hard blocks (`BLOCKS`) |
 | Other units | `rtm_prop`, `rtm_csr`, `rtm_seq`, `rtm_post`, `rtm_spad`, `rtm_grad`, `rtm_warp`, `rtm_dma`, `rtm_pyr` | Whole, each alone |
 
-The stage block has its own `rtm_iter_stage/config.mk`, which includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and both are 240 in `VERILOG_TOP_PARAMS`, so the block is built with the line width of its instances. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The stage blocks occupy every routing layer, so `rtm_iter` keeps a 10 um halo around its macros for the routing channels, and `pdn_blocks.tcl` connects the power grid to the blocks on M5 and M6 and to the RAM macros on M4 and M5.
+The stage block has its own `rtm_iter_stage/config.mk`, which includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. In the simulation and synthesis builds `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`. The flow's synthesis of a parent cannot pass parameters to a hard block, whose timing model has none, so the layout build of `rtm_iter` defines `RTM_ITER_STAGE_BLOCK`, which drops the parameter overrides of the stage instances, and reads the stage from its model instead of its source. The block itself is built with `LINE_W` 240, the `CHAIN_W` of its instances, from `VERILOG_TOP_PARAMS`. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The stage blocks occupy every routing layer, so `rtm_iter` keeps a 10 um halo around its macros for the routing channels, and `pdn_blocks.tcl` connects the power grid to the blocks on M5 and M6 and to the RAM macros on M4 and M5.
 
-The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
+The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 
 | Target | What it does |
 |---|---|
@@ -103,4 +110,4 @@ The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memo
 - The macros have a single Liberty view, so the slow-corner timing of their pins is the typical timing. The fast corner uses the same view.
 - The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
 - The whole design needs the file list of every unit. A missing list makes `synth` fail, and `pnr` fails for that unit.
-- The port delays of `constraints.sdc` are taken from the ideal clock edge, while the registers of a laid-out block are clocked after the insertion delay of its own clock tree. Every path from an input port to a register therefore starts with a hold violation of about that delay (-232 ps in the solver stage, -211 ps in `rtm_csr` and -186 ps in `rtm_seq` at the slow corner after clock tree synthesis), which the flow repairs with delay buffers after clock tree synthesis. In `rtm_seq`, whose descriptor and completion inputs reach almost a thousand registers, the repair stops at the flow's buffer limit with the hold slack still at -91 ps. The same buffers lengthen the setup paths from the inputs. A minimum input delay that includes the insertion delay of the clock at the launching registers outside the block (for example with `-reference_pin` on a register clock pin) would model the full chip better, and no run has used it yet.
+- The port delays assume that the neighbouring units' registers see the clock within 20 ps of the reference flip-flop. The skew between units is not checked, because the whole top is not laid out. The first layout attempts of `rtm_seq`, `rtm_spad`, `rtm_csr` and the solver stage took the port delays from the ideal clock edge (minimum input delay 50 ps, minimum output delay -20 ps), so every input path started with a hold violation of about the block's insertion delay (-232 ps in the solver stage, -211 ps in `rtm_csr`, -186 ps in `rtm_seq` at the slow corner after clock tree synthesis), and the hold repair of the flow stopped at its buffer limit.

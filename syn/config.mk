@@ -80,9 +80,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 # The stage blocks take every routing layer, so rtm_iter keeps wider
-# channels between its macros
+# channels between its macros. The macro placer finds no balanced partition
+# of eight equal blocks, so they are placed by a script in a die sized for it.
 ifeq ($(DESIGN_NAME),rtm_iter)
   export MACRO_PLACE_HALO = 10 10
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 660 450
+  export CORE_AREA = 2 2 658 448
+  export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/iter_macros.tcl
 else
   export MACRO_PLACE_HALO = 2 2
 endif

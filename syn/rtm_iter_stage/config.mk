@@ -6,3 +6,10 @@ override DESIGN_NICKNAME := rotuma_iter_rtm_iter_stage
 RTM_UNIT = iter
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# The parent routes over the block on M6 and M7 and lands its supply stripes
+# on the block's M5 grid, so the block stops at M5. The lower utilization
+# makes up for the two routing layers it gives up.
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(RTM_ROOT)/syn/pdn_stage.tcl
+export CORE_UTILIZATION = 30

@@ -26,8 +26,22 @@ export VERILOG_FILES = $(addprefix $(RTM_ROOT)/,$(RTM_SOURCES) \
 export VERILOG_INCLUDE_DIRS = $(RTM_ROOT)/rtl
 export SDC_FILE = $(RTM_ROOT)/syn/constraints.sdc
 
-# Layout size: 8 stages, 240-pixel lines in every unit and a 32 KiB scratchpad
-export VERILOG_TOP_PARAMS = STAGES 8 LINE_W 240 CHAIN_W 240 SPAD_EN 1 SPAD_KIB 32 POST_EN 1 TRI_EN 1
+# Layout size: 8 stages, 240-pixel lines and a 32 KiB scratchpad. A unit
+# too large for one run at this size changes RTM_LINE_W or adds its own below.
+RTM_LINE_W = 240
+export VERILOG_TOP_PARAMS = STAGES 8 LINE_W $(RTM_LINE_W) CHAIN_W 240 SPAD_EN 1 SPAD_KIB 32 POST_EN 1 TRI_EN 1
+
+# The two samplers and the output FIFO of rtm_warp do not shrink with the
+# line, and its upsampler lines are flops at 240 pixels, so it uses 32
+ifeq ($(DESIGN_NAME),rtm_warp)
+  RTM_LINE_W = 32
+endif
+
+# Most of rtm_pyr is the filter of each level, whatever the line width,
+# so it is laid out with the first two of its four levels
+ifeq ($(DESIGN_NAME),rtm_pyr)
+  export VERILOG_TOP_PARAMS += LEVELS 2
+endif
 
 # Map the RAM wrappers to the macros
 export VERILOG_DEFINES = -D RTM_ASAP7_MACROS
@@ -64,6 +78,24 @@ ifeq ($(DESIGN_NAME),rtm_iter)
   export PDN_TCL = $(RTM_ROOT)/syn/pdn_blocks.tcl
 endif
 
+# Lay out one read and one write channel and place them ten times as hard
+# blocks. RD0 is built like the others, with its output slice in rtm_dma.
+# A check run (RTM_BLOCK_CHECK=1) synthesizes the parent before the blocks
+# exist, so it takes them as black boxes from their source instead.
+ifeq ($(DESIGN_NAME),rtm_dma)
+  RTM_DMA_BLOCKS = rtm_dma_rd_chan rtm_dma_wr_chan
+  export VERILOG_DEFINES += -D RTM_DMA_CHAN_BLOCK
+  ifeq ($(RTM_BLOCK_CHECK),1)
+    export SYNTH_BLACKBOXES = $(RTM_DMA_BLOCKS)
+  else
+    export BLOCKS = $(RTM_DMA_BLOCKS)
+    export VERILOG_FILES := $(filter-out $(foreach block,$(RTM_DMA_BLOCKS),%/$(block).v),$(VERILOG_FILES))
+    RTM_BLOCK_WC_LIBS = $(foreach block,$(RTM_DMA_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block)_WC.lib)
+    RTM_BLOCK_BC_LIBS = $(foreach block,$(RTM_DMA_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block)_BC.lib)
+  endif
+  export PDN_TCL = $(RTM_ROOT)/syn/pdn_blocks.tcl
+endif
+
 # Slow and fast corners, the macros have a single timing view
 export CORNER = WC
 export CORNERS = WC BC
@@ -79,9 +111,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-# The stage blocks take every routing layer, so rtm_iter keeps wider
-# channels between its macros
-ifeq ($(DESIGN_NAME),rtm_iter)
+# The hard blocks take every routing layer, so rtm_iter and rtm_dma keep
+# wider channels between their macros
+ifneq ($(filter rtm_iter rtm_dma,$(DESIGN_NAME)),)
   export MACRO_PLACE_HALO = 10 10
 else
   export MACRO_PLACE_HALO = 2 2

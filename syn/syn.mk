@@ -185,19 +185,23 @@ pnr-macros: synth-tools
 .PHONY: pnr-macros
 
 # Layout flow at the layout size, every top in PNR_TOPS one after the
-# other, or the one in PNR_TOP. The solver stage goes first as the hard block
-# of rtm_iter.
+# other, or the one in PNR_TOP. The hard blocks of a top go first.
 PNR_TOPS = rtm_iter rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp rtm_dma rtm_pyr
 PNR_TOP ?=
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
-PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/rtm_iter_stage/config.mk
+PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk
 PNR_DESIGN = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_ONE)
 PNR_CORNERS = RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 
-# Flow folders of a top, the block first
-pnr_runs = $(if $(filter rtm_iter,$(1)),rotuma_iter_rtm_iter_stage) rotuma_$(patsubst rtm_%,%,$(1))
+# Hard blocks of a top, each with its own config.mk under syn/
+pnr_blocks = $(if $(filter rtm_iter,$(1)),rtm_iter_stage) \
+  $(if $(filter rtm_dma,$(1)),rtm_dma_rd_chan rtm_dma_wr_chan)
+
+# Flow folders of a top, its blocks first
+pnr_runs = $(foreach block,$(call pnr_blocks,$(1)),rotuma_$(patsubst rtm_%,%,$(1))_$(block)) \
+  rotuma_$(patsubst rtm_%,%,$(1))
 
 pnr: synth-tools
 	@fail=0; \
@@ -208,17 +212,17 @@ pnr: synth-tools
 	$(MAKE) --no-print-directory -f syn/syn.mk pnr-report BUILD=$(BUILD) PNR_TOP="$(PNR_TOP)" || fail=1; \
 	[ $$fail -eq 0 ]
 
-# Lay out one top, and the solver stage before rtm_iter. The stage's
-# abstract is written once per corner and once as the _typ model that the
-# parent's synthesis reads.
+# Lay out one top, its hard blocks first. The abstract of each block is
+# written once per corner and once as the _typ model that the parent's
+# synthesis reads.
 pnr-one:
 	@echo "pnr: $(PNR_ONE) through the layout flow into $(PNR_DIR) on $(PNR_CORES) cores"
-	@if [ "$(PNR_ONE)" = rtm_iter ]; then \
-	  echo "pnr: rtm_iter_stage as the hard block of rtm_iter"; \
+	@for block in $(call pnr_blocks,$(PNR_ONE)); do \
+	  echo "pnr: $$block as a hard block of $(PNR_ONE)"; \
 	  $(PNR_BLOCK) generate_abstract; \
 	  $(PNR_BLOCK) do-generate_abstract CORNERS=; \
 	  $(PNR_BLOCK) run $(PNR_CORNERS); \
-	fi
+	done
 	$(PNR_DESIGN) finish
 	$(PNR_DESIGN) run $(PNR_CORNERS)
 
@@ -229,8 +233,20 @@ PNR_REPORT_DIRS ?= $(PNR_DIR)
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_REPORT_DIRS) -- $(foreach top,$(or $(PNR_TOP),$(PNR_TOPS)),$(call pnr_runs,$(top)))
 
-# Check the flow configuration up to synthesis
+# Check the flow configuration up to synthesis, synthesizing again every
+# time because the flow does not see a change of the configuration. The
+# blocks of rtm_dma are synthesized first, and the parent takes them as black
+# boxes, because their models exist only after their layout.
+PNR_CHECK_TOP = $(or $(PNR_TOP),rtm_top)
+PNR_CHECK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_CHECK_TOP) RTM_BLOCK_CHECK=1
+
 pnr-check: synth-tools
-	@echo "pnr-check: $(or $(PNR_TOP),rtm_top) through flow synthesis into $(PNR_DIR)"
-	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(or $(PNR_TOP),rtm_top) synth
+	@echo "pnr-check: $(PNR_CHECK_TOP) through flow synthesis into $(PNR_DIR)"
+	@for block in $(filter rtm_dma_%,$(call pnr_blocks,$(PNR_CHECK_TOP))); do \
+	  echo "pnr-check: $$block as a hard block of $(PNR_CHECK_TOP)"; \
+	  $(PNR_BLOCK) clean_synth; \
+	  $(PNR_BLOCK) synth; \
+	done
+	$(PNR_CHECK) clean_synth
+	$(PNR_CHECK) synth
 .PHONY: pnr-one pnr-report

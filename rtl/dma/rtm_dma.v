@@ -205,16 +205,29 @@ module rtm_dma #(
 
   // RD0 feeds the pyramid and the warp unit, whose ready logic is deep, so its stream
   // leaves through a register slice. This adds one cycle of latency to RD0.
+  // The layout build places the channels as hard blocks laid out with their
+  // defaults, which take no parameters, and puts the slice of RD0 beside its block.
+`ifdef RTM_DMA_CHAN_BLOCK
+  localparam integer BLOCK_SLICE = 1;
+`define RTM_DMA_RD_PARAMS
+`define RTM_DMA_WR_PARAMS
+`else
+  localparam integer BLOCK_SLICE = 0;
+`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(RD_FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c == RTM_CH_RD0) ? 1 : 0))
+`define RTM_DMA_WR_PARAMS #(.FIFO_DEPTH(WR_FIFO_DEPTH), .SPAD_EN(SPAD_EN))
+`endif
   genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
+      wire              chan_valid;
+      wire              chan_ready;
+      wire [DATA_W-1:0] chan_data;
+      wire              chan_eol;
+      wire              chan_eof;
+
       assign rd_start[c] = cmd_take && (cmd_channel == c) && !rd_busy[c];
 
-      rtm_dma_rd_chan #(
-          .FIFO_DEPTH(RD_FIFO_DEPTH),
-          .SPAD_EN   (SPAD_EN),
-          .OUT_REG   ((c == RTM_CH_RD0) ? 1 : 0)
-      ) u_chan (
+      rtm_dma_rd_chan `RTM_DMA_RD_PARAMS u_chan (
           .clk         (clk),
           .rst_n       (rst_n),
           .clear       (clear),
@@ -243,25 +256,43 @@ module rtm_dma #(
           .spad_push   (rd_spad_push[c]),
           .spad_pending(rd_spad_pending[c]),
           .spad_mode   (rd_spad_mode[c]),
-          .m_valid     (m_rd_valid[c]),
-          .m_ready     (m_rd_ready[c]),
-          .m_data      (m_rd_data[c*DATA_W+:DATA_W]),
-          .m_eol       (m_rd_eol[c]),
-          .m_eof       (m_rd_eof[c]),
+          .m_valid     (chan_valid),
+          .m_ready     (chan_ready),
+          .m_data      (chan_data),
+          .m_eol       (chan_eol),
+          .m_eof       (chan_eof),
           .pop         (rd_pop[c]),
           .busy        (rd_busy[c]),
           .row_beats   (rd_row_beats[c*BEATS_W+:BEATS_W]),
           .frame_rows  (rd_rows[c*DIM_W+:DIM_W])
       );
+
+      if ((BLOCK_SLICE != 0) && (c == RTM_CH_RD0)) begin : g_out_reg
+        rtm_dma_skid #(
+            .DATA_W(DATA_W + 2)
+        ) u_out (
+            .clk    (clk),
+            .rst_n  (rst_n & ~clear),
+            .s_valid(chan_valid),
+            .s_ready(chan_ready),
+            .s_data ({chan_data, chan_eol, chan_eof}),
+            .m_valid(m_rd_valid[c]),
+            .m_ready(m_rd_ready[c]),
+            .m_data ({m_rd_data[c*DATA_W+:DATA_W], m_rd_eol[c], m_rd_eof[c]})
+        );
+      end else begin : g_out_wire
+        assign m_rd_valid[c]                = chan_valid;
+        assign chan_ready                   = m_rd_ready[c];
+        assign m_rd_data[c*DATA_W+:DATA_W]  = chan_data;
+        assign m_rd_eol[c]                  = chan_eol;
+        assign m_rd_eof[c]                  = chan_eof;
+      end
     end
 
     for (c = 0; c < NUM_WR; c = c + 1) begin : g_wr
       assign wr_start[c] = cmd_take && (cmd_channel == RTM_CH_WR0 + c) && !wr_busy[c];
 
-      rtm_dma_wr_chan #(
-          .FIFO_DEPTH(WR_FIFO_DEPTH),
-          .SPAD_EN   (SPAD_EN)
-      ) u_chan (
+      rtm_dma_wr_chan `RTM_DMA_WR_PARAMS u_chan (
           .clk          (clk),
           .rst_n        (rst_n),
           .clear        (clear),
@@ -300,6 +331,8 @@ module rtm_dma #(
       );
     end
   endgenerate
+`undef RTM_DMA_RD_PARAMS
+`undef RTM_DMA_WR_PARAMS
 
   assign ch_busy = {wr_busy, rd_busy};
   assign m_spad_wr_data = wr_w_data;

@@ -236,17 +236,21 @@ pnr-report:
 # Check the flow configuration up to synthesis, synthesizing again every
 # time because the flow does not see a change of the configuration. The
 # blocks of rtm_dma are synthesized first, and the parent takes them as black
-# boxes, because their models exist only after their layout.
+# boxes, because their models exist only after their layout. Its check ends
+# with the Yosys netlist: the black boxes read from source carry parameters,
+# which the netlist reader of OpenROAD rejects.
 PNR_CHECK_TOP = $(or $(PNR_TOP),rtm_top)
+PNR_CHECK_BLOCKS = $(filter rtm_dma_%,$(call pnr_blocks,$(PNR_CHECK_TOP)))
 PNR_CHECK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_CHECK_TOP) RTM_BLOCK_CHECK=1
+PNR_CHECK_GOAL = $(if $(strip $(PNR_CHECK_BLOCKS)),$(PNR_DIR)/results/asap7/rotuma_$(patsubst rtm_%,%,$(PNR_CHECK_TOP))/base/1_2_yosys.v,synth)
 
 pnr-check: synth-tools
 	@echo "pnr-check: $(PNR_CHECK_TOP) through flow synthesis into $(PNR_DIR)"
-	@for block in $(filter rtm_dma_%,$(call pnr_blocks,$(PNR_CHECK_TOP))); do \
+	@for block in $(PNR_CHECK_BLOCKS); do \
 	  echo "pnr-check: $$block as a hard block of $(PNR_CHECK_TOP)"; \
 	  $(PNR_BLOCK) clean_synth; \
 	  $(PNR_BLOCK) synth; \
 	done
 	$(PNR_CHECK) clean_synth
-	$(PNR_CHECK) synth
+	$(PNR_CHECK) $(PNR_CHECK_GOAL)
 .PHONY: pnr-one pnr-report

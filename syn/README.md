@@ -74,33 +74,48 @@ Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repai
 
 ## Layout
 
-`make pnr` takes the design through the OpenROAD flow of `FLOW_HOME` to a routed layout, one block at a time, and then prints the layout report (`make pnr-report`). The whole top is well past 40,000 cells at any size, so it is laid out unit by unit. Every run reads the same `config.mk` and `constraints.sdc` at the layout size: 8 solver stages, 240-pixel lines in every unit and a 32 KiB scratchpad (`SPAD_KIB=32`), with the scratchpad, post stage and three-frame mode built in. The unit is chosen with `DESIGN_NAME=rtm_<unit>`, and a parameter that the unit does not declare is ignored.
+`make pnr` takes the design through the OpenROAD flow of `FLOW_HOME` to a routed layout, one block at a time, and then prints the layout report (`make pnr-report`). The whole top is well past 40,000 cells at any size, so it is laid out unit by unit. Every run reads the same `config.mk` and `constraints.sdc` at the layout size: 8 solver stages, 240-pixel lines and a 32 KiB scratchpad (`SPAD_KIB=32`), with the scratchpad, post stage and three-frame mode built in. The unit is chosen with `DESIGN_NAME=rtm_<unit>`, and a parameter that the unit does not declare is ignored.
 
 | Run | Top | Organisation |
 |---|---|---|
 | Solver stage | `rtm_iter_stage` | Whole, then written out as an abstract (LEF and one Liberty model per corner) |
 | Solver | `rtm_iter` | Its own logic (head, shared gradient delay, accumulator) with the eight stages placed as hard blocks (`BLOCKS`) |
-| Other units | `rtm_prop`, `rtm_csr`, `rtm_seq`, `rtm_post`, `rtm_spad`, `rtm_grad`, `rtm_warp`, `rtm_dma`, `rtm_pyr` | Whole, each alone |
+| DMA channels | `rtm_dma_rd_chan`, `rtm_dma_wr_chan` | Whole, then written out as abstracts like the solver stage |
+| DMA | `rtm_dma` | Its own logic (address, write data and response paths, the output slice of RD0) with the six read and four write channels placed as hard blocks |
+| Warp | `rtm_warp` | Whole, with 32-pixel lines |
+| Pyramid | `rtm_pyr` | Whole, with its first two levels (`LEVELS=2`) |
+| Other units | `rtm_prop`, `rtm_csr`, `rtm_seq`, `rtm_post`, `rtm_spad`, `rtm_grad` | Whole, each alone |
 
-The stage block has its own `rtm_iter_stage/config.mk`, which includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and both are 240 in `VERILOG_TOP_PARAMS`, so the block is built with the line width of its instances. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The stage blocks occupy every routing layer, so `rtm_iter` keeps a 10 um halo around its macros for the routing channels, and `pdn_blocks.tcl` connects the power grid to the blocks on M5 and M6 and to the RAM macros on M4 and M5.
+A run of about 30,000 cells routes in an hour, and at the layout size three units are far above that before the flow: `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741. Each is therefore laid out with a hard block of its repeated submodule or at a reduced size, set in its own section of `config.mk`. The cells below are those of the flow's synthesis (`make -f syn/syn.mk pnr-check PNR_TOP=rtm_<unit>`), macros not included.
+
+| Unit | Choice | Reason | Cells, flops and macros of each run |
+|---|---|---|---|
+| `rtm_dma` | Read and write channel as hard blocks | The ten channels hold most of the cells, in their address walkers and FIFO control, and none of it depends on a size parameter | Read channel block 7,045 cells, 1,176 flops and 4 `fakeregfile_64x64`. Write channel block 5,189 cells, 901 flops and 4 `fakeregfile_64x64`. Parent 10,470 cells, 1,884 flops and the 10 blocks. |
+| `rtm_warp` | 32-pixel lines (`LINE_W=32`) | At 240 pixels the four line banks of the upsampler (3,840 bits each) are flops and a large part of the unit. The two samplers and the output FIFO do not shrink with the line. | 43,215 cells, 6,491 flops and 16 `fakeregfile_128x64` |
+| `rtm_pyr` | Two of the four levels (`LEVELS=2`) at 240-pixel lines | The 30 filter multipliers and the level logic do not shrink with the line, and a narrower line moves the column RAMs of the first two levels from macros into flops. The levels differ in width and lanes, so none can be a shared block. | 28,290 cells, 3,526 flops and 3 `fakeregfile_128x64` |
+
+`rtm_warp` stays above 30,000 cells at any line width, because its two samplers hold about half of its cells at 32 pixels. The samplers could be one hard block only if they took the same parameters, and today they differ in `NEGATE` and `TAG_W`. The pyramid run omits levels three and four, which are built like level two with narrower lines.
+
+Every hard block has its own folder beside `config.mk` (`rtm_iter_stage`, `rtm_dma_rd_chan`, `rtm_dma_wr_chan`), whose `config.mk` includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. The parent reads each block from its timing model rather than from its source, and it instantiates the block without parameter overrides, because the model has no parameters (`RTM_ITER_STAGE_BLOCK`, `RTM_DMA_CHAN_BLOCK`). The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path, which are also those of `rtm_dma`. The read channel block has no output slice, so the layout build of `rtm_dma` places the slice of RD0 beside its block, with the same behaviour. `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and both are 240 in `VERILOG_TOP_PARAMS`, so the block is built with the line width of its instances. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The DMA channels follow the same steps. The blocks occupy every routing layer, so `rtm_iter` and `rtm_dma` keep a 10 um halo around their macros for the routing channels, and `pdn_blocks.tcl` connects the power grid to the blocks on M5 and M6 and to the RAM macros on M4 and M5.
 
 The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 
 | Target | What it does |
 |---|---|
 | `pnr` | Lays out every top above in that order, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores. |
-| `pnr-one` | Lays out `PNR_ONE`, with the stage block first for `rtm_iter` |
+| `pnr-one` | Lays out `PNR_ONE`, its hard blocks first (`rtm_iter`, `rtm_dma`) |
 | `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
-| `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default |
+| `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default, and synthesizes again each time. For `rtm_dma` it synthesizes the two channel blocks first, and the parent takes them as black boxes from their source, because their timing models exist only after their layout. The parent's check then ends with the Yosys netlist, because the black boxes read from source carry parameters, which the netlist reader of OpenROAD rejects. |
 | `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
 
 After the final step of each run, `pnr_corners.tcl` loads the routed layout with its extracted parasitics and writes `6_corners.rpt` into the run's report folder: the worst slack and total negative slack of setup and hold at each corner, the number of signal nets without a routed wire, and the worst paths of each corner. `pnr_report.py` reads that file, the flow's metrics of the final step (`6_report.json`), the router's violation report (`5_route_drc.rpt`, checked against the router's own count in `5_2_route.json`) and the step logs. It prints, per run, the standard cells, macros, core area and utilization, the slack figures of both corners, the router DRC violations, the unrouted nets, the flow time and the peak memory. A run passes when every net is routed, the router reports no violation and no slack is negative at either corner. A missing report, a missing figure or a line it cannot parse fails the run.
 
-The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
+The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of `config.mk`, so delete the folders of a run made with an earlier configuration before `make pnr` lays it out again. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
 
 ## Limits
 
 - The macros have a single Liberty view, so the slow-corner timing of their pins is the typical timing. The fast corner uses the same view.
 - The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
+- The layouts of `rtm_warp` and `rtm_pyr` are made at the reduced sizes of Layout above, so no layout figure exists for these two units at the layout size.
 - The whole design needs the file list of every unit. A missing list makes `synth` fail, and `pnr` fails for that unit.
 - The port delays of `constraints.sdc` are taken from the ideal clock edge, while the registers of a laid-out block are clocked after the insertion delay of its own clock tree. Every path from an input port to a register therefore starts with a hold violation of about that delay (-232 ps in the solver stage, -211 ps in `rtm_csr` and -186 ps in `rtm_seq` at the slow corner after clock tree synthesis), which the flow repairs with delay buffers after clock tree synthesis. In `rtm_seq`, whose descriptor and completion inputs reach almost a thousand registers, the repair stops at the flow's buffer limit with the hold slack still at -91 ps. The same buffers lengthen the setup paths from the inputs. A minimum input delay that includes the insertion delay of the clock at the launching registers outside the block (for example with `-reference_pin` on a register clock pin) would model the full chip better, and no run has used it yet.

@@ -1,4 +1,4 @@
-# Power grid of the solver stage block
+# Power grid of a hard block
 
 source $::env(SCRIPTS_DIR)/util.tcl
 

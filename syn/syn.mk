@@ -229,8 +229,30 @@ PNR_REPORT_DIRS ?= $(PNR_DIR)
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_REPORT_DIRS) -- $(foreach top,$(or $(PNR_TOP),$(PNR_TOPS)),$(call pnr_runs,$(top)))
 
+# Time the last step of each run in the flow folders of PNR_STA_WORK, or
+# the step in PNR_STA_ODB, with constraints.sdc at both corners. A placed
+# step gets a clock tree first, without the flow's timing repair.
+PNR_STA_WORK ?= $(PNR_DIR)
+PNR_STA_CORES ?= 2
+PNR_STA_TOPS = $(or $(PNR_TOP),rtm_iter_stage $(filter-out rtm_iter,$(PNR_TOPS)))
+pnr_sta_run = $(if $(filter rtm_iter_stage,$(1)),rotuma_iter_rtm_iter_stage,rotuma_$(patsubst rtm_%,%,$(1)))
+pnr_sta_config = $(CURDIR)/syn/$(if $(filter rtm_iter_stage,$(1)),rtm_iter_stage/)config.mk
+
+pnr-sta:
+	@fail=0; \
+	$(foreach top,$(PNR_STA_TOPS),\
+	results=$(abspath $(PNR_STA_WORK))/results/asap7/$(call pnr_sta_run,$(top))/base; \
+	echo "pnr-sta: $(top) from $$results"; \
+	if [ ! -d $$results ]; then echo "pnr-sta: $(top) FAILED, no flow folder"; fail=1; \
+	else $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(abspath $(BUILD))/pnr-sta NUM_CORES=$(PNR_STA_CORES) \
+	  DESIGN_CONFIG=$(call pnr_sta_config,$(top)) DESIGN_NAME=$(top) \
+	  PNR_STA_RESULTS=$$results PNR_STA_ODB=$(PNR_STA_ODB) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta run \
+	  || { echo "pnr-sta: $(top) FAILED"; fail=1; }; fi; ) \
+	[ $$fail -eq 0 ]
+
 # Check the flow configuration up to synthesis
 pnr-check: synth-tools
 	@echo "pnr-check: $(or $(PNR_TOP),rtm_top) through flow synthesis into $(PNR_DIR)"
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(or $(PNR_TOP),rtm_top) synth
-.PHONY: pnr-one pnr-report
+.PHONY: pnr-one pnr-report pnr-sta

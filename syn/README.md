@@ -93,8 +93,19 @@ The configuration uses the slang front end, the macro define, an empty adder map
 | `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default |
 | `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
+| `pnr-sta` | Times the last step of every run in the flow folders of `PNR_STA_WORK`, or only of `PNR_TOP`, with the current `constraints.sdc` at both corners |
 
 After the final step of each run, `pnr_corners.tcl` loads the routed layout with its extracted parasitics and writes `6_corners.rpt` into the run's report folder: the worst slack and total negative slack of setup and hold at each corner, the number of signal nets without a routed wire, and the worst paths of each corner. `pnr_report.py` reads that file, the flow's metrics of the final step (`6_report.json`), the router's violation report (`5_route_drc.rpt`, checked against the router's own count in `5_2_route.json`) and the step logs. It prints, per run, the standard cells, macros, core area and utilization, the slack figures of both corners, the router DRC violations, the unrouted nets, the flow time and the peak memory. A run passes when every net is routed, the router reports no violation and no slack is negative at either corner. A missing report, a missing figure or a line it cannot parse fails the run.
+
+`make pnr-sta` loads a step of a run, by default the last one written (`PNR_STA_ODB` names another), with the libraries of both corners and the current `constraints.sdc`, so you can judge an older layout against changed constraints. A placed step without a clock tree (`3_place.odb`) is given one with the flow's own clock tree settings but without the timing repair, so its hold slack is the slack the repair would start from. The parasitics are read from the step's SPEF where there is one, and estimated from placement otherwise. The worst setup and hold slack of each corner is written per class of path, with its start and end point:
+
+| Class | From | To |
+|---|---|---|
+| `in2reg`, `in2macro` | input ports | flip-flop data pins, macro data pins |
+| `reg2reg`, `reg2macro` | flip-flop and macro clock pins | flip-flop data pins, macro data pins |
+| `reg2out`, `in2out` | flip-flop and macro clock pins, input ports | output ports |
+
+The report (`pnr_sta.rpt` in `$(BUILD)/pnr-sta/reports/asap7/<run>/base/`) adds the clock latency of each corner and the worst path of every class in full. The target fails when a flow folder is missing or the tool stops with an error. It does not judge the slack.
 
 The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
 

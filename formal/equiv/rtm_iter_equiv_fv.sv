@@ -32,7 +32,6 @@ module rtm_iter_equiv_fv #(
   // Match these to rtm_iter_stage
   localparam integer STEP_A1 = 3;
   localparam integer STEP_M2 = 7;
-  localparam integer STEP_P1 = 8;
   localparam integer STEP_OUT = 20;
 
   // Start both copies in one reset
@@ -229,7 +228,7 @@ module rtm_iter_equiv_fv #(
       wire [CHAIN_W-1:0] lines;
       wire [STEP_OUT:STEP_A1] centres;
       wire [STEP_OUT-1:STEP_M2] averages;
-      wire [STEP_OUT:STEP_P1] gradients;
+      wire [STEP_OUT:STEP_M2] gradients;
       for (index = 0; index < CHAIN_W; index = index + 1) begin : g_line
         assign lines[index] = `RTM_TIE_STAGE(u_lines.g_array.mem[index]);
       end
@@ -239,7 +238,7 @@ module rtm_iter_equiv_fv #(
       for (index = STEP_M2; index < STEP_OUT; index = index + 1) begin : g_average
         assign averages[index] = `RTM_TIE_STAGE(avg_pipe[index]);
       end
-      for (index = STEP_P1; index <= STEP_OUT; index = index + 1) begin : g_gradient
+      for (index = STEP_M2; index <= STEP_OUT; index = index + 1) begin : g_gradient
         assign gradients[index] = `RTM_TIE_STAGE(g_pipe[index]);
       end
       assign idle_stages[stage] = !gold.g_stage[stage].u_stage.en_reg;

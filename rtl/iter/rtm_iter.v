@@ -45,8 +45,8 @@ module rtm_iter #(
   `include "rtm_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // Match these to rtm_iter_stage. A stage takes its gradient record G_STEP
-  // steps after (x+1, y+1) arrives and emits (x, y) STAGE_LAT steps after.
+  // Match these to rtm_iter_stage. A stage registers its gradient record by
+  // G_STEP steps after (x+1, y+1) arrives and emits (x, y) STAGE_LAT after.
   localparam integer STAGE_LAT = 20;
   localparam integer G_STEP = 7;
   localparam integer LEAD = STAGE_LAT - G_STEP;

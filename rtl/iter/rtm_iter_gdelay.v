@@ -22,7 +22,10 @@ module rtm_iter_gdelay #(
   reg  [ADDR_W-1:0] hold_addr_reg;
   reg  [ADDR_W-1:0] wr_addr_reg;
   reg               primed_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // The last slot leaves the buffer, so its part of word_reg is never read
   reg  [WORD_W-1:0] word_reg;
+  // verilator lint_on UNUSEDSIGNAL
   wire [WORD_W-1:0] word_rd;
   wire [WORD_W-1:0] word_wr;
 
@@ -47,10 +50,9 @@ module rtm_iter_gdelay #(
     end
   end
 
-  // Register the read word. The macro-select mux makes the read data late,
-  // so both the stages and the write-back take it from this register. The
-  // extra step moves the write by one step as well, so slot k still holds
-  // the record that entered k + 1 lags earlier.
+  // Register the read word for the write-back. The macro-select mux makes
+  // the read data late, and the extra step moves the write by one step as
+  // well, so slot k still holds the record that entered k + 1 lags earlier.
   always @(posedge clk) begin
     if (en) begin
       word_reg <= word_rd;
@@ -79,6 +81,9 @@ module rtm_iter_gdelay #(
       .rd_data(word_rd)
   );
 
-  assign slots = word_reg;
+  // Hand the read data to the stages unregistered. Every stage registers its
+  // slot on the same enable as word_reg, so that its multipliers start from a
+  // register of its own rather than from a port.
+  assign slots = word_rd;
 
 endmodule

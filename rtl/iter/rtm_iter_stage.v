@@ -256,7 +256,7 @@ module rtm_iter_stage #(
   reg [STEP_OUT:STEP_A1] eof_pipe;
   reg [31:0] centre_pipe[STEP_A1:STEP_OUT];
   reg [31:0] avg_pipe[STEP_M2:STEP_OUT-1];
-  reg [63:0] g_pipe[STEP_P1:STEP_OUT];
+  reg [63:0] g_pipe[STEP_M2:STEP_OUT];
 
   integer step;
 
@@ -279,8 +279,8 @@ module rtm_iter_stage #(
       for (step = STEP_M2 + 1; step <= STEP_OUT - 1; step = step + 1) begin
         avg_pipe[step] <= avg_pipe[step-1];
       end
-      g_pipe[STEP_P1] <= g_in;
-      for (step = STEP_P1 + 1; step <= STEP_OUT; step = step + 1) begin
+      g_pipe[STEP_M2] <= g_in;
+      for (step = STEP_M2 + 1; step <= STEP_OUT; step = step + 1) begin
         g_pipe[step] <= g_pipe[step-1];
       end
     end
@@ -370,8 +370,8 @@ module rtm_iter_stage #(
 
   wire signed [15:0] avg_u = avg_pipe[STEP_M2][15:0];
   wire signed [15:0] avg_v = avg_pipe[STEP_M2][31:16];
-  wire signed [15:0] ix_in = g_in[RTM_G_IX_LSB+:RTM_GRAD_W];
-  wire signed [15:0] iy_in = g_in[RTM_G_IY_LSB+:RTM_GRAD_W];
+  wire signed [15:0] ix_in = g_pipe[STEP_M2][RTM_G_IX_LSB+:RTM_GRAD_W];
+  wire signed [15:0] iy_in = g_pipe[STEP_M2][RTM_G_IY_LSB+:RTM_GRAD_W];
 
   // Multiply gradients by each byte of avg
   wire signed [8:0] avg_lo_u = {1'b0, avg_u[7:0]};

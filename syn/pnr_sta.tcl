@@ -106,32 +106,60 @@ proc worst_end { scene min_max from to } {
   return $worst
 }
 
+# Count the end points of a class with less slack than a margin
+proc count_below { scene min_max from to margin } {
+  if { [llength $from] == 0 || [llength $to] == 0 } {
+    return 0
+  }
+  return [llength [find_timing_paths -from $from -to $to -path_delay $min_max \
+                     -scenes $scene -slack_max $margin -group_path_count 1000000 \
+                     -endpoint_path_count 1]]
+}
+
+set setup_margin 100
+if { [env_var_exists_and_non_empty PNR_STA_SETUP_MARGIN] } {
+  set setup_margin $::env(PNR_STA_SETUP_MARGIN)
+}
+
 set report_file $::env(REPORTS_DIR)/pnr_sta.rpt
 set report [open $report_file w]
 puts $report "step $run_dir/$odb"
 puts $report "constraints $::env(SDC_FILE)"
 puts $report "parasitics $parasitics"
-puts $report [format "%-6s %-5s %-9s %10s  %s" corner check class slack_ps "start -> end"]
+puts $report "end points counted below $setup_margin ps of setup slack and below 0 ps of hold slack"
+puts $report [format "%-6s %-5s %-9s %10s %6s  %s" corner check class slack_ps below "start -> end"]
 
 # Write the worst slack of each corner, check and class
 set details {}
 foreach corner $::env(CORNERS) {
-  foreach {check min_max} {setup max hold min} {
+  foreach {check min_max margin} [list setup max $setup_margin hold min 0] {
     foreach {class from to} $classes {
       set end [worst_end $corner $min_max $from $to]
       if { $end eq "" } {
-        set line [format "%-6s %-5s %-9s %10s  %s" $corner $check $class - "no path"]
+        set line [format "%-6s %-5s %-9s %10s %6s  %s" $corner $check $class - - "no path"]
       } else {
         set start [get_property $end startpoint]
         set finish [get_property $end endpoint]
         set slack [format %.1f [get_property $end slack]]
-        set line [format "%-6s %-5s %-9s %10s  %s -> %s" $corner $check $class $slack \
-                    [get_full_name $start] [get_full_name $finish]]
+        set below [count_below $corner $min_max $from $to $margin]
+        set line [format "%-6s %-5s %-9s %10s %6d  %s -> %s" $corner $check $class $slack \
+                    $below [get_full_name $start] [get_full_name $finish]]
         lappend details $corner $min_max $start $finish
       }
       puts $report $line
       puts "pnr-sta: $line"
     }
+  }
+}
+
+# List the setup end points below the margin at each corner
+foreach corner $::env(CORNERS) {
+  puts $report "\nsetup end points below $setup_margin ps, corner $corner, worst 30"
+  foreach end [find_timing_paths -path_delay max -scenes $corner -slack_max $setup_margin \
+                 -group_path_count 30 -endpoint_path_count 1 -sort_by_slack] {
+    puts $report [format "%10.1f  %s -> %s" [get_property $end slack] \
+                    [get_full_name [get_property $end startpoint]] \
+                    [get_full_name [get_property $end endpoint]]]
   }
 }
 

@@ -68,7 +68,7 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 
 ## Timing constraints
 
-`constraints.sdc` holds the clock and the port delays used by both flows. Every port except `clk` has an input or output delay of a quarter of the period as its maximum. The minimum input delay is 50 ps, and the minimum output delay is -20 ps, which models a 20 ps hold requirement outside the block.
+`constraints.sdc` holds the clock and the port delays used by both flows. Every port except `clk` has an input or output delay of a quarter of the period as its maximum. The minimum input delay is 20 ps, the fastest clock-to-output time of a neighbouring register at the fast corner less a 20 ps skew budget between units. The minimum output delay is -30 ps, which models a hold time of up to 10 ps at the receiving register plus the same skew budget. Every delay is taken from the clock pin of a flip-flop of the block (`-reference_pin`), because the neighbouring units sit on the same balanced clock tree. Before clock tree synthesis that is the ideal clock edge, and after it the edge delayed by the block's own insertion delay.
 
 Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is left out of the timing (a false path from `rst_n` in `sta.tcl`), because its tree is built only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
 
@@ -114,4 +114,6 @@ The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memo
 - The macros have a single Liberty view, so the slow-corner timing of their pins is the typical timing. The fast corner uses the same view.
 - The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
 - The whole design needs the file list of every unit. A missing list makes `synth` fail, and `pnr` fails for that unit.
-- The port delays of `constraints.sdc` are taken from the ideal clock edge, while the registers of a laid-out block are clocked after the insertion delay of its own clock tree. Every path from an input port to a register therefore starts with a hold violation of about that delay (-232 ps in the solver stage, -211 ps in `rtm_csr` and -186 ps in `rtm_seq` at the slow corner after clock tree synthesis), which the flow repairs with delay buffers after clock tree synthesis. In `rtm_seq`, whose descriptor and completion inputs reach almost a thousand registers, the repair stops at the flow's buffer limit with the hold slack still at -91 ps. The same buffers lengthen the setup paths from the inputs. A minimum input delay that includes the insertion delay of the clock at the launching registers outside the block (for example with `-reference_pin` on a register clock pin) would model the full chip better, and no run has used it yet.
+- The first layout attempts took the port delays from the ideal clock edge, while the registers of a block are clocked after the insertion delay of its own tree (200 to 450 ps at the slow corner). Every input path then started with a hold violation of about that delay, and the hold repair stopped at the flow's buffer limit in `rtm_seq`, `rtm_spad` and `rtm_csr`. With the port delays taken from a register clock pin, the placed steps of these attempts have no hold violation at a port after clock tree synthesis and before repair (`make pnr-sta PNR_STA_ODB=3_place.odb`).
+- The reference register of the port delays is the first flip-flop that OpenSTA lists. The other registers of the block are clocked earlier or later by up to the skew of its tree (16 to 90 ps at the slow corner in the attempts timed so far), which moves the slack of every port path by as much.
+- The RAM macros load the clock tree with 25 fF on each clock pin and have a hold time of 50 ps at both corners. Their clock pins are reached up to 70 ps after the registers that feed them, so the paths from a register to a macro input need hold buffers at the fast corner. Before repair, the worst of these paths is at -55.2 ps (494 pins) in `rtm_csr`, -30.0 ps (88 pins) in the solver stage and -22.6 ps (275 pins) in `rtm_spad` (`make pnr-sta PNR_STA_ODB=3_place.odb`). Clustering the macro clock pins in pairs (`-macro_clustering_size 2`) made it worse in `rtm_csr` (-75.1 ps), and single clusters stopped OpenROAD with a segmentation fault, so the flow's hold repair is left to fix these paths.

@@ -196,12 +196,12 @@ module rtm_iter_equiv_fv #(
           `RTM_TIE_STAGE(arrival_addr_reg) && `RTM_TIE_STAGE(arrival_data_reg) &&
           `RTM_TIE_STAGE(u_lines.rd_data) && `RTM_TIE_STAGE(col0_emit_reg) &&
           `RTM_TIE_STAGE(col1_emit_reg) && `RTM_TIE_STAGE(col0_first_reg) &&
-          `RTM_TIE_STAGE(col1_first_reg) && `RTM_TIE_STAGE(col0_last_reg) &&
-          `RTM_TIE_STAGE(col1_last_reg) && `RTM_TIE_STAGE(col0_bottom_reg) &&
-          `RTM_TIE_STAGE(col1_bottom_reg) && `RTM_TIE_STAGE(valid_pipe) &&
-          `RTM_TIE_STAGE(eol_pipe) && `RTM_TIE_STAGE(eof_pipe);
+          `RTM_TIE_STAGE(col0_last_reg) && `RTM_TIE_STAGE(col1_last_reg) &&
+          `RTM_TIE_STAGE(col0_bottom_reg) && `RTM_TIE_STAGE(col1_bottom_reg) &&
+          `RTM_TIE_STAGE(valid_pipe) && `RTM_TIE_STAGE(eol_pipe) && `RTM_TIE_STAGE(eof_pipe);
       wire datapath = `RTM_TIE_STAGE(col0_reg) && `RTM_TIE_STAGE(col1_reg) &&
-          `RTM_TIE_STAGE(col2_reg) && `RTM_TIE_STAGE(vertical_u_reg) &&
+          `RTM_TIE_STAGE(left_reg) && `RTM_TIE_STAGE(right_reg) &&
+          `RTM_TIE_STAGE(vertical_u_reg) &&
           `RTM_TIE_STAGE(horizontal_u_reg) && `RTM_TIE_STAGE(diag_top_u_reg) &&
           `RTM_TIE_STAGE(diag_bottom_u_reg) && `RTM_TIE_STAGE(vertical_v_reg) &&
           `RTM_TIE_STAGE(horizontal_v_reg) && `RTM_TIE_STAGE(diag_top_v_reg) &&

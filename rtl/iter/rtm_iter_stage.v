@@ -192,13 +192,14 @@ module rtm_iter_stage #(
   wire [31:0] col_bottom = arrival_bottom_reg ? line_rd[63:32] : arrival_data_reg;
 
   // Shift columns of bottom, middle and top
+  wire [95:0] col_next = {col_bottom, col_middle, col_top};
   reg  [95:0] col0_reg;
   reg  [95:0] col1_reg;
-  reg  [95:0] col2_reg;
+  reg  [95:0] left_reg;
+  reg  [95:0] right_reg;
   reg         col0_emit_reg;
   reg         col1_emit_reg;
   reg         col0_first_reg;
-  reg         col1_first_reg;
   reg         col0_last_reg;
   reg         col1_last_reg;
   reg         col0_bottom_reg;
@@ -216,11 +217,9 @@ module rtm_iter_stage #(
 
   always @(posedge clk) begin
     if (en_reg) begin
-      col0_reg        <= {col_bottom, col_middle, col_top};
+      col0_reg        <= col_next;
       col1_reg        <= col0_reg;
-      col2_reg        <= col1_reg;
       col0_first_reg  <= arrival_first_reg;
-      col1_first_reg  <= col0_first_reg;
       col0_last_reg   <= arrival_last_reg;
       col1_last_reg   <= col0_last_reg;
       col0_bottom_reg <= arrival_bottom_reg;
@@ -228,9 +227,17 @@ module rtm_iter_stage #(
     end
   end
 
-  // Replicate the border columns
-  wire [95:0] win_left = col1_first_reg ? col1_reg : col2_reg;
-  wire [95:0] win_right = col1_last_reg ? col1_reg : col0_reg;
+  // Replicate the border columns a step early. The pair adders then read the
+  // window from registers, without the wide select of the border flags.
+  always @(posedge clk) begin
+    if (en_reg) begin
+      left_reg  <= col0_first_reg ? col0_reg : col1_reg;
+      right_reg <= col0_last_reg ? col0_reg : col_next;
+    end
+  end
+
+  wire [95:0] win_left = left_reg;
+  wire [95:0] win_right = right_reg;
   wire [95:0] win_centre = col1_reg;
 
   wire signed [15:0] n_u = win_centre[15:0];

@@ -32,7 +32,6 @@ module rtm_iter_equiv_fv #(
   // Match these to rtm_iter_stage
   localparam integer STEP_A1 = 3;
   localparam integer STEP_M2 = 7;
-  localparam integer STEP_P1 = 8;
   localparam integer STEP_OUT = 20;
 
   // Start both copies in one reset
@@ -197,12 +196,12 @@ module rtm_iter_equiv_fv #(
           `RTM_TIE_STAGE(arrival_addr_reg) && `RTM_TIE_STAGE(arrival_data_reg) &&
           `RTM_TIE_STAGE(u_lines.rd_data) && `RTM_TIE_STAGE(col0_emit_reg) &&
           `RTM_TIE_STAGE(col1_emit_reg) && `RTM_TIE_STAGE(col0_first_reg) &&
-          `RTM_TIE_STAGE(col1_first_reg) && `RTM_TIE_STAGE(col0_last_reg) &&
-          `RTM_TIE_STAGE(col1_last_reg) && `RTM_TIE_STAGE(col0_bottom_reg) &&
-          `RTM_TIE_STAGE(col1_bottom_reg) && `RTM_TIE_STAGE(valid_pipe) &&
-          `RTM_TIE_STAGE(eol_pipe) && `RTM_TIE_STAGE(eof_pipe);
+          `RTM_TIE_STAGE(col0_last_reg) && `RTM_TIE_STAGE(col1_last_reg) &&
+          `RTM_TIE_STAGE(col0_bottom_reg) && `RTM_TIE_STAGE(col1_bottom_reg) &&
+          `RTM_TIE_STAGE(valid_pipe) && `RTM_TIE_STAGE(eol_pipe) && `RTM_TIE_STAGE(eof_pipe);
       wire datapath = `RTM_TIE_STAGE(col0_reg) && `RTM_TIE_STAGE(col1_reg) &&
-          `RTM_TIE_STAGE(col2_reg) && `RTM_TIE_STAGE(vertical_u_reg) &&
+          `RTM_TIE_STAGE(left_reg) && `RTM_TIE_STAGE(right_reg) &&
+          `RTM_TIE_STAGE(vertical_u_reg) &&
           `RTM_TIE_STAGE(horizontal_u_reg) && `RTM_TIE_STAGE(diag_top_u_reg) &&
           `RTM_TIE_STAGE(diag_bottom_u_reg) && `RTM_TIE_STAGE(vertical_v_reg) &&
           `RTM_TIE_STAGE(horizontal_v_reg) && `RTM_TIE_STAGE(diag_top_v_reg) &&
@@ -229,7 +228,7 @@ module rtm_iter_equiv_fv #(
       wire [CHAIN_W-1:0] lines;
       wire [STEP_OUT:STEP_A1] centres;
       wire [STEP_OUT-1:STEP_M2] averages;
-      wire [STEP_OUT:STEP_P1] gradients;
+      wire [STEP_OUT:STEP_M2] gradients;
       for (index = 0; index < CHAIN_W; index = index + 1) begin : g_line
         assign lines[index] = `RTM_TIE_STAGE(u_lines.g_array.mem[index]);
       end
@@ -239,7 +238,7 @@ module rtm_iter_equiv_fv #(
       for (index = STEP_M2; index < STEP_OUT; index = index + 1) begin : g_average
         assign averages[index] = `RTM_TIE_STAGE(avg_pipe[index]);
       end
-      for (index = STEP_P1; index <= STEP_OUT; index = index + 1) begin : g_gradient
+      for (index = STEP_M2; index <= STEP_OUT; index = index + 1) begin : g_gradient
         assign gradients[index] = `RTM_TIE_STAGE(g_pipe[index]);
       end
       assign idle_stages[stage] = !gold.g_stage[stage].u_stage.en_reg;

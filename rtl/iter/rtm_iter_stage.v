@@ -192,13 +192,14 @@ module rtm_iter_stage #(
   wire [31:0] col_bottom = arrival_bottom_reg ? line_rd[63:32] : arrival_data_reg;
 
   // Shift columns of bottom, middle and top
+  wire [95:0] col_next = {col_bottom, col_middle, col_top};
   reg  [95:0] col0_reg;
   reg  [95:0] col1_reg;
-  reg  [95:0] col2_reg;
+  reg  [95:0] left_reg;
+  reg  [95:0] right_reg;
   reg         col0_emit_reg;
   reg         col1_emit_reg;
   reg         col0_first_reg;
-  reg         col1_first_reg;
   reg         col0_last_reg;
   reg         col1_last_reg;
   reg         col0_bottom_reg;
@@ -216,11 +217,9 @@ module rtm_iter_stage #(
 
   always @(posedge clk) begin
     if (en_reg) begin
-      col0_reg        <= {col_bottom, col_middle, col_top};
+      col0_reg        <= col_next;
       col1_reg        <= col0_reg;
-      col2_reg        <= col1_reg;
       col0_first_reg  <= arrival_first_reg;
-      col1_first_reg  <= col0_first_reg;
       col0_last_reg   <= arrival_last_reg;
       col1_last_reg   <= col0_last_reg;
       col0_bottom_reg <= arrival_bottom_reg;
@@ -228,9 +227,17 @@ module rtm_iter_stage #(
     end
   end
 
-  // Replicate the border columns
-  wire [95:0] win_left = col1_first_reg ? col1_reg : col2_reg;
-  wire [95:0] win_right = col1_last_reg ? col1_reg : col0_reg;
+  // Replicate the border columns a step early. The pair adders then read the
+  // window from registers, without the wide select of the border flags.
+  always @(posedge clk) begin
+    if (en_reg) begin
+      left_reg  <= col0_first_reg ? col0_reg : col1_reg;
+      right_reg <= col0_last_reg ? col0_reg : col_next;
+    end
+  end
+
+  wire [95:0] win_left = left_reg;
+  wire [95:0] win_right = right_reg;
   wire [95:0] win_centre = col1_reg;
 
   wire signed [15:0] n_u = win_centre[15:0];
@@ -256,7 +263,7 @@ module rtm_iter_stage #(
   reg [STEP_OUT:STEP_A1] eof_pipe;
   reg [31:0] centre_pipe[STEP_A1:STEP_OUT];
   reg [31:0] avg_pipe[STEP_M2:STEP_OUT-1];
-  reg [63:0] g_pipe[STEP_P1:STEP_OUT];
+  reg [63:0] g_pipe[STEP_M2:STEP_OUT];
 
   integer step;
 
@@ -279,8 +286,8 @@ module rtm_iter_stage #(
       for (step = STEP_M2 + 1; step <= STEP_OUT - 1; step = step + 1) begin
         avg_pipe[step] <= avg_pipe[step-1];
       end
-      g_pipe[STEP_P1] <= g_in;
-      for (step = STEP_P1 + 1; step <= STEP_OUT; step = step + 1) begin
+      g_pipe[STEP_M2] <= g_in;
+      for (step = STEP_M2 + 1; step <= STEP_OUT; step = step + 1) begin
         g_pipe[step] <= g_pipe[step-1];
       end
     end
@@ -370,8 +377,8 @@ module rtm_iter_stage #(
 
   wire signed [15:0] avg_u = avg_pipe[STEP_M2][15:0];
   wire signed [15:0] avg_v = avg_pipe[STEP_M2][31:16];
-  wire signed [15:0] ix_in = g_in[RTM_G_IX_LSB+:RTM_GRAD_W];
-  wire signed [15:0] iy_in = g_in[RTM_G_IY_LSB+:RTM_GRAD_W];
+  wire signed [15:0] ix_in = g_pipe[STEP_M2][RTM_G_IX_LSB+:RTM_GRAD_W];
+  wire signed [15:0] iy_in = g_pipe[STEP_M2][RTM_G_IY_LSB+:RTM_GRAD_W];
 
   // Multiply gradients by each byte of avg
   wire signed [8:0] avg_lo_u = {1'b0, avg_u[7:0]};

@@ -114,8 +114,19 @@ The configuration uses the slang front end, the macro define, an empty adder map
 | `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default, and synthesizes again each time. For `rtm_dma` it synthesizes the two channel blocks first, and the parent takes them as black boxes from their source, because their timing models exist only after their layout. The parent's check then ends with the Yosys netlist, because the black boxes read from source carry parameters, which the netlist reader of OpenROAD rejects. |
 | `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
+| `pnr-sta` | Times the last step of every run in the flow folders of `PNR_STA_WORK`, or only of `PNR_TOP`, with the current `constraints.sdc` at both corners |
 
 After the final step of each run, `pnr_corners.tcl` loads the routed layout with its extracted parasitics and writes `6_corners.rpt` into the run's report folder: the worst slack and total negative slack of setup and hold at each corner, the number of signal nets without a routed wire, and the worst paths of each corner. `pnr_report.py` reads that file, the flow's metrics of the final step (`6_report.json`), the router's violation report (`5_route_drc.rpt`, checked against the router's own count in `5_2_route.json`) and the step logs. It prints, per run, the standard cells, macros, core area and utilization, the slack figures of both corners, the router DRC violations, the unrouted nets, the flow time and the peak memory. A run passes when every net is routed, the router reports no violation and no slack is negative at either corner. A missing report, a missing figure or a line it cannot parse fails the run.
+
+`make pnr-sta` loads a step of a run, by default the last one written (`PNR_STA_ODB` names another), with the libraries of both corners and the current `constraints.sdc`, so you can judge an older layout against changed constraints. A placed step without a clock tree (`3_place.odb`) is given one with the flow's own clock tree settings but without the timing repair, so its hold slack is the slack the repair would start from. The parasitics are read from the step's SPEF where there is one, and estimated from placement otherwise. The worst setup and hold slack of each corner is written per class of path, with its start and end point:
+
+| Class | From | To |
+|---|---|---|
+| `in2reg`, `in2macro` | input ports | flip-flop data pins, macro data pins |
+| `reg2reg`, `reg2macro` | flip-flop and macro clock pins | flip-flop data pins, macro data pins |
+| `reg2out`, `in2out` | flip-flop and macro clock pins, input ports | output ports |
+
+The report (`pnr_sta.rpt` in `$(BUILD)/pnr-sta/reports/asap7/<run>/base/`) adds the clock latency of each corner and the worst path of every class in full. The target fails when a flow folder is missing or the tool stops with an error. It does not judge the slack.
 
 The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of `config.mk`, so delete the folders of a run made with an earlier configuration before `make pnr` lays it out again. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
 
@@ -125,4 +136,7 @@ The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of 
 - The synthesis timing is a pre-placement estimate with ideal clocks and no wires.
 - The layouts of `rtm_warp` and `rtm_pyr` are made at the reduced sizes of Layout above, so no layout figure exists for these two units at the layout size.
 - The whole design needs the file list of every unit. A missing list makes `synth` fail, and `pnr` fails for that unit.
-- The port delays assume that the neighbouring units' registers see the clock within 20 ps of the reference flip-flop. The skew between units is not checked, because the whole top is not laid out. The first layout attempts of `rtm_seq`, `rtm_spad`, `rtm_csr` and the solver stage took the port delays from the ideal clock edge (minimum input delay 50 ps, minimum output delay -20 ps), so every input path started with a hold violation of about the block's insertion delay (-232 ps in the solver stage, -211 ps in `rtm_csr`, -186 ps in `rtm_seq` at the slow corner after clock tree synthesis), and the hold repair of the flow stopped at its buffer limit.
+- The first layout attempts took the port delays from the ideal clock edge, while the registers of a block are clocked after the insertion delay of its own tree (200 to 450 ps at the slow corner). Every input path then started with a hold violation of about that delay, and the hold repair stopped at the flow's buffer limit in `rtm_seq`, `rtm_spad` and `rtm_csr`. With the port delays taken from a register clock pin, the placed steps of these attempts have no hold violation at a port after clock tree synthesis and before repair (`make pnr-sta PNR_STA_ODB=3_place.odb`).
+- The reference register of the port delays is the first flip-flop that OpenSTA lists. The other registers of the block are clocked earlier or later by up to the skew of its tree (16 to 90 ps at the slow corner in the attempts timed so far), which moves the slack of every port path by as much.
+- The RAM macros load the clock tree with 25 fF on each clock pin and have a hold time of 50 ps at both corners. Their clock pins are reached up to 70 ps after the registers that feed them, so the paths from a register to a macro input need hold buffers at the fast corner. Before repair, the worst of these paths is at -55.2 ps (494 pins) in `rtm_csr`, -30.0 ps (88 pins) in the solver stage and -22.6 ps (275 pins) in `rtm_spad` (`make pnr-sta PNR_STA_ODB=3_place.odb`). Clustering the macro clock pins in pairs (`-macro_clustering_size 2`) made it worse in `rtm_csr` (-75.1 ps), and single clusters stopped OpenROAD with a segmentation fault, so the flow's hold repair is left to fix these paths.
+- The port delays assume that the neighbouring units' registers see the clock within 20 ps of the reference flip-flop. The skew between units is not checked, because the whole top is not laid out.

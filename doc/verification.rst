@@ -397,9 +397,8 @@ The gate-level checks run on the synthesized netlist of the layout build
 (8 stages, 240-pixel lines, ``SPAD_KIB=32``). ``make gls-netlist`` writes it
 with the hierarchical synthesis of ``syn/README.md`` and reuses the module
 cache of ``make synth``. The macros are simulated with the models in
-``syn/models`` and the standard cells with the ASAP7 Verilog models of the
-layout flow, read where the flow installs them. ``make gls`` then runs two
-checks on an existing netlist.
+``syn/models`` in both checks. ``make gls`` runs the two checks on an
+existing netlist.
 
 .. list-table::
    :header-rows: 1
@@ -407,8 +406,10 @@ checks on an existing netlist.
    * - Target
      - What it runs
    * - ``gls-xstart``
-     - Icarus Verilog from unknown state: every flop and macro output starts
-       at X and the netlist holds no initial value. After 16 cycles of reset
+     - Icarus Verilog on the netlist as written, with the standard cells
+       simulated by the ASAP7 Verilog models of the layout flow, read where
+       the flow installs them. Every flop and macro output starts at X and
+       the netlist holds no initial value. After 16 cycles of reset
        and while the inputs are idle, APB ``PREADY`` and ``PSLVERR``, every
        AXI valid and ready and the interrupt must be 0 or 1 in each of 200
        cycles, then during four register reads (whose data must be known,
@@ -418,20 +419,48 @@ checks on an existing netlist.
        AXI outputs are unknown before the first clock edge, and that an
        instance of every macro model returns X from an unwritten word.
    * - ``gls-test``
-     - the class-based top-level testbench in Verilator on the netlist,
-       ``gls_one_job`` by default (``GLS_TEST``): one 64 x 48 flow job of
-       one level and one pass on a preloaded previous pyramid, with the
-       scoreboard comparing every AXI write beat and the completion record
-       with the model. The bound
-       checkers of the RTL are left out, and the sequencer's queue ports are
-       tapped at its instance.
+     - the class-based top-level testbench in Verilator on the translated
+       netlist described below, ``gls_one_job`` by default (``GLS_TEST``):
+       one 64 x 48 flow job of one level and one pass on a preloaded
+       previous pyramid, with the scoreboard comparing every AXI write beat
+       and the completion record with the model. The bound checkers of the
+       RTL are left out, and the sequencer's queue ports are tapped at its
+       instance.
+
+Verilator did not finish a build of the netlist with every cell as an
+instance of its platform Verilog model, so ``gls-test`` simulates a
+translation of it. ``dv/gls/gls_translate.tcl`` reads the slow-corner
+liberty files of the synthesis in Yosys, which builds the logic of each cell
+from its ``function`` and ``ff`` entries, and flattens every cell into the
+netlist module that holds it. The flip-flops become plain registers without
+an initial value. The netlist modules, the macro instances and the instance
+names stay, while the inner nets get short names, and one file is written
+for each module under ``build/gls/sim/modules``. The translation fails when:
+
+* the cell or macro count of a module differs from the statistics of the
+  synthesis,
+* a flop, macro or unit instance is lost by the translation,
+* a standard cell is left after the flattening, or the netlist holds a
+  clock gate, whose liberty entry has no function that Yosys reads,
+* a translated file holds an initial value.
+
+A build of the whole translated netlist took more than 6 GB in Verilator,
+so the units ``rtm_dma``, ``rtm_grad``, ``rtm_iter``, ``rtm_post``,
+``rtm_pyr``, ``rtm_spad`` and ``rtm_warp`` and the solver stage are each
+built alone as a library (``--lib-create``, the stage inside the solver
+chain). The testbench build reads the top, the registers, the sequencer and
+the propagation unit from the translated files, and links the libraries
+through their wrappers. The build fails if it reads a file under ``rtl/``.
 
 Verilator has two states, so ``gls-test`` starts from random values
-(``+verilator+rand+reset+2``) like the RTL runs. The testbench takes the
-build parameters of the netlist, ``SPAD_KIB`` among them, for its model. The
-checks take no timing from the netlist.
-Both stay outside ``make ci``, because the netlist takes about 20 minutes to
-synthesize and its testbench build is long (README known issues).
+(``+verilator+rand+reset+2``) like the RTL runs, in the libraries as well.
+The testbench takes the build parameters of the netlist, ``SPAD_KIB`` among
+them, for its model. Neither check takes timing from the netlist. The
+translation takes the liberty function of each cell as its behaviour, so
+``gls-test`` does not check the platform Verilog models, and it sees no X
+inside the cells. Both checks stay outside ``make ci``, because the netlist
+takes about 20 minutes to synthesize and the testbench build is long
+(README known issues).
 
 Mutants
 -------

@@ -6,11 +6,15 @@ GLS_SYNTH_JOBS ?= 2
 GLS_SYNTH_CACHE ?= $(BUILD)/synth/cache
 GLS_NETLIST := $(GLS_DIR)/synth/top/netlist.v
 GLS_STAT := $(GLS_DIR)/synth/top/stat.txt
+GLS_SIM_DIR := $(GLS_DIR)/sim
+GLS_SIM_MODULES := $(GLS_SIM_DIR)/modules
+GLS_SIM_NETLIST := $(GLS_SIM_MODULES)/rtm_top.v
 
 GLS_TB_PARAMS := $(addprefix -G,$(GLS_PARAMS))
 GLS_TEST ?= gls_one_job
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 7200
+GLS_VL_FLAGS ?=
 
 # Cell models of the platform, used where they lie
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -57,24 +61,75 @@ gls-xstart: gls-inputs
 	echo "gls-xstart: $$(( $$(date +%s) - start )) s wall, log $(GLS_DIR)/xstart/run.log"; \
 	grep -q '^gls-xstart: PASS' $(GLS_DIR)/xstart/run.log
 
-# Top-level testbench on the netlist, in Verilator, without the bound checkers of the RTL.
-# Module inlining is off because the inlining pass of Verilator 5.052 walks the cell list
-# of a module once per cell, and had not finished after 15 minutes on this netlist.
+# Translate the netlist for Verilator: every cell becomes the logic function of its
+# liberty entry and every flop a plain register, while the netlist modules and the
+# macro instances stay. Verilator 5.052 did not finish a build of the netlist with
+# the cells as module instances, with or without inlining.
+$(GLS_SIM_NETLIST): $(GLS_NETLIST) dv/gls/gls_translate.tcl
+	@rm -rf $(GLS_SIM_MODULES)
+	@mkdir -p $(GLS_SIM_DIR)
+	@echo "gls-test: translating the netlist through the liberty cell functions"
+	@start=$$(date +%s); \
+	RTM_NETLIST=$(GLS_NETLIST) RTM_OUT=$(GLS_SIM_DIR) RTM_STD_LIBS="$(SYNTH_STD_LIBS)" \
+	  RTM_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" nice yosys -q -l $(GLS_SIM_DIR)/translate.log \
+	  -c dv/gls/gls_translate.tcl > /dev/null 2>&1 || \
+	  { grep -i -m 5 -e error $(GLS_SIM_DIR)/translate.log; rm -rf $(GLS_SIM_MODULES); \
+	    echo "gls-test: FAIL, the netlist does not translate, see $(GLS_SIM_DIR)/translate.log"; exit 1; }; \
+	sed 's/^/gls-test: /' $(GLS_SIM_DIR)/translate.txt; \
+	echo "gls-test: translated in $$(( $$(date +%s) - start )) s"
+	@if grep -q -E '^[[:space:]]*initial' $(GLS_SIM_MODULES)/*.v; then \
+	  rm -rf $(GLS_SIM_MODULES); echo "gls-test: FAIL the translated netlist holds initial values"; exit 1; fi
+
+# Large units of the translated netlist, each built alone as a library that the
+# testbench build links. One build of the whole netlist took more than 6 GB, and
+# the hierarchical mode of Verilator 5.052 refuses --timing in its blocks, so the
+# blocks are made here with --lib-create and without --timing.
+GLS_BLOCK_DIR := $(GLS_DIR)/tb/blocks
+GLS_BLOCKS := rtm_dma rtm_grad rtm_iter rtm_iter_stage rtm_post rtm_pyr rtm_spad rtm_warp
+GLS_BLOCK_LIBS := $(foreach block,$(GLS_BLOCKS),$(GLS_BLOCK_DIR)/$(block)/lib$(block).a)
+GLS_BLOCK_WRAPPERS := $(foreach block,$(filter-out rtm_iter_stage,$(GLS_BLOCKS)),$(GLS_BLOCK_DIR)/$(block)/$(block).sv)
+
+# Build one block library, $(1) is the module and $(2) the wrappers of its blocks
+define gls_block
+$(GLS_BLOCK_DIR)/$(1)/lib$(1).a: $(GLS_SIM_NETLIST) $(GLS_MACROS) $(2) dv/gls/gls.mk
+	@mkdir -p $(GLS_BLOCK_DIR)
+	@echo "gls-test: building $(1) of the translated netlist"
+	@start=$$$$(date +%s); \
+	nice $(VERILATOR) --cc --build -j $(VL_JOBS) --lib-create $(1) --top-module $(1) \
+	  $(TB_WARN) -Wno-SYMRSVDWORD --x-assign unique --x-initial unique $(GLS_VL_FLAGS) \
+	  -Mdir $(GLS_BLOCK_DIR)/$(1) $(2) $(GLS_SIM_MODULES)/$(1).v $(GLS_MACROS) \
+	  -CFLAGS -O1 > $(GLS_BLOCK_DIR)/$(1).log 2>&1 || \
+	  { grep -e '%Error' $(GLS_BLOCK_DIR)/$(1).log | head -n 20; tail -n 5 $(GLS_BLOCK_DIR)/$(1).log; \
+	    echo "gls-test: FAIL, $(1) of the netlist does not build"; exit 1; }; \
+	echo "gls-test: $(1) built in $$$$(( $$$$(date +%s) - start )) s"
+endef
+
+# The solver stage is built before the solver chain that holds it
+$(foreach block,$(filter-out rtm_iter,$(GLS_BLOCKS)),$(eval $(call gls_block,$(block))))
+$(eval $(call gls_block,rtm_iter,$(GLS_BLOCK_DIR)/rtm_iter_stage/rtm_iter_stage.sv))
+$(GLS_BLOCK_DIR)/rtm_iter_stage/rtm_iter_stage.sv: $(GLS_BLOCK_DIR)/rtm_iter_stage/librtm_iter_stage.a
+
+# Top-level testbench on the translated netlist, without the bound checkers of the RTL.
+# The top, the registers, the sequencer and the propagation unit are read from the
+# translated modules, and the other units through their library wrappers. The module
+# directory is searched ahead of rtl/, and the dependency list is checked for RTL files.
 GLS_TB_BIN := $(GLS_DIR)/tb/obj/Vrtm_tb
 
-$(GLS_TB_BIN): $(GLS_NETLIST) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/gls/gls.mk
+$(GLS_TB_BIN): $(GLS_BLOCK_LIBS) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/gls/gls.mk
 	@mkdir -p $(GLS_DIR)/tb
-	@echo "gls-test: building the testbench on the netlist"
+	@echo "gls-test: building the testbench on the translated netlist"
 	@start=$$(date +%s); \
-	nice $(VERILATOR) --binary --timing --assert $(TB_WARN) -Wno-SPECIFYIGN -j $(VL_JOBS) \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps -fno-inline -DRTM_NETLIST \
+	nice $(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps -DRTM_NETLIST $(GLS_VL_FLAGS) \
 	  --top-module rtm_tb -Mdir $(GLS_DIR)/tb/obj -o Vrtm_tb \
-	  -Irtl -Idv/tb -Idv/tests/top $(GLS_TB_PARAMS) \
-	  $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS) $(TB_SRCS) \
+	  -y $(GLS_SIM_MODULES) -Irtl -Idv/tb -Idv/tests/top $(GLS_TB_PARAMS) \
+	  $(GLS_BLOCK_WRAPPERS) $(GLS_MACROS) $(TB_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
-	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS)) > $(GLS_DIR)/tb/build.log 2>&1 || \
+	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(GLS_BLOCK_LIBS)) > $(GLS_DIR)/tb/build.log 2>&1 || \
 	  { grep -e '%Error' $(GLS_DIR)/tb/build.log | head -n 20; tail -n 5 $(GLS_DIR)/tb/build.log; \
 	    echo "gls-test: FAIL, the testbench does not build on the netlist"; exit 1; }; \
+	if grep -h -o -E '(^|[[:space:]])rtl/[^[:space:]]*\.s?v([[:space:]]|$$)' $(GLS_DIR)/tb/obj/*.d | grep -q .; then \
+	  rm -f $@; echo "gls-test: FAIL, the build read RTL modules instead of the netlist"; exit 1; fi; \
 	echo "gls-test: built in $$(( $$(date +%s) - start )) s"
 
 gls-test: gls-inputs

@@ -89,19 +89,23 @@ GLS_BLOCKS := rtm_dma rtm_grad rtm_iter rtm_iter_stage rtm_post rtm_pyr rtm_spad
 GLS_BLOCK_LIBS := $(foreach block,$(GLS_BLOCKS),$(GLS_BLOCK_DIR)/$(block)/lib$(block).a)
 GLS_BLOCK_WRAPPERS := $(foreach block,$(filter-out rtm_iter_stage,$(GLS_BLOCKS)),$(GLS_BLOCK_DIR)/$(block)/$(block).sv)
 
-# Build one block library, $(1) is the module and $(2) the wrappers of its blocks
+# Build one block library, $(1) is the module and $(2) the wrappers of its blocks.
+# A library wrapper makes each output depend on every input, which Verilator
+# reports as a loop between the blocks (UNOPTFLAT) and settles by iteration. The
+# wrapper ports that Verilator renamed for C++ (abort) get their netlist names back.
 define gls_block
-$(GLS_BLOCK_DIR)/$(1)/lib$(1).a: $(GLS_SIM_NETLIST) $(GLS_MACROS) $(2) dv/gls/gls.mk
+$(GLS_BLOCK_DIR)/$(1)/lib$(1).a: $(GLS_SIM_NETLIST) $(GLS_MACROS) $(2) dv/gls/gls.mk dv/gls/gls_wrapper_ports.py
 	@mkdir -p $(GLS_BLOCK_DIR)
 	@echo "gls-test: building $(1) of the translated netlist"
 	@start=$$$$(date +%s); \
 	nice $(VERILATOR) --cc --build -j $(VL_JOBS) --lib-create $(1) --top-module $(1) \
-	  $(TB_WARN) -Wno-SYMRSVDWORD --x-assign unique --x-initial unique $(GLS_VL_FLAGS) \
+	  $(TB_WARN) -Wno-SYMRSVDWORD -Wno-UNOPTFLAT --x-assign unique --x-initial unique $(GLS_VL_FLAGS) \
 	  -Mdir $(GLS_BLOCK_DIR)/$(1) $(2) $(GLS_SIM_MODULES)/$(1).v $(GLS_MACROS) \
 	  -CFLAGS -O1 > $(GLS_BLOCK_DIR)/$(1).log 2>&1 || \
 	  { grep -e '%Error' $(GLS_BLOCK_DIR)/$(1).log | head -n 20; tail -n 5 $(GLS_BLOCK_DIR)/$(1).log; \
 	    echo "gls-test: FAIL, $(1) of the netlist does not build"; exit 1; }; \
 	echo "gls-test: $(1) built in $$$$(( $$$$(date +%s) - start )) s"
+	@$(PYTHON) dv/gls/gls_wrapper_ports.py $(GLS_BLOCK_DIR)/$(1)/$(1).sv
 endef
 
 # The solver stage is built before the solver chain that holds it
@@ -119,13 +123,13 @@ $(GLS_TB_BIN): $(GLS_BLOCK_LIBS) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/g
 	@mkdir -p $(GLS_DIR)/tb
 	@echo "gls-test: building the testbench on the translated netlist"
 	@start=$$(date +%s); \
-	nice $(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
+	nice $(VERILATOR) --binary --timing --assert $(TB_WARN) -Wno-SYMRSVDWORD -Wno-UNOPTFLAT -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps -DRTM_NETLIST $(GLS_VL_FLAGS) \
 	  --top-module rtm_tb -Mdir $(GLS_DIR)/tb/obj -o Vrtm_tb \
 	  -y $(GLS_SIM_MODULES) -Irtl -Idv/tb -Idv/tests/top $(GLS_TB_PARAMS) \
 	  $(GLS_BLOCK_WRAPPERS) $(GLS_MACROS) $(TB_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
-	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(GLS_BLOCK_LIBS)) > $(GLS_DIR)/tb/build.log 2>&1 || \
+	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS) $(GLS_BLOCK_LIBS)) > $(GLS_DIR)/tb/build.log 2>&1 || \
 	  { grep -e '%Error' $(GLS_DIR)/tb/build.log | head -n 20; tail -n 5 $(GLS_DIR)/tb/build.log; \
 	    echo "gls-test: FAIL, the testbench does not build on the netlist"; exit 1; }; \
 	if grep -h -o -E '(^|[[:space:]])rtl/[^[:space:]]*\.s?v([[:space:]]|$$)' $(GLS_DIR)/tb/obj/*.d | grep -q .; then \

@@ -450,7 +450,11 @@ so the units ``rtm_dma``, ``rtm_grad``, ``rtm_iter``, ``rtm_post``,
 built alone as a library (``--lib-create``, the stage inside the solver
 chain). The testbench build reads the top, the registers, the sequencer and
 the propagation unit from the translated files, and links the libraries
-through their wrappers. The build fails if it reads a file under ``rtl/``.
+through their wrappers. A wrapper evaluates its outputs from all of its
+inputs, so Verilator sees loops between the units, which it settles by
+iteration (its ``UNOPTFLAT`` warning is turned off for these builds). The
+build fails if it reads a module file under ``rtl/``, where only the header
+``rtm_defs.vh`` is expected.
 
 Verilator has two states, so ``gls-test`` starts from random values
 (``+verilator+rand+reset+2``) like the RTL runs, in the libraries as well.

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Give the ports of a Verilator library wrapper their netlist names back.
-
-Verilator renames a port that matches a C++ word (abort becomes __SYM__abort)
-in the wrapper it writes with --lib-create. The module port takes the netlist
-name again, while the DPI calls keep the renamed signal, which is assigned
-from or to the port.
-"""
+"""Port names of a library wrapper"""
 
 import re
 import sys
@@ -18,7 +12,9 @@ def main():
     with open(path) as file:
         lines = file.read().split("\n")
 
-    # Rename the ports in the module header
+    # Rename the ports in the module header. Verilator renames a port that is a
+    # C++ word (abort becomes __SYM__abort), and the DPI calls must keep that name
+    # because the C++ compiler rejects the other.
     renamed = []
     header_end = None
     for index, line in enumerate(lines):

@@ -425,7 +425,8 @@ existing netlist.
        previous pyramid, with the scoreboard comparing every AXI write beat
        and the completion record with the model. The bound checkers of the
        RTL are left out, and the sequencer's queue ports are tapped at its
-       instance.
+       instance. Another test of the layout build can be named, for
+       example ``GLS_TEST=spad_fit``.
 
 Verilator did not finish a build of the netlist with every cell as an
 instance of its platform Verilog model, so ``gls-test`` simulates a

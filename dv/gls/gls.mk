@@ -137,7 +137,7 @@ $(GLS_TB_BIN): $(GLS_BLOCK_LIBS) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/g
 	echo "gls-test: built in $$(( $$(date +%s) - start )) s"
 
 gls-test: gls-inputs
-	@$(MAKE) --no-print-directory $(GLS_TB_BIN) $(CASE_DIR)/.done
+	@$(MAKE) --no-print-directory $(GLS_TB_BIN) $(CASE_DIR)/.done $(CASE_DIR)/.directed
 	@echo "gls-test: $(GLS_TEST) on the netlist, seed $(GLS_SEED)"
 	@start=$$(date +%s); \
 	result=fail; \

@@ -234,3 +234,32 @@ pnr-check: synth-tools
 	@echo "pnr-check: $(or $(PNR_TOP),rtm_top) through flow synthesis into $(PNR_DIR)"
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(or $(PNR_TOP),rtm_top) synth
 .PHONY: pnr-one pnr-report
+
+# Prove the final netlist of each laid-out top, or of PNR_TOP, equivalent to
+# its RTL at the layout size, for every flow folder of PNR_LEC_DIRS that holds
+# the run. PNR_LEC_SEQ=1 proves a top with registers unmatched by name
+# sequentially instead of failing it.
+PNR_LEC_TOPS = rtm_iter_stage rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp rtm_dma rtm_pyr
+PNR_LEC_DIRS ?= $(PNR_DIR)
+PNR_LEC_DIR := $(BUILD)/pnr-lec
+PNR_LEC_TIMEOUT ?= 3600
+PNR_LEC_SEQ ?=
+
+pnr-lec: synth-tools
+	@pass=0; fail=0; index=0; \
+	for top in $(or $(PNR_TOP),$(PNR_LEC_TOPS)); do \
+	  if [ $$top = rtm_iter_stage ]; then run=rotuma_iter_rtm_iter_stage; else run=rotuma_$${top#rtm_}; fi; \
+	  found=0; \
+	  for dir in $(PNR_LEC_DIRS); do \
+	    index=$$((index + 1)); \
+	    [ -d $$dir/results/asap7/$$run ] || continue; \
+	    found=1; \
+	    if nice $(PYTHON) syn/pnr_lec.py --top $$top --netlist $$dir/results/asap7/$$run/base/6_final.v \
+	      --root . --work $(PNR_LEC_DIR)/$$index.$$run --params "$(PNR_PARAMS)" --lib-dir $(ASAP7_LIB) \
+	      --macros $(SYNTH_MACROS) --timeout $(PNR_LEC_TIMEOUT) $(if $(PNR_LEC_SEQ),--sequential); then \
+	      pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  done; \
+	  if [ $$found = 0 ]; then echo "pnr-lec: $$top FAILED, no run $$run in $(PNR_LEC_DIRS)"; fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+.PHONY: pnr-lec

@@ -17,6 +17,8 @@ FLOP_Q = re.compile(r"^DFFHQx\d+_ASAP7_75t_\w+$")
 FLOP_QN = re.compile(r"^DFFHQNx\d+_ASAP7_75t_\w+$")
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
 REG_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
+SIM_CYCLES = 2000
+SIM_WORDS = 4
 UNNAMED = re.compile(r"^_\d+_$")
 CEC_RESULT = re.compile(r"Networks are (equivalent|NOT EQUIVALENT|UNDECIDED)")
 
@@ -203,31 +205,21 @@ def macro_instances(module, macros):
 
 
 def match_registers(gold, gate):
-    # Pair each gate flop with the gold flop that carries its name
+    # Pair each gate flop with the one gold flop that carries its name
     by_name = {}
     for cell_name, labels in gold.items():
         for label in labels:
             by_name.setdefault(label, set()).add(cell_name)
     pairs = {}
-    unmatched_gate = []
-    ambiguous = []
-    unnamed = []
+    leftover_gate = []
     for gate_cell, base in sorted(gate.items()):
         candidates = by_name.get(base, set())
-        if len(candidates) == 1:
+        if len(candidates) == 1 and next(iter(candidates)) not in pairs.values():
             pairs[gate_cell] = next(iter(candidates))
-        elif not candidates and UNNAMED.match(gate_cell):
-            unnamed.append(gate_cell)
-        elif not candidates:
-            unmatched_gate.append(gate_cell)
         else:
-            ambiguous.append(f"{gate_cell} ({', '.join(sorted(candidates))})")
-    used = {}
-    for gate_cell, gold_cell in pairs.items():
-        used.setdefault(gold_cell, []).append(gate_cell)
-    shared = [f"{gold_cell} ({', '.join(cells)})" for gold_cell, cells in used.items() if len(cells) > 1]
-    unmatched_gold = sorted(set(gold) - set(used))
-    return pairs, unnamed, unmatched_gold, unmatched_gate, ambiguous, shared
+            leftover_gate.append(gate_cell)
+    leftover_gold = sorted(set(gold) - set(pairs.values()))
+    return pairs, leftover_gold, leftover_gate
 
 
 def blif_ports(path):
@@ -253,22 +245,229 @@ def miter_script(args, work):
         f"rename {args.top} gate",
     ]
     lines += [
-        "techmap -map lec_map.v c:lec_reg_*",
+        "techmap -map lec_map.v c:lec_*",
         "techmap -map lec_state.v gate",
         "expose -evert t:rtm_lec_reg " + " ".join(f"t:{macro}" for macro in args.macros),
         "design -save cut",
         "hierarchy -top gold",
-        "setundef -zero",
+        "setundef -undriven -zero",
         "techmap",
+        "aigmap",
         "opt_clean",
         "write_blif gold.blif",
         "design -load cut",
         "hierarchy -top gate",
         "techmap",
+        "aigmap",
         "opt_clean",
         "write_blif gate.blif",
     ]
     (work / "miter.ys").write_text("\n".join(lines) + "\n")
+
+
+def read_blif(path):
+    # Return the inputs, the outputs and the covers of a flat BLIF model
+    inputs, outputs, covers = [], [], []
+    lines = path.read_text().replace("\\\n", " ").splitlines()
+    cover = None
+    for line in lines:
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if fields[0] == ".inputs":
+            inputs += fields[1:]
+        elif fields[0] == ".outputs":
+            outputs += fields[1:]
+        elif fields[0] == ".names":
+            cover = (fields[1:-1], fields[-1], [])
+            covers.append(cover)
+        elif fields[0] in (".model", ".end"):
+            cover = None
+        elif fields[0].startswith("."):
+            raise LecError(f"{path.name} has an unexpected {fields[0]} line")
+        elif cover is not None:
+            cover[2].append(fields)
+        else:
+            raise LecError(f"{path.name} has a cover row outside .names")
+    return inputs, outputs, covers
+
+
+def undriven_nets(path):
+    inputs, outputs, covers = read_blif(path)
+    driven = set(inputs) | {cover[1] for cover in covers}
+    read = {source for cover in covers for source in cover[0]} | set(outputs)
+    return sorted(read - driven)
+
+
+def and_network(path):
+    # Turn the covers of an and-inverter BLIF into index arrays, one group per logic level
+    inputs, outputs, covers = read_blif(path)
+    index = {name: position for position, name in enumerate(["$lec_one"] + inputs)}
+    pending = {cover[1]: cover for cover in covers}
+    nodes = []
+    state = {}
+    for net in list(pending):
+        stack = [(net, False)]
+        while stack:
+            current, expanded = stack.pop()
+            if current in index or state.get(current) == 2:
+                continue
+            if current not in pending:
+                raise LecError(f"net {current} of {path.name} has no driver")
+            if expanded:
+                state[current] = 2
+                index[current] = len(index)
+                nodes.append(pending[current])
+                continue
+            if state.get(current) == 1:
+                raise LecError(f"combinational loop through {current} in {path.name}")
+            state[current] = 1
+            stack.append((current, True))
+            stack.extend((source, False) for source in pending[current][0])
+    levels = [0] * len(index)
+    rows = []
+    for sources, target, cover_rows in nodes:
+        if len(sources) > 2 or len(cover_rows) > 1:
+            raise LecError(f"cover of {target} in {path.name} is not a single and gate")
+        if not cover_rows:
+            pattern, invert = "", True
+        else:
+            pattern, invert = ("".join(cover_rows[0][:-1]), cover_rows[0][-1] == "0")
+        operands = [(index[source], literal == "0") for source, literal in zip(sources, pattern)
+                    if literal != "-"]
+        while len(operands) < 2:
+            operands.append((0, False))
+        level = 1 + max(levels[operand] for operand, _inverted in operands)
+        levels[index[target]] = level
+        rows.append((level, index[target], operands[0][0], operands[0][1], operands[1][0], operands[1][1], invert))
+    import numpy
+    groups = []
+    for level in sorted({row[0] for row in rows}):
+        chosen = numpy.array([row[1:] for row in rows if row[0] == level], dtype=numpy.int64)
+        ones = numpy.uint64(0xFFFFFFFFFFFFFFFF)
+        groups.append((chosen[:, 0], chosen[:, 1], numpy.where(chosen[:, 2] != 0, ones, numpy.uint64(0))[:, None],
+                       chosen[:, 3], numpy.where(chosen[:, 4] != 0, ones, numpy.uint64(0))[:, None],
+                       numpy.where(chosen[:, 5] != 0, ones, numpy.uint64(0))[:, None]))
+    return inputs, index, groups
+
+
+def register_signatures(path, cycles, words, seed, combinational=False):
+    # Simulate the cut design as a sequential one, every register starting at zero, or
+    # evaluate the data inputs of the registers once for random register values
+    import hashlib
+    import numpy
+    inputs, index, groups = and_network(path)
+    if combinational:
+        registers = sorted(name[:-2] for name in inputs if name.endswith(".Q") and name.startswith("lec_"))
+        values = numpy.zeros((len(index), words), dtype=numpy.uint64)
+        values[0, :] = numpy.uint64(0xFFFFFFFFFFFFFFFF)
+        for name in inputs:
+            digest = int.from_bytes(hashlib.sha256(f"{seed}:{name}".encode()).digest()[:8], "little")
+            values[index[name]] = numpy.random.default_rng(digest).integers(0, 2**64, words, dtype=numpy.uint64)
+        for targets, first, first_invert, second, second_invert, invert in groups:
+            values[targets] = ((values[first] ^ first_invert) & (values[second] ^ second_invert)) ^ invert
+        return {name: tuple(values[index[f"{name}.D"]].tolist()) for name in registers}
+    registers = sorted(name[:-2] for name in inputs if name.endswith(".Q") and name.startswith("lec_"))
+    state_rows = numpy.array([index[f"{name}.Q"] for name in registers], dtype=numpy.int64)
+    next_rows = numpy.array([index[f"{name}.D"] for name in registers], dtype=numpy.int64)
+    free = [name for name in inputs if not (name.endswith(".Q") and name[:-2] in set(registers))]
+    free_rows = numpy.array([index[name] for name in free], dtype=numpy.int64)
+    keys = numpy.array([int.from_bytes(hashlib.sha256(f"{seed}:{name}".encode()).digest()[:8], "little")
+                        for name in free], dtype=numpy.uint64)
+    reset = [position for position, name in enumerate(free) if name == "rst_n"]
+    values = numpy.zeros((len(index), words), dtype=numpy.uint64)
+    values[0, :] = numpy.uint64(0xFFFFFFFFFFFFFFFF)
+    traces = numpy.zeros((cycles, len(registers), words), dtype=numpy.uint64)
+    state = numpy.zeros((len(registers), words), dtype=numpy.uint64)
+    with numpy.errstate(over="ignore"):
+        for cycle in range(cycles):
+            # Draw the same value for an input of the same name on both sides
+            mixed = keys[:, None] ^ (numpy.uint64(cycle * 0x9E3779B97F4A7C15 % 2**64)
+                                     + numpy.arange(words, dtype=numpy.uint64)[None, :] * numpy.uint64(0xBF58476D1CE4E5B9))
+            mixed = (mixed ^ (mixed >> numpy.uint64(31))) * numpy.uint64(0x94D049BB133111EB)
+            mixed = (mixed ^ (mixed >> numpy.uint64(29))) * numpy.uint64(0xBF58476D1CE4E5B9)
+            mixed ^= mixed >> numpy.uint64(32)
+            for position in reset:
+                mixed[position, :] = numpy.uint64(0) if cycle < 2 else numpy.uint64(0xFFFFFFFFFFFFFFFF)
+            values[free_rows] = mixed
+            values[state_rows] = state
+            for targets, first, first_invert, second, second_invert, invert in groups:
+                values[targets] = ((values[first] ^ first_invert) & (values[second] ^ second_invert)) ^ invert
+            traces[cycle] = state
+            state = values[next_rows].copy()
+    return {name: tuple(traces[:, position, :].ravel().tolist()) for position, name in enumerate(registers)}
+
+
+def rewrite_blif(source, target, renames, buffers):
+    # Rename nets, merge inputs that now share a name and add buffered outputs
+    text = source.read_text().replace("\\\n", " ")
+    out = []
+    for line in text.splitlines():
+        fields = line.split()
+        if fields and fields[0] in (".inputs", ".outputs", ".names"):
+            names = [renames.get(name, name) for name in fields[1:]]
+            if fields[0] == ".inputs":
+                names = list(dict.fromkeys(names))
+            if fields[0] == ".outputs":
+                names += [output for output, _source in buffers]
+            line = " ".join([fields[0]] + names)
+        if fields and fields[0] == ".end":
+            for output, buffered in buffers:
+                out.append(f".names {buffered} {output}")
+                out.append("1 1")
+        out.append(line)
+    target.write_text("\n".join(out) + "\n")
+
+
+def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gate_traces, mask,
+                      gold_data, gate_data):
+    # Pair the remaining registers by their simulated values, which the proof then checks
+    def constant(trace):
+        return len(set(trace[2 * SIM_WORDS:])) <= 1 and trace[-1] in (0, mask)
+
+    renames_gate, renames_gold = {}, {}
+    buffers_gate, buffers_gold = [], []
+    report, unresolved = [], []
+    free_gold = list(leftover_gold)
+    for gate_name in leftover_gate:
+        trace = gate_traces[gate_name]
+        same = [name for name in free_gold if gold_traces[name] == trace]
+        twins = [name for name in leftover_gate if gate_traces[name] == trace]
+        if same and (not constant(trace) or (len(same) == 1 and len(twins) == 1)):
+            gold_name = same[0]
+            free_gold.remove(gold_name)
+            for pin in ("Q", "D", "C"):
+                renames_gate[f"{gate_name}.{pin}"] = f"{gold_name}.{pin}"
+            report.append(f"{gate_name} paired with {gold_name} by simulation")
+            continue
+        copies = [name for name in pair_names if gold_traces.get(name) == trace]
+        if not copies or constant(trace):
+            # A copy of a register computes the same data input on its own side
+            data = gate_data[gate_name]
+            copies = [name for name in pair_names if gate_data.get(name) == data]
+            if len(set(data)) <= 1:
+                copies = []
+        if copies:
+            renames_gate[f"{gate_name}.Q"] = f"{copies[0]}.Q"
+            buffers_gold += [(f"{gate_name}.D", f"{copies[0]}.D"), (f"{gate_name}.C", f"{copies[0]}.C")]
+            report.append(f"{gate_name} is a copy of {copies[0]} by simulation")
+            continue
+        unresolved.append(gate_name)
+    for gold_name in free_gold:
+        trace = gold_traces[gold_name]
+        copies = [name for name in pair_names if gate_traces.get(name) == trace]
+        if not copies or constant(trace):
+            data = gold_data[gold_name]
+            copies = [name for name in pair_names if gold_data.get(name) == data]
+            if len(set(data)) <= 1:
+                copies = []
+        if copies:
+            renames_gold[f"{gold_name}.Q"] = f"{copies[0]}.Q"
+            buffers_gate += [(f"{gold_name}.D", f"{copies[0]}.D"), (f"{gold_name}.C", f"{copies[0]}.C")]
+            report.append(f"{gold_name} is a copy of {copies[0]} by simulation")
+            continue
+        unresolved.append(gold_name)
+    return (renames_gold, buffers_gold), (renames_gate, buffers_gate), report, unresolved
 
 
 def rtlil_id(name):
@@ -291,14 +490,20 @@ def rename_cells(source, target, names):
         raise LecError(f"{renamed} of {len(names)} registers renamed in {source.name}")
 
 
-def name_registers(work, pairs):
-    # Give each register pair the same name on both sides
+def name_registers(work, pairs, leftover_gold, leftover_gate):
+    # Give each register pair the same name on both sides and every other register its own
     order = {gold_cell: index for index, gold_cell in enumerate(sorted(set(pairs.values())))}
+    gold_names = {gold_cell: f"lec_reg_{index}" for gold_cell, index in order.items()}
+    gold_names.update({cell: f"lec_gold_{index}" for index, cell in enumerate(leftover_gold)})
+    gate_names = {gate_cell: gold_names[gold_cell] for gate_cell, gold_cell in pairs.items()}
+    gate_names.update({cell: f"lec_gate_{index}" for index, cell in enumerate(leftover_gate)})
     rename_cells(work / "gold.il", work / "gold_named.il",
-                 {rtlil_id(gold_cell): f"\\lec_reg_{index}" for gold_cell, index in order.items()})
+                 {rtlil_id(cell): "\\" + name for cell, name in gold_names.items()})
     rename_cells(work / "gate.il", work / "gate_named.il",
-                 {rtlil_id(gate_cell): f"\\lec_reg_{order[gold_cell]}" for gate_cell, gold_cell in pairs.items()})
-    return {f"lec_reg_{index}": gold_cell for gold_cell, index in order.items()}
+                 {rtlil_id(cell): "\\" + name for cell, name in gate_names.items()})
+    described = {name: cell for cell, name in gold_names.items()}
+    described.update({name: f"gate {cell}" for cell, name in gate_names.items() if name.startswith("lec_gate_")})
+    return described
 
 
 def map_files(args, work, gate_types):
@@ -396,16 +601,10 @@ def main():
                                   ("gate", gate_module, set(args.macros) | set(kinds["flop"]))):
         for cell in foreign_cells(module, allowed):
             failures.append(f"{side} cell {cell} has no logic model")
-    pairs, unnamed, unmatched_gold, unmatched_gate, ambiguous, shared = match_registers(
-        gold_registers(gold_module), gate_registers(gate_module))
-    unmatched_gate = sorted(unmatched_gate + unnamed)
-    log(f"registers: {len(pairs)} matched by name, {len(unmatched_gold)} gold and {len(unmatched_gate)} gate "
-        f"unmatched, {len(unnamed)} of them without a name")
-    for label, items in (("unmatched gold register", unmatched_gold), ("unmatched gate register", unmatched_gate),
-                         ("gate register with several gold names", ambiguous),
-                         ("gold register named by several gate registers", shared)):
-        for item in items:
-            failures.append(f"{label} {item}")
+    pairs, leftover_gold, leftover_gate = match_registers(gold_registers(gold_module), gate_registers(gate_module))
+    unnamed = [cell for cell in leftover_gate if UNNAMED.match(cell)]
+    log(f"registers: {len(pairs)} paired by name, {len(leftover_gold)} gold and {len(leftover_gate)} gate "
+        f"left over ({len(unnamed)} gate registers without a name)")
     gold_macros = macro_instances(gold_module, set(args.macros))
     gate_macros = macro_instances(gate_module, set(args.macros))
     log(f"macros: {len(gold_macros)} in gold, {len(gate_macros)} in gate")
@@ -419,11 +618,10 @@ def main():
     for name in sorted(set(gold_ports) | set(gate_ports)):
         if gold_ports.get(name) != gate_ports.get(name):
             failures.append(f"port {name} is {gold_ports.get(name)} in gold and {gate_ports.get(name)} in gate")
-    register_failures = [failure for failure in failures if " register " in failure]
     if args.sequential:
         # Leave every register to the sequential proof, only macros are cut
-        pairs = {}
-        failures = [failure for failure in failures if failure not in register_failures]
+        leftover_count = len(leftover_gold) + len(leftover_gate)
+        pairs, leftover_gold, leftover_gate = {}, [], []
     with open(work / "unmatched.txt", "w") as listing:
         listing.write("".join(f"{failure}\n" for failure in failures))
     if failures:
@@ -435,14 +633,46 @@ def main():
     flop_types = set(kinds["flop"])
     map_files(args, work, flop_types)
     miter_script(args, work)
-    point_names = name_registers(work, pairs)
-    with open(work / "registers.txt", "w") as listing:
-        for gate_cell, gold_cell in sorted(pairs.items()):
-            listing.write(f"{gate_cell} {gold_cell}\n")
+    point_names = name_registers(work, pairs, leftover_gold, leftover_gate)
     log("cutting both sides at the registers and macros")
     before = resource_children()
     run_tool(["yosys", "-q", "-l", "miter.log", "-s", "miter.ys"], work, "miter.out", "yosys cut", args.timeout)
     cpu["cut"] = resource_children() - before
+    for side in ("gold", "gate"):
+        floating = undriven_nets(work / f"{side}.blif")
+        if floating:
+            raise LecError(f"{len(floating)} nets of the cut {side} design have no driver, "
+                           f"for example {floating[0]}")
+    pairing = [f"{gate_cell} {gold_cell} by name" for gate_cell, gold_cell in sorted(pairs.items())]
+    if leftover_gold or leftover_gate:
+        log(f"simulating both sides for {SIM_CYCLES} cycles to pair the {len(leftover_gold)} gold and "
+            f"{len(leftover_gate)} gate registers left over")
+        before = resource_children()
+        gold_traces = register_signatures(work / "gold.blif", SIM_CYCLES, SIM_WORDS, 1)
+        gate_traces = register_signatures(work / "gate.blif", SIM_CYCLES, SIM_WORDS, 1)
+        gold_data = register_signatures(work / "gold.blif", 1, SIM_WORDS, 2, combinational=True)
+        gate_data = register_signatures(work / "gate.blif", 1, SIM_WORDS, 2, combinational=True)
+        cpu["simulation"] = resource_children() - before
+        gold_names = [point for point in point_names if point.startswith("lec_gold_")]
+        gate_names = [point for point in point_names if point.startswith("lec_gate_")]
+        pair_names = [point for point in point_names if point.startswith("lec_reg_")]
+        gold_edit, gate_edit, report, unresolved = resolve_leftovers(
+            gold_names, gate_names, pair_names, gold_traces, gate_traces, 0xFFFFFFFFFFFFFFFF,
+            gold_data, gate_data)
+        pairing += [re.sub(r"lec_[a-z]+_\d+", lambda found: point_names.get(found.group(0), found.group(0)), line)
+                    for line in report]
+        log(f"simulation paired {len(report)} registers, {len(unresolved)} remain unmatched")
+        for name in unresolved:
+            log(f"FAIL unmatched register {point_names[name]}")
+        with open(work / "unmatched.txt", "w") as listing:
+            listing.write("".join(f"unmatched register {point_names[name]}\n" for name in unresolved))
+        if unresolved:
+            raise LecError(f"{len(unresolved)} registers have no partner, see unmatched.txt, no proof was run")
+        for side, (renames, buffers) in (("gold", gold_edit), ("gate", gate_edit)):
+            (work / f"{side}.blif").rename(work / f"{side}_cut.blif")
+            rewrite_blif(work / f"{side}_cut.blif", work / f"{side}.blif", renames, buffers)
+    with open(work / "registers.txt", "w") as listing:
+        listing.write("".join(f"{line}\n" for line in pairing))
     gold_io = blif_ports(work / "gold.blif")
     gate_io = blif_ports(work / "gate.blif")
     if gold_io != gate_io:
@@ -466,16 +696,16 @@ def main():
     if found[0] != "equivalent":
         for line in text.splitlines():
             if "Output" in line or "NOT EQUIVALENT" in line or "UNDECIDED" in line:
-                log(re.sub(r"lec_reg_\d+", lambda found: point_names.get(found.group(0), found.group(0)), line.strip()))
+                log(re.sub(r"lec_[a-z]+_\d+", lambda found: point_names.get(found.group(0), found.group(0)), line.strip()))
         log(f"{top} FAILED, abc: networks are {found[0]} (CPU {total:.1f} s)")
         return 1
     log(f"CPU time: {times}")
     if args.sequential:
         log(f"{top} PASSED by sequential proof from the zero state, {len(gate_macros)} macros, "
-            f"{len(register_failures)} registers unmatched by name (CPU {total:.1f} s)")
+            f"{leftover_count} registers not paired by name (CPU {total:.1f} s)")
     else:
-        log(f"{top} PASSED, {len(pairs)} registers, {len(gate_macros)} macros and "
-            f"{len(gold_io[1]) - 2 * len(pairs)} outputs equivalent (CPU {total:.1f} s)")
+        log(f"{top} PASSED, {len(pairing)} registers ({len(pairs)} paired by name), {len(gate_macros)} macros, "
+            f"{len(gold_io[1])} compared outputs (CPU {total:.1f} s)")
     return 0
 
 

@@ -93,10 +93,39 @@ The configuration uses the slang front end, the macro define, an empty adder map
 | `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default |
 | `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
+| `pnr-lec` | Proves the final netlist of every laid-out top, or of `PNR_TOP`, equivalent to its RTL, in every flow folder of `PNR_LEC_DIRS` that holds the run |
 
 After the final step of each run, `pnr_corners.tcl` loads the routed layout with its extracted parasitics and writes `6_corners.rpt` into the run's report folder: the worst slack and total negative slack of setup and hold at each corner, the number of signal nets without a routed wire, and the worst paths of each corner. `pnr_report.py` reads that file, the flow's metrics of the final step (`6_report.json`), the router's violation report (`5_route_drc.rpt`, checked against the router's own count in `5_2_route.json`) and the step logs. It prints, per run, the standard cells, macros, core area and utilization, the slack figures of both corners, the router DRC violations, the unrouted nets, the flow time and the peak memory. A run passes when every net is routed, the router reports no violation and no slack is negative at either corner. A missing report, a missing figure or a line it cannot parse fails the run.
 
 The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
+
+## Equivalence of the layout
+
+`make pnr-lec` checks that the final netlist of a run (`6_final.v`) still implements the RTL after synthesis, buffering, resizing, clock tree synthesis and hold repair. The flow folders are given in `PNR_LEC_DIRS` (`$(BUILD)/pnr` by default), and the top in `PNR_TOP` (for example `rtm_prop`, or `rtm_iter_stage` for the solver block). A top is checked in every folder of the list that holds its run, and a top without a run fails. The target needs the finished layout runs, so it is not part of CI.
+
+```
+make -f syn/syn.mk pnr-lec PNR_TOP=rtm_post PNR_LEC_DIRS="/path/to/flow/a /path/to/flow/b"
+```
+
+The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-lec/<n>.<run>/`):
+
+| Side | Source | Processing |
+|---|---|---|
+| Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `memory_map`, and enables and synchronous resets turned into logic (`dffunmap`) |
+| Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic, the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. |
+
+Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair holds the same value, so the netlist matches the RTL from any state in which the pairs agree (for example after reset). The clock outputs check that the clock tree only buffers `clk`.
+
+The check fails on a missing file, a cell without a logic model, a register or macro without a partner, a port that differs, a difference found by ABC or a proof that ABC leaves undecided. A failing output is named after its gold register. The lists of pairs and of unmatched points are written to `registers.txt` and `unmatched.txt`.
+
+With `PNR_LEC_SEQ=1`, a top whose registers cannot all be paired by name is proved sequentially instead. Only the macros are cut, every register of both sides starts at zero, and ABC `dprove` searches for a counterexample and proves the miter by induction. This is a weaker statement (equal behaviour from the all-zero state only), and the summary line says which proof was run.
+
+The gold side assumes the following:
+
+- `fsm` re-encodes the state registers of the RTL in the same way as the flow's synthesis, because the re-encoded bits are paired by name. The encoding itself is not checked against the RTL.
+- An `x` of the RTL is taken as 0.
+- The macros behave alike on both sides, which holds because both instantiate the same macro.
+- The flow may merge equal registers or drop constant and unused ones, and the gold side does the same with `opt`. A register it keeps under another name stays unmatched.
 
 ## Limits
 

@@ -106,6 +106,7 @@ def gold_script(args, files, work):
         "opt_clean",
         "memory_map",
         "opt",
+        "opt_dff -sat",
         "dffunmap",
         "techmap",
         "opt -nodffe -nosdff",
@@ -246,7 +247,6 @@ def miter_script(args, work):
     ]
     lines += [
         "techmap -map lec_map.v c:lec_*",
-        "techmap -map lec_state.v gate",
         "expose -evert t:rtm_lec_reg " + " ".join(f"t:{macro}" for macro in args.macros),
         "design -save cut",
         "hierarchy -top gold",
@@ -532,17 +532,7 @@ def map_files(args, work, gate_types):
                 "endmodule",
             ]
     (work / "lec_map.v").write_text("\n".join(maps) + "\n")
-    states = []
-    for cell_type in sorted(gate_types):
-        output = "QN" if FLOP_QN.match(cell_type) else "Q"
-        states += [
-            f"module {cell_type} (input CLK, input D, output {output});",
-            "  wire q;",
-            "  \\$_DFF_P_ _TECHMAP_REPLACE_ (.C(CLK), .D(D), .Q(q));",
-            f"  assign {output} = {'~' if output == 'QN' else ''}q;",
-            "endmodule",
-        ]
-    (work / "lec_state.v").write_text("\n".join(states) + "\n")
+
 
 
 def main():
@@ -557,7 +547,6 @@ def main():
     parser.add_argument("--macros", nargs="+", required=True)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--conflicts", type=int, default=1000000)
-    parser.add_argument("--sequential", action="store_true")
     args = parser.parse_args()
     args.root = args.root.resolve()
     args.netlist = args.netlist.resolve()
@@ -618,10 +607,6 @@ def main():
     for name in sorted(set(gold_ports) | set(gate_ports)):
         if gold_ports.get(name) != gate_ports.get(name):
             failures.append(f"port {name} is {gold_ports.get(name)} in gold and {gate_ports.get(name)} in gate")
-    if args.sequential:
-        # Leave every register to the sequential proof, only macros are cut
-        leftover_count = len(leftover_gold) + len(leftover_gate)
-        pairs, leftover_gold, leftover_gate = {}, [], []
     with open(work / "unmatched.txt", "w") as listing:
         listing.write("".join(f"{failure}\n" for failure in failures))
     if failures:
@@ -678,13 +663,8 @@ def main():
     if gold_io != gate_io:
         raise LecError("the cut designs have different inputs or outputs")
     before = resource_children()
-    if args.sequential:
-        log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs by sequential induction "
-            f"with abc, every register of both sides starting at zero")
-        command = f"miter gold.blif gate.blif; strash; zero; dprove -v -T {args.timeout}"
-    else:
-        log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs with abc")
-        command = f"cec -T {args.timeout} -C {args.conflicts} gold.blif gate.blif"
+    log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs with abc")
+    command = f"cec -T {args.timeout} -C {args.conflicts} gold.blif gate.blif"
     run_tool(["yosys-abc", "-c", command], work, "cec.log", "abc", args.timeout + 60)
     cpu["proof"] = resource_children() - before
     text = (work / "cec.log").read_text(errors="replace")
@@ -700,12 +680,8 @@ def main():
         log(f"{top} FAILED, abc: networks are {found[0]} (CPU {total:.1f} s)")
         return 1
     log(f"CPU time: {times}")
-    if args.sequential:
-        log(f"{top} PASSED by sequential proof from the zero state, {len(gate_macros)} macros, "
-            f"{leftover_count} registers not paired by name (CPU {total:.1f} s)")
-    else:
-        log(f"{top} PASSED, {len(pairing)} registers ({len(pairs)} paired by name), {len(gate_macros)} macros, "
-            f"{len(gold_io[1])} compared outputs (CPU {total:.1f} s)")
+    log(f"{top} PASSED, {len(pairing)} registers ({len(pairs)} paired by name), {len(gate_macros)} macros, "
+        f"{len(gold_io[1])} compared outputs (CPU {total:.1f} s)")
     return 0
 
 

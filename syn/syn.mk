@@ -237,13 +237,11 @@ pnr-check: synth-tools
 
 # Prove the final netlist of each laid-out top, or of PNR_TOP, equivalent to
 # its RTL at the layout size, for every flow folder of PNR_LEC_DIRS that holds
-# the run. PNR_LEC_SEQ=1 proves a top with registers unmatched by name
-# sequentially instead of failing it.
+# the run.
 PNR_LEC_TOPS = rtm_iter_stage rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp rtm_dma rtm_pyr
 PNR_LEC_DIRS ?= $(PNR_DIR)
 PNR_LEC_DIR := $(BUILD)/pnr-lec
 PNR_LEC_TIMEOUT ?= 3600
-PNR_LEC_SEQ ?=
 
 pnr-lec: synth-tools
 	@pass=0; fail=0; index=0; \
@@ -256,7 +254,7 @@ pnr-lec: synth-tools
 	    found=1; \
 	    if nice $(PYTHON) syn/pnr_lec.py --top $$top --netlist $$dir/results/asap7/$$run/base/6_final.v \
 	      --root . --work $(PNR_LEC_DIR)/$$index.$$run --params "$(PNR_PARAMS)" --lib-dir $(ASAP7_LIB) \
-	      --macros $(SYNTH_MACROS) --timeout $(PNR_LEC_TIMEOUT) $(if $(PNR_LEC_SEQ),--sequential); then \
+	      --macros $(SYNTH_MACROS) --timeout $(PNR_LEC_TIMEOUT); then \
 	      pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	  done; \
 	  if [ $$found = 0 ]; then echo "pnr-lec: $$top FAILED, no run $$run in $(PNR_LEC_DIRS)"; fail=$$((fail + 1)); fi; \

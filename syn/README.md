@@ -111,21 +111,21 @@ The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-l
 
 | Side | Source | Processing |
 |---|---|---|
-| Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `memory_map`, and enables and synchronous resets turned into logic (`dffunmap`) |
+| Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
 | Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic, the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. |
 
-Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair holds the same value, so the netlist matches the RTL from any state in which the pairs agree (for example after reset). The clock outputs check that the clock tree only buffers `clk`.
+Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 256 runs at a time, with `rst_n` low for the first two cycles and every other input random. Two left-over registers with the same values in every cycle form a pair. A left-over register with the same values as a paired register, or with the same data input as a paired register of its own side, is taken as a copy of that register, so it shares its output and its data input is compared with the partner's gold data input. Simulation only proposes the pairs, and the proof below checks them.
 
-The check fails on a missing file, a cell without a logic model, a register or macro without a partner, a port that differs, a difference found by ABC or a proof that ABC leaves undecided. A failing output is named after its gold register. The lists of pairs and of unmatched points are written to `registers.txt` and `unmatched.txt`.
+Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value, so the netlist matches the RTL from any state in which the pairs agree, for example after reset. The clock outputs check that the clock tree only buffers `clk`.
 
-With `PNR_LEC_SEQ=1`, a top whose registers cannot all be paired by name is proved sequentially instead. Only the macros are cut, every register of both sides starts at zero, and ABC `dprove` searches for a counterexample and proves the miter by induction. This is a weaker statement (equal behaviour from the all-zero state only), and the summary line says which proof was run.
+The check fails on a missing file, a cell without a logic model, a net without a driver, a register or macro without a partner, a port that differs, a difference found by ABC or a proof that ABC leaves undecided. A failing output is named after its gold register. The pairs, with the way each was found, are written to `registers.txt`, and the points without a partner to `unmatched.txt`.
 
 The gold side assumes the following:
 
 - `fsm` re-encodes the state registers of the RTL in the same way as the flow's synthesis, because the re-encoded bits are paired by name. The encoding itself is not checked against the RTL.
 - An `x` of the RTL is taken as 0.
 - The macros behave alike on both sides, which holds because both instantiate the same macro.
-- The flow may merge equal registers or drop constant and unused ones, and the gold side does the same with `opt`. A register it keeps under another name stays unmatched.
+- The flow may merge equal registers or drop constant and unused ones, and the gold side does the same with `opt` and `opt_dff -sat`. A register without a reset whose data input can only hold one value is replaced by that value, which differs from the RTL only before the register's first load.
 
 ## Limits
 

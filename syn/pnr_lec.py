@@ -44,8 +44,12 @@ def run_tool(command, work, log_name, what, timeout):
 
 
 def resource_children():
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return usage.ru_utime + usage.ru_stime
+    # Count this process and every finished tool it ran
+    total = 0.0
+    for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
+        usage = resource.getrusage(who)
+        total += usage.ru_utime + usage.ru_stime
+    return total
 
 
 def unit_files(root, top):
@@ -101,6 +105,12 @@ def gold_script(args, files, work):
         "opt_clean",
         "opt -nodffe -nosdff",
         "fsm",
+        "opt",
+        "wreduce",
+        "peepopt",
+        "opt_clean",
+        "alumacc",
+        "share",
         "opt",
         "memory -nomap",
         "opt_clean",
@@ -377,8 +387,10 @@ def register_signatures(path, cycles, words, seed, combinational=False):
     reset = [position for position, name in enumerate(free) if name == "rst_n"]
     values = numpy.zeros((len(index), words), dtype=numpy.uint64)
     values[0, :] = numpy.uint64(0xFFFFFFFFFFFFFFFF)
-    traces = numpy.zeros((cycles, len(registers), words), dtype=numpy.uint64)
     state = numpy.zeros((len(registers), words), dtype=numpy.uint64)
+    digest = numpy.zeros((len(registers), words), dtype=numpy.uint64)
+    settled = numpy.zeros((len(registers), words), dtype=numpy.uint64)
+    varying = numpy.zeros(len(registers), dtype=bool)
     with numpy.errstate(over="ignore"):
         for cycle in range(cycles):
             # Draw the same value for an input of the same name on both sides
@@ -393,9 +405,16 @@ def register_signatures(path, cycles, words, seed, combinational=False):
             values[state_rows] = state
             for targets, first, first_invert, second, second_invert, invert in groups:
                 values[targets] = ((values[first] ^ first_invert) & (values[second] ^ second_invert)) ^ invert
-            traces[cycle] = state
+
+            # Fold the register values into a running digest and note which ones change
+            digest = digest * numpy.uint64(0x100000001B3) + state
+            if cycle == 2:
+                settled = state.copy()
+            elif cycle > 2:
+                varying |= (state != settled).any(axis=1)
             state = values[next_rows].copy()
-    return {name: tuple(traces[:, position, :].ravel().tolist()) for position, name in enumerate(registers)}
+    return {name: (tuple(digest[position].tolist()), bool(varying[position]), tuple(settled[position].tolist()))
+            for position, name in enumerate(registers)}
 
 
 def rewrite_blif(source, target, renames, buffers):
@@ -423,7 +442,8 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
                       gold_data, gate_data):
     # Pair the remaining registers by their simulated values, which the proof then checks
     def constant(trace):
-        return len(set(trace[2 * SIM_WORDS:])) <= 1 and trace[-1] in (0, mask)
+        _digest, varying, settled = trace
+        return not varying and len(set(settled)) == 1 and settled[0] in (0, mask)
 
     renames_gate, renames_gold = {}, {}
     buffers_gate, buffers_gold = [], []
@@ -564,6 +584,7 @@ def main():
     log(f"{args.top}: gold from {listing.relative_to(args.root)} with {args.params or 'default parameters'}")
     log(f"{args.top}: gate {args.netlist}")
     cpu = {}
+    start = resource_children()
 
     kinds = gate_inventory(args.netlist, set(args.macros))
     for kind in ("logic", "flop", "macro", "physical"):
@@ -671,7 +692,7 @@ def main():
     found = CEC_RESULT.findall(text)
     if len(found) != 1:
         raise LecError("abc printed no verdict, see cec.log")
-    total = sum(cpu.values())
+    total = resource_children() - start
     times = ", ".join(f"{step} {seconds:.1f} s" for step, seconds in cpu.items())
     if found[0] != "equivalent":
         for line in text.splitlines():

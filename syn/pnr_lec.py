@@ -2,15 +2,15 @@
 # Equivalence of a laid-out netlist with the RTL
 
 import argparse
+import functools
 import json
 import re
 import resource
+import shutil
 import subprocess
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
-VARIANT = "base"
 STD_LIB_GROUPS = ("AO", "INVBUF", "OA", "SIMPLE")
 PHYSICAL_CELLS = re.compile(r"^(TAPCELL|FILLER|FILLERxp5|DECAP)\w*_ASAP7_75t_\w+$")
 FLOP_Q = re.compile(r"^DFFHQx\d+_ASAP7_75t_\w+$")
@@ -18,7 +18,7 @@ FLOP_QN = re.compile(r"^DFFHQNx\d+_ASAP7_75t_\w+$")
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
 REG_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
 SIM_CYCLES = 2000
-SIM_WORDS = 4
+SIM_WORDS = 8
 UNNAMED = re.compile(r"^_\d+_$")
 CEC_RESULT = re.compile(r"Networks are (equivalent|NOT EQUIVALENT|UNDECIDED)")
 
@@ -43,7 +43,7 @@ def run_tool(command, work, log_name, what, timeout):
         raise LecError(f"{what} failed (exit {result.returncode}), see {log_path}:\n  " + "\n  ".join(tail))
 
 
-def resource_children():
+def cpu_seconds():
     # Count this process and every finished tool it ran
     total = 0.0
     for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
@@ -361,6 +361,17 @@ def and_network(path):
     return inputs, index, groups
 
 
+def mix(keys, salt, words):
+    # Hash the input keys with a salt into one random word per run group
+    import numpy
+    with numpy.errstate(over="ignore"):
+        mixed = keys[:, None] ^ (numpy.uint64(salt * 0x9E3779B97F4A7C15 % 2**64)
+                                 + numpy.arange(words, dtype=numpy.uint64)[None, :] * numpy.uint64(0xBF58476D1CE4E5B9))
+        mixed = (mixed ^ (mixed >> numpy.uint64(31))) * numpy.uint64(0x94D049BB133111EB)
+        mixed = (mixed ^ (mixed >> numpy.uint64(29))) * numpy.uint64(0xBF58476D1CE4E5B9)
+        return mixed ^ (mixed >> numpy.uint64(32))
+
+
 def register_signatures(path, cycles, words, seed, combinational=False):
     # Simulate the cut design as a sequential one, every register starting at zero, or
     # evaluate the data inputs of the registers once for random register values
@@ -392,13 +403,15 @@ def register_signatures(path, cycles, words, seed, combinational=False):
     settled = numpy.zeros((len(registers), words), dtype=numpy.uint64)
     varying = numpy.zeros(len(registers), dtype=bool)
     with numpy.errstate(over="ignore"):
+        rare_runs = mix(keys, -1, words) & mix(keys, -2, words)
+        frequent_runs = mix(keys, -3, words) & ~rare_runs
         for cycle in range(cycles):
-            # Draw the same value for an input of the same name on both sides
-            mixed = keys[:, None] ^ (numpy.uint64(cycle * 0x9E3779B97F4A7C15 % 2**64)
-                                     + numpy.arange(words, dtype=numpy.uint64)[None, :] * numpy.uint64(0xBF58476D1CE4E5B9))
-            mixed = (mixed ^ (mixed >> numpy.uint64(31))) * numpy.uint64(0x94D049BB133111EB)
-            mixed = (mixed ^ (mixed >> numpy.uint64(29))) * numpy.uint64(0xBF58476D1CE4E5B9)
-            mixed ^= mixed >> numpy.uint64(32)
+            # Draw the same value for an input of the same name on both sides, each run
+            # with its own bias per input, so that rare events such as a line end occur too
+            draws = [mix(keys, cycle * 17 + salt, words) for salt in range(8)]
+            rare = functools.reduce(numpy.bitwise_and, draws)
+            frequent = functools.reduce(numpy.bitwise_or, draws)
+            mixed = (rare & rare_runs) | (frequent & frequent_runs) | (draws[0] & ~(rare_runs | frequent_runs))
             for position in reset:
                 mixed[position, :] = numpy.uint64(0) if cycle < 2 else numpy.uint64(0xFFFFFFFFFFFFFFFF)
             values[free_rows] = mixed
@@ -426,11 +439,12 @@ def rewrite_blif(source, target, renames, buffers):
         if fields and fields[0] in (".inputs", ".outputs", ".names"):
             names = [renames.get(name, name) for name in fields[1:]]
             if fields[0] == ".inputs":
-                names = list(dict.fromkeys(names))
+                names = [name for name in dict.fromkeys(names) if not name.startswith("$lec_const")]
             if fields[0] == ".outputs":
                 names += [output for output, _source in buffers]
             line = " ".join([fields[0]] + names)
         if fields and fields[0] == ".end":
+            out += [".names $lec_const0", ".names $lec_const1", "1"]
             for output, buffered in buffers:
                 out.append(f".names {buffered} {output}")
                 out.append("1 1")
@@ -472,6 +486,12 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
             buffers_gold += [(f"{gate_name}.D", f"{copies[0]}.D"), (f"{gate_name}.C", f"{copies[0]}.C")]
             report.append(f"{gate_name} is a copy of {copies[0]} by simulation")
             continue
+        if constant(trace):
+            value = f"$lec_const{1 if trace[2][0] else 0}"
+            renames_gate[f"{gate_name}.Q"] = value
+            buffers_gold += [(f"{gate_name}.D", value), (f"{gate_name}.C", "clk")]
+            report.append(f"{gate_name} holds {value[-1]} by simulation")
+            continue
         unresolved.append(gate_name)
     for gold_name in free_gold:
         trace = gold_traces[gold_name]
@@ -485,6 +505,12 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
             renames_gold[f"{gold_name}.Q"] = f"{copies[0]}.Q"
             buffers_gate += [(f"{gold_name}.D", f"{copies[0]}.D"), (f"{gold_name}.C", f"{copies[0]}.C")]
             report.append(f"{gold_name} is a copy of {copies[0]} by simulation")
+            continue
+        if constant(trace):
+            value = f"$lec_const{1 if trace[2][0] else 0}"
+            renames_gold[f"{gold_name}.Q"] = value
+            buffers_gate += [(f"{gold_name}.D", value), (f"{gold_name}.C", "clk")]
+            report.append(f"{gold_name} holds {value[-1]} by simulation")
             continue
         unresolved.append(gold_name)
     return (renames_gold, buffers_gold), (renames_gate, buffers_gate), report, unresolved
@@ -527,7 +553,7 @@ def name_registers(work, pairs, leftover_gold, leftover_gate):
 
 
 def map_files(args, work, gate_types):
-    # Register model shared by both sides, with the inverted flop output built in logic
+    # Map the flops of both sides to one register model, with an inverted output built in logic
     (work / "lec_reg.v").write_text(
         "(* blackbox *)\nmodule rtm_lec_reg (input C, input D, output Q);\nendmodule\n"
     )
@@ -554,7 +580,6 @@ def map_files(args, work, gate_types):
     (work / "lec_map.v").write_text("\n".join(maps) + "\n")
 
 
-
 def main():
     parser = argparse.ArgumentParser(description="Prove a laid-out netlist equivalent to the RTL")
     parser.add_argument("--top", required=True)
@@ -575,7 +600,8 @@ def main():
                      for group in STD_LIB_GROUPS]
     args.seq_lib = next(iter(sorted(args.lib_dir.glob("asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib"))), None)
     work = args.work
-    work.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
     missing = [str(path) for path in [args.netlist, args.seq_lib, *args.std_libs, *args.macro_libs]
                if path is None or not Path(path).is_file()]
     if missing:
@@ -584,7 +610,7 @@ def main():
     log(f"{args.top}: gold from {listing.relative_to(args.root)} with {args.params or 'default parameters'}")
     log(f"{args.top}: gate {args.netlist}")
     cpu = {}
-    start = resource_children()
+    start = cpu_seconds()
 
     kinds = gate_inventory(args.netlist, set(args.macros))
     for kind in ("logic", "flop", "macro", "physical"):
@@ -594,10 +620,10 @@ def main():
     gate_script(args, kinds, work)
     for side in ("gold", "gate"):
         log(f"reading the {side} design")
-        before = resource_children()
+        before = cpu_seconds()
         run_tool(["yosys", "-q", "-l", f"{side}.log", "-s", f"{side}.ys"], work, f"{side}.out",
                  f"yosys {side}", args.timeout)
-        cpu[side] = resource_children() - before
+        cpu[side] = cpu_seconds() - before
         problems = check_problems(work / f"{side}_check.txt")
         if problems:
             raise LecError(f"yosys check found {problems} problems in the {side} design, see {side}_check.txt")
@@ -641,9 +667,9 @@ def main():
     miter_script(args, work)
     point_names = name_registers(work, pairs, leftover_gold, leftover_gate)
     log("cutting both sides at the registers and macros")
-    before = resource_children()
+    before = cpu_seconds()
     run_tool(["yosys", "-q", "-l", "miter.log", "-s", "miter.ys"], work, "miter.out", "yosys cut", args.timeout)
-    cpu["cut"] = resource_children() - before
+    cpu["cut"] = cpu_seconds() - before
     for side in ("gold", "gate"):
         floating = undriven_nets(work / f"{side}.blif")
         if floating:
@@ -653,12 +679,12 @@ def main():
     if leftover_gold or leftover_gate:
         log(f"simulating both sides for {SIM_CYCLES} cycles to pair the {len(leftover_gold)} gold and "
             f"{len(leftover_gate)} gate registers left over")
-        before = resource_children()
+        before = cpu_seconds()
         gold_traces = register_signatures(work / "gold.blif", SIM_CYCLES, SIM_WORDS, 1)
         gate_traces = register_signatures(work / "gate.blif", SIM_CYCLES, SIM_WORDS, 1)
         gold_data = register_signatures(work / "gold.blif", 1, SIM_WORDS, 2, combinational=True)
         gate_data = register_signatures(work / "gate.blif", 1, SIM_WORDS, 2, combinational=True)
-        cpu["simulation"] = resource_children() - before
+        cpu["simulation"] = cpu_seconds() - before
         gold_names = [point for point in point_names if point.startswith("lec_gold_")]
         gate_names = [point for point in point_names if point.startswith("lec_gate_")]
         pair_names = [point for point in point_names if point.startswith("lec_reg_")]
@@ -683,16 +709,16 @@ def main():
     gate_io = blif_ports(work / "gate.blif")
     if gold_io != gate_io:
         raise LecError("the cut designs have different inputs or outputs")
-    before = resource_children()
+    before = cpu_seconds()
     log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs with abc")
     command = f"cec -T {args.timeout} -C {args.conflicts} gold.blif gate.blif"
     run_tool(["yosys-abc", "-c", command], work, "cec.log", "abc", args.timeout + 60)
-    cpu["proof"] = resource_children() - before
+    cpu["proof"] = cpu_seconds() - before
     text = (work / "cec.log").read_text(errors="replace")
     found = CEC_RESULT.findall(text)
     if len(found) != 1:
         raise LecError("abc printed no verdict, see cec.log")
-    total = resource_children() - start
+    total = cpu_seconds() - start
     times = ", ".join(f"{step} {seconds:.1f} s" for step, seconds in cpu.items())
     if found[0] != "equivalent":
         for line in text.splitlines():

@@ -101,7 +101,7 @@ The flow writes everything below `$(BUILD)/pnr`. A run needs about 18 GB of memo
 
 ## Equivalence of the layout
 
-`make pnr-lec` checks that the final netlist of a run (`6_final.v`) still implements the RTL after synthesis, buffering, resizing, clock tree synthesis and hold repair. The flow folders are given in `PNR_LEC_DIRS` (`$(BUILD)/pnr` by default), and the top in `PNR_TOP` (for example `rtm_prop`, or `rtm_iter_stage` for the solver block). A top is checked in every folder of the list that holds its run, and a top without a run fails. The target needs the finished layout runs, so it is not part of CI.
+`make pnr-lec` checks that the final netlist of a run (`6_final.v`) still implements the RTL after synthesis, buffering, resizing, clock tree synthesis and hold repair. The flow folders are given in `PNR_LEC_DIRS` (`$(BUILD)/pnr` by default), and the top in `PNR_TOP` (for example `rtm_prop`, or `rtm_iter_stage` for the solver block). A top is checked in every folder of the list that holds its run, and a top without a run fails. The target needs the finished layout runs, so it is not part of CI. `rtm_iter` is not checked, because its netlist holds the eight stages as hard blocks, and the check has no black-box view of the stage. The stage block itself is checked as `rtm_iter_stage`.
 
 ```
 make -f syn/syn.mk pnr-lec PNR_TOP=rtm_post PNR_LEC_DIRS="/path/to/flow/a /path/to/flow/b"
@@ -114,7 +114,7 @@ The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-l
 | Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `wreduce`, `alumacc`, `share`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
 | Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic, the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. |
 
-Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 256 runs at a time, with `rst_n` low for the first two cycles and every other input random. Two left-over registers with the same values in every cycle form a pair. A left-over register with the same values as a paired register, or with the same data input as a paired register of its own side, is taken as a copy of that register, so it shares its output and its data input is compared with the partner's gold data input. Simulation only proposes the pairs, and the proof below checks them.
+Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register with the same values as a paired register, or with the same data input as a paired register of its own side, is taken as a copy of that register, so it shares its output and its data input is compared with the partner's data input on the other side. A left-over register that holds one value (all zeros or all ones) after reset in every run is taken as that constant, and its data input is compared with the constant. Simulation only proposes the pairs, and the proof below checks them.
 
 Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value, so the netlist matches the RTL from any state in which the pairs agree, for example after reset. The clock outputs check that the clock tree only buffers `clk`.
 

@@ -372,9 +372,10 @@ def mix(keys, salt, words):
         return mixed ^ (mixed >> numpy.uint64(32))
 
 
-def register_signatures(path, cycles, words, seed, combinational=False):
+def register_signatures(path, cycles, words, seed, combinational=False, classes=None):
     # Simulate the cut design as a sequential one, every register starting at zero, or
-    # evaluate the data inputs of the registers once for random register values
+    # evaluate the data inputs of the registers once for random register values, the
+    # same value for the registers of one class
     import hashlib
     import numpy
     inputs, index, groups = and_network(path)
@@ -383,7 +384,10 @@ def register_signatures(path, cycles, words, seed, combinational=False):
         values = numpy.zeros((len(index), words), dtype=numpy.uint64)
         values[0, :] = numpy.uint64(0xFFFFFFFFFFFFFFFF)
         for name in inputs:
-            digest = int.from_bytes(hashlib.sha256(f"{seed}:{name}".encode()).digest()[:8], "little")
+            key = name
+            if classes and name.endswith(".Q") and name[:-2] in classes:
+                key = f"class {classes[name[:-2]]}"
+            digest = int.from_bytes(hashlib.sha256(f"{seed}:{key}".encode()).digest()[:8], "little")
             values[index[name]] = numpy.random.default_rng(digest).integers(0, 2**64, words, dtype=numpy.uint64)
         for targets, first, first_invert, second, second_invert, invert in groups:
             values[targets] = ((values[first] ^ first_invert) & (values[second] ^ second_invert)) ^ invert
@@ -452,9 +456,30 @@ def rewrite_blif(source, target, renames, buffers):
     target.write_text("\n".join(out) + "\n")
 
 
+def trace_classes(traces):
+    # Group the registers that change and follow the same values
+    groups = {}
+    for name, trace in traces.items():
+        if trace[1]:
+            groups.setdefault(trace, []).append(name)
+    return {name: number for number, members in enumerate(groups.values()) if len(members) > 1
+            for name in members}
+
+
 def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gate_traces, mask,
-                      gold_data, gate_data):
+                      gold_data, gate_data, point_names):
     # Pair the remaining registers by their simulated values, which the proof then checks
+    def nearest(name, candidates):
+        # Prefer a bit of the same register next to the left-over one, as a sign copy is
+        found = re.match(r"(?:gate )?(.*)\[(\d+)\]", REG_SUFFIX.sub("", point_names[name]))
+
+        def distance(candidate):
+            other = re.match(r"(?:gate )?(.*)\[(\d+)\]", REG_SUFFIX.sub("", point_names[candidate]))
+            if found and other and found.group(1) == other.group(1):
+                return abs(int(found.group(2)) - int(other.group(2)))
+            return 1 << 30
+        return sorted(candidates, key=distance)
+
     def constant(trace):
         _digest, varying, settled = trace
         return not varying and len(set(settled)) == 1 and settled[0] in (0, mask)
@@ -474,13 +499,12 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
                 renames_gate[f"{gate_name}.{pin}"] = f"{gold_name}.{pin}"
             report.append(f"{gate_name} paired with {gold_name} by simulation")
             continue
-        copies = [name for name in pair_names if gold_traces.get(name) == trace]
-        if not copies or constant(trace):
-            # A copy of a register computes the same data input on its own side
-            data = gate_data[gate_name]
-            copies = [name for name in pair_names if gate_data.get(name) == data]
-            if len(set(data)) <= 1:
-                copies = []
+        # A copy of a register computes the same data input on its own side, or failing
+        # that follows the same values
+        data = gate_data[gate_name]
+        copies = [name for name in pair_names if gate_data.get(name) == data] if len(set(data)) > 1 else []
+        if not copies and not constant(trace):
+            copies = nearest(gate_name, [name for name in pair_names if gold_traces.get(name) == trace])
         if copies:
             renames_gate[f"{gate_name}.Q"] = f"{copies[0]}.Q"
             buffers_gold += [(f"{gate_name}.D", f"{copies[0]}.D"), (f"{gate_name}.C", f"{copies[0]}.C")]
@@ -495,12 +519,10 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
         unresolved.append(gate_name)
     for gold_name in free_gold:
         trace = gold_traces[gold_name]
-        copies = [name for name in pair_names if gate_traces.get(name) == trace]
-        if not copies or constant(trace):
-            data = gold_data[gold_name]
-            copies = [name for name in pair_names if gold_data.get(name) == data]
-            if len(set(data)) <= 1:
-                copies = []
+        data = gold_data[gold_name]
+        copies = [name for name in pair_names if gold_data.get(name) == data] if len(set(data)) > 1 else []
+        if not copies and not constant(trace):
+            copies = nearest(gold_name, [name for name in pair_names if gate_traces.get(name) == trace])
         if copies:
             renames_gold[f"{gold_name}.Q"] = f"{copies[0]}.Q"
             buffers_gate += [(f"{gold_name}.D", f"{copies[0]}.D"), (f"{gold_name}.C", f"{copies[0]}.C")]
@@ -682,15 +704,17 @@ def main():
         before = cpu_seconds()
         gold_traces = register_signatures(work / "gold.blif", SIM_CYCLES, SIM_WORDS, 1)
         gate_traces = register_signatures(work / "gate.blif", SIM_CYCLES, SIM_WORDS, 1)
-        gold_data = register_signatures(work / "gold.blif", 1, SIM_WORDS, 2, combinational=True)
-        gate_data = register_signatures(work / "gate.blif", 1, SIM_WORDS, 2, combinational=True)
+        gold_data = register_signatures(work / "gold.blif", 1, SIM_WORDS, 2, combinational=True,
+                                        classes=trace_classes(gold_traces))
+        gate_data = register_signatures(work / "gate.blif", 1, SIM_WORDS, 2, combinational=True,
+                                        classes=trace_classes(gate_traces))
         cpu["simulation"] = cpu_seconds() - before
         gold_names = [point for point in point_names if point.startswith("lec_gold_")]
         gate_names = [point for point in point_names if point.startswith("lec_gate_")]
         pair_names = [point for point in point_names if point.startswith("lec_reg_")]
         gold_edit, gate_edit, report, unresolved = resolve_leftovers(
             gold_names, gate_names, pair_names, gold_traces, gate_traces, 0xFFFFFFFFFFFFFFFF,
-            gold_data, gate_data)
+            gold_data, gate_data, point_names)
         pairing += [re.sub(r"lec_[a-z]+_\d+", lambda found: point_names.get(found.group(0), found.group(0)), line)
                     for line in report]
         log(f"simulation paired {len(report)} registers, {len(unresolved)} remain unmatched")

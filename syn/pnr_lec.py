@@ -621,6 +621,14 @@ def main():
     args.std_libs = [next(iter(sorted(args.lib_dir.glob(f"asap7sc7p5t_{group}_RVT_SS_nldm_*.lib*"))), None)
                      for group in STD_LIB_GROUPS]
     args.seq_lib = next(iter(sorted(args.lib_dir.glob("asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib"))), None)
+    try:
+        return check(args)
+    except LecError as error:
+        log(f"{args.top} FAILED, {error}")
+        return 1
+
+
+def check(args):
     work = args.work
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -757,8 +765,4 @@ def main():
 
 
 if __name__ == "__main__":
-    try:
-        sys.exit(main())
-    except LecError as error:
-        log(f"FAILED, {error}")
-        sys.exit(1)
+    sys.exit(main())

@@ -112,7 +112,7 @@ The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-l
 | Side | Source | Processing |
 |---|---|---|
 | Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `wreduce`, `alumacc`, `share`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
-| Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic, the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. |
+| Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic (the tie cells as constants), the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. A flop other than `DFFHQx*` and `DFFHQNx*`, or any other cell without a logic model, fails the check. |
 
 Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register with the same values as a paired register, or with the same data input as a paired register of its own side, is taken as a copy of that register, so it shares its output and its data input is compared with the partner's data input on the other side. A left-over register that holds one value (all zeros or all ones) after reset in every run is taken as that constant, and its data input is compared with the constant. Simulation only proposes the pairs, and the proof below checks them.
 
@@ -123,7 +123,7 @@ The check fails on a missing file, a cell without a logic model, a net without a
 The gold side assumes the following:
 
 - `fsm` re-encodes the state registers of the RTL in the same way as the flow's synthesis, because the re-encoded bits are paired by name. The encoding itself is not checked against the RTL.
-- The arithmetic goes through the same Yosys passes as in the flow's synthesis (`wreduce`, `alumacc`, `share`), so that a multiplier has the same partial products on both sides. Without them, ABC did not finish the 16-bit multipliers of `rtm_post` in 25 minutes. These passes are not checked against the RTL.
+- The arithmetic goes through the same Yosys passes as in the flow's synthesis (`wreduce`, `alumacc`, `share`), so that a multiplier has the same partial products on both sides. Without them, ABC had not finished the 16-bit multipliers of `rtm_post` after 25 minutes of wall time. These passes are not checked against the RTL.
 - An `x` of the RTL is taken as 0.
 - The macros behave alike on both sides, which holds because both instantiate the same macro.
 - The flow may merge equal registers or drop constant and unused ones, and the gold side does the same with `opt` and `opt_dff -sat`. A register without a reset whose data input can only hold one value is replaced by that value, which differs from the RTL only before the register's first load.

@@ -503,6 +503,7 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
         # that follows the same values
         data = gate_data[gate_name]
         copies = [name for name in pair_names if gate_data.get(name) == data] if len(set(data)) > 1 else []
+        copies = nearest(gate_name, copies)
         if not copies and not constant(trace):
             copies = nearest(gate_name, [name for name in pair_names if gold_traces.get(name) == trace])
         if copies:
@@ -521,6 +522,7 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
         trace = gold_traces[gold_name]
         data = gold_data[gold_name]
         copies = [name for name in pair_names if gold_data.get(name) == data] if len(set(data)) > 1 else []
+        copies = nearest(gold_name, copies)
         if not copies and not constant(trace):
             copies = nearest(gold_name, [name for name in pair_names if gate_traces.get(name) == trace])
         if copies:

@@ -132,8 +132,8 @@ stalls on every channel.
 | Layout of the solver stage `rtm_iter_stage`, the hard block of `rtm_iter` | the same | 29,089 cells and 2 macros, 10,499.1 um2 at 42.0 %, WC setup +15.2 ps and hold +100.2 ps, BC setup +704.9 ps and hold -1.6 ps (total -2.4 ps), 0 DRC violations, 0 unrouted nets, 2 h 29 min of flow time (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
 | Equivalence of the final netlist of `rtm_prop` with its RTL at the layout size | no difference, every register paired | 290 of 290 registers paired by name, 713 outputs proved equal by ABC `cec`, 2.3 s of CPU (passed) | `make pnr-lec PNR_TOP=rtm_prop` |
 | Equivalence of the final netlist of `rtm_post` | the same | 3,943 of 3,947 registers paired by name and 4 unnamed copies of the FIFO read pointers paired by simulation, 2 macros, 9,227 outputs proved equal, 138 s of CPU of which 91 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_post` |
-| Equivalence of the final netlist of the solver stage `rtm_iter_stage` (first layout attempt) | the same | 3,318 of 3,357 registers paired by name and 39 by simulation (sign copies, delayed copies of the line buffer input and the row select of the line buffer), 2 macros, 7,137 outputs proved equal, 205 s of CPU of which 138 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
-| Equivalence of the final netlist of `rtm_seq` (second layout attempt) | the same | 3,765 registers paired by name and 19 by simulation, ABC finds a difference at the data input of the gate register `u_stripe.read_start[3]`, 122 s of CPU (failed, see Known issues) | `make pnr-lec PNR_TOP=rtm_seq` |
+| Equivalence of the final netlist of the solver stage `rtm_iter_stage` (first layout attempt) | the same | 3,318 of 3,357 registers paired by name and 39 by simulation (sign bits of the products, the first stage of the centre pipeline as a copy of the column register, and the row select of the line buffer), 2 macros, 7,137 outputs proved equal, 205 s of CPU of which 138 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
+| Equivalence of the final netlist of `rtm_seq` (second layout attempt) | the same | 3,765 registers paired by name and 19 by simulation, ABC finds a difference at the data input of the gate register `u_stripe.read_start[3]`, 163 s of CPU (failed, see Known issues) | `make pnr-lec PNR_TOP=rtm_seq` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 306 s of wall time) | `make gls` (`gls-xstart`) |
 | Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 695,000 cells, 107,533 flops, 1,260 s of wall time on a loaded 8-core machine | `make gls-netlist` |
 

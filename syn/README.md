@@ -114,7 +114,7 @@ The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-l
 | Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `wreduce`, `alumacc`, `share`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
 | Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic (the tie cells as constants), the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. A flop other than `DFFHQx*` and `DFFHQNx*`, or any other cell without a logic model, fails the check. |
 
-Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register with the same values as a paired register, or with the same data input as a paired register of its own side, is taken as a copy of that register, so it shares its output and its data input is compared with the partner's data input on the other side. A left-over register that holds one value (all zeros or all ones) after reset in every run is taken as that constant, and its data input is compared with the constant. Simulation only proposes the pairs, and the proof below checks them.
+Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register whose data input equals that of a paired register of its own side (evaluated for random register values, the same value for registers that followed the same values in the simulation), or failing that with the same values as a paired register, is taken as a copy of that register. Among several candidates the nearest bit of the same register is taken, as for a sign copy. A copy shares its partner's output, and its data input is compared with the partner's data input on the other side. A left-over register that holds one value (all zeros or all ones) after reset in every run is taken as that constant, and its data input is compared with the constant. Simulation only proposes the pairs, and the proof below checks them.
 
 Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value, so the netlist matches the RTL from any state in which the pairs agree, for example after reset. The clock outputs check that the clock tree only buffers `clk`.
 

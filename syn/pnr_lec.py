@@ -644,10 +644,12 @@ def check(args):
     cpu = {}
     start = cpu_seconds()
 
+    # Count the gate cells by kind
     kinds = gate_inventory(args.netlist, set(args.macros))
     for kind in ("logic", "flop", "macro", "physical"):
         log(f"gate {kind} cells: {sum(kinds[kind].values())} of {len(kinds[kind])} types")
 
+    # Read both sides into flat netlists
     gold_script(args, files, work)
     gate_script(args, kinds, work)
     for side in ("gold", "gate"):
@@ -702,11 +704,13 @@ def check(args):
     before = cpu_seconds()
     run_tool(["yosys", "-q", "-l", "miter.log", "-s", "miter.ys"], work, "miter.out", "yosys cut", args.timeout)
     cpu["cut"] = cpu_seconds() - before
+    # Refuse a net without a driver on either side
     for side in ("gold", "gate"):
         floating = undriven_nets(work / f"{side}.blif")
         if floating:
             raise LecError(f"{len(floating)} nets of the cut {side} design have no driver, "
                            f"for example {floating[0]}")
+    # Pair the left-over registers by simulation and edit the cut netlists to match
     pairing = [f"{gate_cell} {gold_cell} by name" for gate_cell, gold_cell in sorted(pairs.items())]
     if leftover_gold or leftover_gate:
         log(f"simulating both sides for {SIM_CYCLES} cycles to pair the {len(leftover_gold)} gold and "
@@ -744,6 +748,7 @@ def check(args):
     if gold_io != gate_io:
         raise LecError("the cut designs have different inputs or outputs")
     before = cpu_seconds()
+    # Prove every output equal
     log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs with abc")
     command = f"cec -T {args.timeout} -C {args.conflicts} gold.blif gate.blif"
     run_tool(["yosys-abc", "-c", command], work, "cec.log", "abc", args.timeout + 60)

@@ -8,3 +8,9 @@ RTM_UNIT = iter
 RTM_HARD_BLOCK = 1
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# The address and data pins of the line macros lost up to 29 ps of hold
+# slack between global and detailed routing (+5.6 ps repaired, -23.4 ps at
+# BC after routing), because their clock pins are reached later than the
+# estimate. Repair the stage's hold to 40 ps above zero instead of 5.
+export HOLD_SLACK_MARGIN = 40

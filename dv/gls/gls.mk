@@ -129,7 +129,7 @@ $(GLS_TB_BIN): $(GLS_BLOCK_LIBS) $(GLS_MACROS) $(TB_DEPS) $(RTM_MODEL_SRCS) dv/g
 	  -y $(GLS_SIM_MODULES) -Irtl -Idv/tb -Idv/tests/top $(GLS_TB_PARAMS) \
 	  $(GLS_BLOCK_WRAPPERS) $(GLS_MACROS) $(TB_SRCS) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
-	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS) $(GLS_BLOCK_LIBS)) > $(GLS_DIR)/tb/build.log 2>&1 || \
+	  $(abspath $(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS) $(GLS_BLOCK_LIBS)) > $(GLS_DIR)/tb/build.log 2>&1 || \
 	  { grep -e '%Error' $(GLS_DIR)/tb/build.log | head -n 20; tail -n 5 $(GLS_DIR)/tb/build.log; \
 	    echo "gls-test: FAIL, the testbench does not build on the netlist"; exit 1; }; \
 	if grep -h -o -E '(^|[[:space:]])rtl/[^[:space:]]*\.s?v([[:space:]]|$$)' $(GLS_DIR)/tb/obj/*.d | grep -q .; then \

@@ -19,6 +19,8 @@ INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", r
 REG_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
 SIM_CYCLES = 2000
 SIM_WORDS = 8
+HELD_WORDS = 48
+HELD_ATTEMPTS = 40
 UNNAMED = re.compile(r"^_\d+_$")
 CEC_RESULT = re.compile(r"Networks are (equivalent|NOT EQUIVALENT|UNDECIDED)")
 
@@ -309,6 +311,7 @@ def undriven_nets(path):
     return sorted(read - driven)
 
 
+@functools.lru_cache(maxsize=4)
 def and_network(path):
     # Turn the covers of an and-inverter BLIF into index arrays, one group per logic level
     inputs, outputs, covers = read_blif(path)
@@ -372,10 +375,10 @@ def mix(keys, salt, words):
         return mixed ^ (mixed >> numpy.uint64(32))
 
 
-def register_signatures(path, cycles, words, seed, combinational=False, classes=None):
+def register_signatures(path, cycles, words, seed, combinational=False, classes=None, held=None, biased=False):
     # Simulate the cut design as a sequential one, every register starting at zero, or
     # evaluate the data inputs of the registers once for random register values, the
-    # same value for the registers of one class
+    # same value for the registers of one class and the held value for a held register
     import hashlib
     import numpy
     inputs, index, groups = and_network(path)
@@ -387,8 +390,17 @@ def register_signatures(path, cycles, words, seed, combinational=False, classes=
             key = name
             if classes and name.endswith(".Q") and name[:-2] in classes:
                 key = f"class {classes[name[:-2]]}"
+            if held and name.endswith(".Q") and name[:-2] in held:
+                values[index[name]] = numpy.uint64(0xFFFFFFFFFFFFFFFF if held[name[:-2]] else 0)
+                continue
             digest = int.from_bytes(hashlib.sha256(f"{seed}:{key}".encode()).digest()[:8], "little")
-            values[index[name]] = numpy.random.default_rng(digest).integers(0, 2**64, words, dtype=numpy.uint64)
+            draws = numpy.random.default_rng(digest).integers(0, 2**64, (8, words), dtype=numpy.uint64)
+            values[index[name]] = draws[0]
+            if biased:
+                # Make a third of the words mostly zeros and a third mostly ones, so that
+                # a long carry or a wide compare can also meet its rare case
+                values[index[name], 1::3] = functools.reduce(numpy.bitwise_and, draws)[1::3]
+                values[index[name], 2::3] = functools.reduce(numpy.bitwise_or, draws)[2::3]
         for targets, first, first_invert, second, second_invert, invert in groups:
             values[targets] = ((values[first] ^ first_invert) & (values[second] ^ second_invert)) ^ invert
         return {name: tuple(values[index[f"{name}.D"]].tolist()) for name in registers}
@@ -434,8 +446,9 @@ def register_signatures(path, cycles, words, seed, combinational=False, classes=
             for position, name in enumerate(registers)}
 
 
-def rewrite_blif(source, target, renames, buffers):
-    # Rename nets, merge inputs that now share a name and add buffered outputs
+def rewrite_blif(source, target, renames, buffers, only=None):
+    # Rename nets, merge inputs that now share a name and add buffered outputs, keeping
+    # only the outputs in only when it is given
     text = source.read_text().replace("\\\n", " ")
     out = []
     for line in text.splitlines():
@@ -446,6 +459,8 @@ def rewrite_blif(source, target, renames, buffers):
                 names = [name for name in dict.fromkeys(names) if not name.startswith("$lec_const")]
             if fields[0] == ".outputs":
                 names += [output for output, _source in buffers]
+                if only is not None:
+                    names = [name for name in names if name in only]
             line = " ".join([fields[0]] + names)
         if fields and fields[0] == ".end":
             out += [".names $lec_const0", ".names $lec_const1", "1"]
@@ -454,6 +469,14 @@ def rewrite_blif(source, target, renames, buffers):
                 out.append("1 1")
         out.append(line)
     target.write_text("\n".join(out) + "\n")
+
+
+def held_value(trace, mask):
+    # The one value a register showed after reset in every run, or None
+    _digest, varying, settled = trace
+    if not varying and len(set(settled)) == 1 and settled[0] in (0, mask):
+        return 1 if settled[0] else 0
+    return None
 
 
 def trace_classes(traces):
@@ -466,8 +489,29 @@ def trace_classes(traces):
             for name in members}
 
 
+def settle_held(paths, held, words):
+    # Drop every held value that a data input leaves for random values of the other registers,
+    # until the rest hold each other
+    mask = 0xFFFFFFFFFFFFFFFF
+    held = dict(held)
+    for round_number in range(1000):
+        data = {}
+        for path in paths:
+            signatures = register_signatures(path, 1, words, 100 + round_number, combinational=True, held=held,
+                                             biased=True)
+            for name, signature in signatures.items():
+                data.setdefault(name, []).append(signature)
+        broken = [name for name, value in held.items()
+                  if any(set(signature) != {mask if value else 0} for signature in data.get(name, []))]
+        if not broken:
+            return held
+        for name in broken:
+            del held[name]
+    raise LecError("the held registers did not settle")
+
+
 def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gate_traces, mask,
-                      gold_data, gate_data, point_names):
+                      gold_data, gate_data, held, point_names):
     # Pair the remaining registers by their simulated values, which the proof then checks
     def nearest(name, candidates):
         # Prefer a bit of the same register next to the left-over one, as a sign copy is
@@ -481,8 +525,21 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
         return sorted(candidates, key=distance)
 
     def constant(trace):
-        _digest, varying, settled = trace
-        return not varying and len(set(settled)) == 1 and settled[0] in (0, mask)
+        return held_value(trace, mask) is not None
+
+    def holds(name, renames, buffers):
+        value = f"$lec_const{held[name]}"
+        renames[f"{name}.Q"] = value
+        buffers += [(f"{name}.D", value), (f"{name}.C", "clk")]
+        report.append(f"{name} holds {held[name]} by simulation")
+
+    def copy_of(name, trace, data, other_traces):
+        # A copy of a register computes the same data input on its own side with the held
+        # registers at their values, or failing that follows the same values
+        copies = [other for other in pair_names if data.get(other) == data[name]] if len(set(data[name])) > 1 else []
+        if not copies and name not in held:
+            copies = [other for other in pair_names if other_traces.get(other) == trace]
+        return nearest(name, copies)
 
     renames_gate, renames_gold = {}, {}
     buffers_gate, buffers_gold = [], []
@@ -499,45 +556,41 @@ def resolve_leftovers(leftover_gold, leftover_gate, pair_names, gold_traces, gat
                 renames_gate[f"{gate_name}.{pin}"] = f"{gold_name}.{pin}"
             report.append(f"{gate_name} paired with {gold_name} by simulation")
             continue
-        # A copy of a register computes the same data input on its own side, or failing
-        # that follows the same values
-        data = gate_data[gate_name]
-        copies = [name for name in pair_names if gate_data.get(name) == data] if len(set(data)) > 1 else []
-        copies = nearest(gate_name, copies)
-        if not copies and not constant(trace):
-            copies = nearest(gate_name, [name for name in pair_names if gold_traces.get(name) == trace])
+        copies = copy_of(gate_name, trace, gate_data, gold_traces)
         if copies:
             renames_gate[f"{gate_name}.Q"] = f"{copies[0]}.Q"
             buffers_gold += [(f"{gate_name}.D", f"{copies[0]}.D"), (f"{gate_name}.C", f"{copies[0]}.C")]
             report.append(f"{gate_name} is a copy of {copies[0]} by simulation")
             continue
-        if constant(trace):
-            value = f"$lec_const{1 if trace[2][0] else 0}"
-            renames_gate[f"{gate_name}.Q"] = value
-            buffers_gold += [(f"{gate_name}.D", value), (f"{gate_name}.C", "clk")]
-            report.append(f"{gate_name} holds {value[-1]} by simulation")
+        if gate_name in held:
+            holds(gate_name, renames_gate, buffers_gold)
             continue
         unresolved.append(gate_name)
     for gold_name in free_gold:
         trace = gold_traces[gold_name]
-        data = gold_data[gold_name]
-        copies = [name for name in pair_names if gold_data.get(name) == data] if len(set(data)) > 1 else []
-        copies = nearest(gold_name, copies)
-        if not copies and not constant(trace):
-            copies = nearest(gold_name, [name for name in pair_names if gate_traces.get(name) == trace])
+        copies = copy_of(gold_name, trace, gold_data, gate_traces)
         if copies:
             renames_gold[f"{gold_name}.Q"] = f"{copies[0]}.Q"
             buffers_gate += [(f"{gold_name}.D", f"{copies[0]}.D"), (f"{gold_name}.C", f"{copies[0]}.C")]
             report.append(f"{gold_name} is a copy of {copies[0]} by simulation")
             continue
-        if constant(trace):
-            value = f"$lec_const{1 if trace[2][0] else 0}"
-            renames_gold[f"{gold_name}.Q"] = value
-            buffers_gate += [(f"{gold_name}.D", value), (f"{gold_name}.C", "clk")]
-            report.append(f"{gold_name} holds {value[-1]} by simulation")
+        if gold_name in held:
+            holds(gold_name, renames_gold, buffers_gate)
             continue
         unresolved.append(gold_name)
+    # A paired register that holds one value is compared with that value on the gate side too
+    for name in pair_names:
+        if name in held:
+            value = f"$lec_const{held[name]}"
+            renames_gold[f"{name}.Q"] = renames_gate[f"{name}.Q"] = value
+            buffers_gold.append((f"{name}.H", value))
+            buffers_gate.append((f"{name}.H", f"{name}.D"))
+            report.append(f"{name} holds {held[name]} by simulation")
     return (renames_gold, buffers_gold), (renames_gate, buffers_gate), report, unresolved
+
+
+def leftover_points(point_names, side):
+    return [point for point in point_names if point.startswith(f"lec_{side}_")]
 
 
 def rtlil_id(name):
@@ -711,65 +764,170 @@ def check(args):
             raise LecError(f"{len(floating)} nets of the cut {side} design have no driver, "
                            f"for example {floating[0]}")
     # Pair the left-over registers by simulation and edit the cut netlists to match
-    pairing = [f"{gate_cell} {gold_cell} by name" for gate_cell, gold_cell in sorted(pairs.items())]
+    by_name = [f"{gate_cell} {gold_cell} by name" for gate_cell, gold_cell in sorted(pairs.items())]
+    for side in ("gold", "gate"):
+        (work / f"{side}.blif").rename(work / f"{side}_cut.blif")
+    cut = [work / "gold_cut.blif", work / "gate_cut.blif"]
+    pair_names = [point for point in point_names if point.startswith("lec_reg_")]
+    describe = functools.partial(re.sub, r"lec_[a-z]+_\d+",
+                                 lambda found: point_names.get(found.group(0), found.group(0)))
+    mask = 0xFFFFFFFFFFFFFFFF
+    candidates, pair_values, refuted_names = {}, {}, set()
     if leftover_gold or leftover_gate:
         log(f"simulating both sides for {SIM_CYCLES} cycles to pair the {len(leftover_gold)} gold and "
             f"{len(leftover_gate)} gate registers left over")
         before = cpu_seconds()
-        gold_traces = register_signatures(work / "gold.blif", SIM_CYCLES, SIM_WORDS, 1)
-        gate_traces = register_signatures(work / "gate.blif", SIM_CYCLES, SIM_WORDS, 1)
-        gold_data = register_signatures(work / "gold.blif", 1, SIM_WORDS, 2, combinational=True,
-                                        classes=trace_classes(gold_traces))
-        gate_data = register_signatures(work / "gate.blif", 1, SIM_WORDS, 2, combinational=True,
-                                        classes=trace_classes(gate_traces))
+        gold_traces = register_signatures(cut[0], SIM_CYCLES, SIM_WORDS, 1)
+        gate_traces = register_signatures(cut[1], SIM_CYCLES, SIM_WORDS, 1)
         cpu["simulation"] = cpu_seconds() - before
-        gold_names = [point for point in point_names if point.startswith("lec_gold_")]
-        gate_names = [point for point in point_names if point.startswith("lec_gate_")]
-        pair_names = [point for point in point_names if point.startswith("lec_reg_")]
-        gold_edit, gate_edit, report, unresolved = resolve_leftovers(
-            gold_names, gate_names, pair_names, gold_traces, gate_traces, 0xFFFFFFFFFFFFFFFF,
-            gold_data, gate_data, point_names)
-        pairing += [re.sub(r"lec_[a-z]+_\d+", lambda found: point_names.get(found.group(0), found.group(0)), line)
-                    for line in report]
-        log(f"simulation paired {len(report)} registers, {len(unresolved)} remain unmatched")
-        for name in unresolved:
-            log(f"FAIL unmatched register {point_names[name]}")
-        with open(work / "unmatched.txt", "w") as listing:
-            listing.write("".join(f"unmatched register {point_names[name]}\n" for name in unresolved))
-        if unresolved:
-            raise LecError(f"{len(unresolved)} registers have no partner, see unmatched.txt, no proof was run")
+        # Take every left-over register that held one value after reset in every run as a
+        # candidate for that value. A paired register that held the same value on both sides
+        # becomes a candidate only when it feeds a point that the proof finds different.
+        for name in leftover_points(point_names, "gold"):
+            candidates[name] = held_value(gold_traces[name], mask)
+        for name in leftover_points(point_names, "gate"):
+            candidates[name] = held_value(gate_traces[name], mask)
+        candidates = {name: value for name, value in candidates.items() if value is not None}
+        for name in pair_names:
+            value = held_value(gold_traces[name], mask)
+            if value is not None and value == held_value(gate_traces[name], mask):
+                pair_values[name] = value
+    dropped = []
+    cpu["proof"] = 0.0
+    for attempt in range(1, HELD_ATTEMPTS + 1):
+        guesses = {}
+        pairing = list(by_name)
+        if leftover_gold or leftover_gate:
+            before = cpu_seconds()
+            held = settle_held(cut, candidates, HELD_WORDS)
+            gold_data = register_signatures(cut[0], 1, SIM_WORDS, 2, combinational=True,
+                                            classes=trace_classes(gold_traces), held=held)
+            gate_data = register_signatures(cut[1], 1, SIM_WORDS, 2, combinational=True,
+                                            classes=trace_classes(gate_traces), held=held)
+            cpu["simulation"] += cpu_seconds() - before
+            gold_edit, gate_edit, report, unresolved = resolve_leftovers(
+                leftover_points(point_names, "gold"), leftover_points(point_names, "gate"), pair_names,
+                gold_traces, gate_traces, mask, gold_data, gate_data, held, point_names)
+            guesses = {line.split()[0]: line for line in report}
+            guesses.update({line.split()[-3]: line for line in report if " paired with " in line})
+            pairing += [describe(line) for line in report]
+            held_pairs = sum(1 for name in pair_names if name in held)
+            log(f"attempt {attempt}: {len(held)} of {len(candidates)} held values kept ({held_pairs} of paired "
+                f"registers), {len(report) - held_pairs} left-over registers paired by simulation, "
+                f"{len(unresolved)} unmatched")
+            for name in unresolved:
+                log(f"FAIL unmatched register {point_names[name]}")
+            with open(work / "unmatched.txt", "w") as listing:
+                listing.write("".join(f"unmatched register {point_names[name]}\n" for name in unresolved))
+                listing.write("".join(f"{line}\n" for line in dropped))
+            if unresolved:
+                raise LecError(f"{len(unresolved)} registers have no partner, see unmatched.txt, no proof was run")
+        else:
+            held, gold_edit, gate_edit = {}, ({}, []), ({}, [])
         for side, (renames, buffers) in (("gold", gold_edit), ("gate", gate_edit)):
-            (work / f"{side}.blif").rename(work / f"{side}_cut.blif")
             rewrite_blif(work / f"{side}_cut.blif", work / f"{side}.blif", renames, buffers)
-    with open(work / "registers.txt", "w") as listing:
-        listing.write("".join(f"{line}\n" for line in pairing))
-    gold_io = blif_ports(work / "gold.blif")
-    gate_io = blif_ports(work / "gate.blif")
-    if gold_io != gate_io:
-        raise LecError("the cut designs have different inputs or outputs")
-    before = cpu_seconds()
-    # Prove every output equal
-    log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs with abc")
-    command = f"cec -T {args.timeout} -C {args.conflicts} gold.blif gate.blif"
-    run_tool(["yosys-abc", "-c", command], work, "cec.log", "abc", args.timeout + 60)
-    cpu["proof"] = cpu_seconds() - before
-    text = (work / "cec.log").read_text(errors="replace")
-    found = CEC_RESULT.findall(text)
-    if len(found) != 1:
-        raise LecError("abc printed no verdict, see cec.log")
-    total = cpu_seconds() - start
-    times = ", ".join(f"{step} {seconds:.1f} s" for step, seconds in cpu.items())
-    if found[0] != "equivalent":
+        with open(work / "registers.txt", "w") as listing:
+            listing.write("".join(f"{line}\n" for line in pairing))
+        gold_io = blif_ports(work / "gold.blif")
+        gate_io = blif_ports(work / "gate.blif")
+        if gold_io != gate_io:
+            raise LecError("the cut designs have different inputs or outputs")
+
+        # Prove every output equal
+        log(f"comparing {len(gold_io[1])} outputs over {len(gold_io[0])} inputs with abc")
+        verdict, failing, text = run_cec(args, work, "gold.blif", "gate.blif", "cec.log", cpu)
+        if verdict == "equivalent":
+            break
         for line in text.splitlines():
             if "Output" in line or "NOT EQUIVALENT" in line or "UNDECIDED" in line:
-                log(re.sub(r"lec_[a-z]+_\d+", lambda found: point_names.get(found.group(0), found.group(0)), line.strip()))
-        log(f"{top} FAILED, abc: networks are {found[0]} (CPU {total:.1f} s)")
+                log(describe(line.strip()))
+
+        # Drop a held value that the proof refutes and try again. A difference elsewhere counts
+        # only once the held values alone are proved to hold each other.
+        def refuted_points(points):
+            return [point for point, pin in points if point in held and (pin == "H" or not point.startswith("lec_reg_"))]
+        refuted = refuted_points(failing)
+        if not refuted and held and verdict == "NOT EQUIVALENT":
+            kept = {f"{name}.{pin}" for name in held for pin in ("D", "H")}
+            for side, (renames, buffers) in (("gold", gold_edit), ("gate", gate_edit)):
+                rewrite_blif(work / f"{side}_cut.blif", work / f"{side}_held.blif", renames, buffers, kept)
+            log("proving the held values alone")
+            held_verdict, held_failing, _text = run_cec(args, work, "gold_held.blif", "gate_held.blif",
+                                                        "cec_held.log", cpu)
+            if held_verdict != "equivalent":
+                refuted = refuted_points(held_failing)
+                if not refuted:
+                    raise LecError(f"abc left the held values {held_verdict}, see cec_held.log")
+        if refuted:
+            for point in refuted:
+                line = f"{describe(guesses[point])} refuted by abc in attempt {attempt}"
+                log(line)
+                dropped.append(line)
+                candidates.pop(point)
+                refuted_names.add(point)
+            continue
+
+        # Add the paired registers that held one value and feed a failing point
+        cone = set()
+        for side in ("gold", "gate"):
+            cone |= input_cone(work / f"{side}.blif", re.findall(r"Output (\S+): Value", text))
+        added = sorted(name for name in pair_values if f"{name}.Q" in cone
+                       and name not in candidates and name not in refuted_names)
+        if added and verdict == "NOT EQUIVALENT":
+            log(f"adding {len(added)} paired registers that held one value and feed the failing point")
+            candidates.update({name: pair_values[name] for name in added})
+            continue
+        for point, _pin in failing:
+            if point in guesses and not point.startswith("lec_reg_"):
+                log(f"the simulation guess '{describe(guesses[point])}' is wrong or not inductive: "
+                    f"with every other pair equal, its data input differs on the two sides")
+            elif guesses:
+                log(f"the failing point is not a guess of simulation, but any of the {len(guesses)} "
+                    f"guesses in registers.txt that feeds it can cause the difference too")
+        with open(work / "registers.txt", "a") as listing:
+            listing.write(f"abc: networks are {verdict}\n")
+        log(f"{top} FAILED, abc: networks are {verdict} (CPU {cpu_seconds() - start:.1f} s)")
         return 1
+    else:
+        raise LecError(f"the held values did not settle in {HELD_ATTEMPTS} proofs, see unmatched.txt")
+    total = cpu_seconds() - start
+    times = ", ".join(f"{step} {seconds:.1f} s" for step, seconds in cpu.items())
+    with open(work / "registers.txt", "a") as listing:
+        listing.write("".join(f"{line}\n" for line in dropped))
     log(f"CPU time: {times}")
-    log(f"{top} PASSED, {len(pairing)} registers ({len(pairs)} paired by name), {len(gate_macros)} macros, "
+    held_count = len(held)
+    log(f"{top} PASSED, {len(pairing) - sum(1 for name in pair_names if name in held)} registers "
+        f"({len(pairs)} paired by name, {held_count} held values proved), {len(gate_macros)} macros, "
         f"{len(gold_io[1])} compared outputs (CPU {total:.1f} s)")
     return 0
 
+
+def input_cone(path, outputs):
+    # Inputs that the named outputs of a BLIF model depend on
+    inputs, _outputs, covers = read_blif(path)
+    drivers = {cover[1]: cover[0] for cover in covers}
+    seen, stack = set(), list(outputs)
+    while stack:
+        net = stack.pop()
+        if net in seen:
+            continue
+        seen.add(net)
+        stack.extend(drivers.get(net, []))
+    return seen & set(inputs)
+
+
+def run_cec(args, work, gold, gate, log_name, cpu):
+    # Run abc cec and return its verdict, the failing points and its log
+    before = cpu_seconds()
+    command = f"cec -T {args.timeout} -C {args.conflicts} {gold} {gate}"
+    run_tool(["yosys-abc", "-c", command], work, log_name, "abc", args.timeout + 60)
+    cpu["proof"] += cpu_seconds() - before
+    text = (work / log_name).read_text(errors="replace")
+    found = CEC_RESULT.findall(text)
+    if len(found) != 1:
+        raise LecError(f"abc printed no verdict, see {log_name}")
+    failing = re.findall(r"Output (lec_[a-z]+_\d+)\.([DCH])\b", text)
+    return found[0], failing, text
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -278,24 +278,34 @@ pnr-check: synth-tools
 .PHONY: pnr-one pnr-report pnr-sta
 
 # Prove the final netlist of each laid-out top, or of PNR_TOP, equivalent to
-# its RTL at the layout size, for every flow folder of PNR_LEC_DIRS that holds
-# the run.
-PNR_LEC_TOPS = rtm_iter_stage rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp rtm_dma rtm_pyr
+# its RTL at its own layout parameters, for every flow folder of
+# PNR_LEC_DIRS that holds the run. The run name, the parameters and the hard
+# blocks are read from the flow configuration of the top.
+PNR_LEC_TOPS = rtm_iter_stage rtm_dma_rd_chan rtm_dma_wr_chan rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp rtm_dma rtm_pyr
 PNR_LEC_DIRS ?= $(PNR_DIR)
 PNR_LEC_DIR := $(BUILD)/pnr-lec
 PNR_LEC_TIMEOUT ?= 3600
+PNR_LEC_CONFIG = MAKEFLAGS= $(MAKE) -s --no-print-directory -f $(CURDIR)/syn/$$config DESIGN_NAME=$$top \
+  --eval 'rtm-lec-config: ; @echo "$$(DESIGN_NICKNAME)|$$(BLOCKS)|$$(VERILOG_TOP_PARAMS)"' rtm-lec-config
 
 pnr-lec: synth-tools
 	@pass=0; fail=0; index=0; \
 	for top in $(or $(PNR_TOP),$(PNR_LEC_TOPS)); do \
-	  if [ $$top = rtm_iter_stage ]; then run=rotuma_iter_rtm_iter_stage; else run=rotuma_$${top#rtm_}; fi; \
+	  if [ -f syn/$$top/config.mk ]; then config=$$top/config.mk; else config=config.mk; fi; \
+	  setting=$$($(PNR_LEC_CONFIG)) || { echo "pnr-lec: $$top FAILED, no flow configuration"; fail=$$((fail + 1)); continue; }; \
+	  run=$${setting%%|*}; blocks=$$(echo "$$setting" | cut -d'|' -f2); \
+	  if [ -z "$$run" ]; then echo "pnr-lec: $$top FAILED, the flow configuration names no run"; fail=$$((fail + 1)); continue; fi; \
+	  params=$$(echo "$$setting" | cut -d'|' -f3 | awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}'); \
+	  if [ -n "$$(echo $$blocks)" ]; then \
+	    echo "pnr-lec: $$top FAILED, its netlist holds the hard blocks $$blocks, which the check cannot open"; \
+	    fail=$$((fail + 1)); continue; fi; \
 	  found=0; \
 	  for dir in $(PNR_LEC_DIRS); do \
 	    index=$$((index + 1)); \
 	    [ -d $$dir/results/asap7/$$run ] || continue; \
 	    found=1; \
 	    if nice $(PYTHON) syn/pnr_lec.py --top $$top --netlist $$dir/results/asap7/$$run/base/6_final.v \
-	      --root . --work $(PNR_LEC_DIR)/$$index.$$run --params "$(PNR_PARAMS)" --lib-dir $(ASAP7_LIB) \
+	      --root . --work $(PNR_LEC_DIR)/$$index.$$run --params "$$params" --lib-dir $(ASAP7_LIB) \
 	      --macros $(SYNTH_MACROS) --timeout $(PNR_LEC_TIMEOUT); then \
 	      pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	  done; \

@@ -169,11 +169,13 @@ def bit_names(module):
         for index, bit in enumerate(bits):
             if isinstance(bit, str):
                 continue
-            if len(bits) == 1 and offset == 0 and "[" not in name:
-                label = name
-            else:
-                label = f"{name}[{offset + (len(bits) - 1 - index if upto else index)}]"
-            names.setdefault(bit, []).append(label)
+            # A single bit inside a generate block, such as g_level[1].u_level.flag, keeps its
+            # plain name besides the indexed one
+            if len(bits) == 1 and offset == 0:
+                names.setdefault(bit, []).append(name)
+                if "[" not in name:
+                    continue
+            names.setdefault(bit, []).append(f"{name}[{offset + (len(bits) - 1 - index if upto else index)}]")
     return names
 
 

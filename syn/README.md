@@ -133,7 +133,7 @@ The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of 
 
 ## Equivalence of the layout
 
-`make pnr-lec` checks that the final netlist of a run (`6_final.v`) still implements the RTL after synthesis, buffering, resizing, clock tree synthesis and hold repair. The flow folders are given in `PNR_LEC_DIRS` (`$(BUILD)/pnr` by default), and the top in `PNR_TOP` (for example `rtm_prop`, or `rtm_iter_stage` for the solver block). A top is checked in every folder of the list that holds its run, and a top without a run fails. The target needs the finished layout runs, so it is not part of CI. `rtm_iter` is not checked, because its netlist holds the eight stages as hard blocks, and the check has no black-box view of the stage. The stage block itself is checked as `rtm_iter_stage`.
+`make pnr-lec` checks that the final netlist of a run (`6_final.v`) still implements the RTL after synthesis, buffering, resizing, clock tree synthesis and hold repair. The flow folders are given in `PNR_LEC_DIRS` (`$(BUILD)/pnr` by default), and the top in `PNR_TOP` (for example `rtm_prop`, or `rtm_iter_stage` for the solver block). A top is checked in every folder of the list that holds its run, and a top without a run fails. The run name and the parameters are read from the flow configuration of the top, so `rtm_warp` is checked at `LINE_W=32` and `rtm_pyr` with `LEVELS=2`, as they were laid out. The target needs the finished layout runs, so it is not part of CI. `rtm_iter` and `rtm_dma` fail with a message, because their netlists hold hard blocks and the check has no black-box view of a block. The blocks are checked on their own as `rtm_iter_stage`, `rtm_dma_rd_chan` and `rtm_dma_wr_chan`.
 
 ```
 make -f syn/syn.mk pnr-lec PNR_TOP=rtm_post PNR_LEC_DIRS="/path/to/flow/a /path/to/flow/b"
@@ -143,14 +143,16 @@ The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-l
 
 | Side | Source | Processing |
 |---|---|---|
-| Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at `PNR_PARAMS`, with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `wreduce`, `alumacc`, `share`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
+| Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at the parameters of its flow configuration (`VERILOG_TOP_PARAMS`), with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `wreduce`, `alumacc`, `share`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
 | Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic (the tie cells as constants), the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. A flop other than `DFFHQx*` and `DFFHQNx*`, or any other cell without a logic model, fails the check. |
 
-Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register whose data input equals that of a paired register of its own side (evaluated for random register values, the same value for registers that followed the same values in the simulation), or failing that with the same values as a paired register, is taken as a copy of that register. Among several candidates the nearest bit of the same register is taken, as for a sign copy. A copy shares its partner's output, and its data input is compared with the partner's data input on the other side. A left-over register that holds one value (all zeros or all ones) after reset in every run is taken as that constant, and its data input is compared with the constant. Simulation only proposes the pairs, and the proof below checks them.
+Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register whose data input equals that of a paired register of its own side, or failing that with the same values as a paired register, is taken as a copy of that register. Among several candidates the nearest bit of the same register is taken, as for a sign copy. A copy shares its partner's output, and its data input is compared with the partner's data input on the other side.
 
-Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value, so the netlist matches the RTL from any state in which the pairs agree, for example after reset. The clock outputs check that the clock tree only buffers `clk`.
+A left-over register that held one value (all zeros or all ones) after reset in every run is only a candidate for that constant, because the simulation can miss the case that sets it. The candidates are first thinned by evaluating their data inputs with every candidate at its value and the other registers at random, a third of the samples mostly zeros and a third mostly ones. A candidate whose data input leaves its value is dropped, and the evaluation is repeated until the rest hold each other. The remaining candidates are held at their values while the copies are searched, because the flow often simplifies a register with the constants it found. When the proof below fails, the held values are proved alone. A held value that ABC refutes is dropped and the proof is run again, and the refuted guess is listed in `registers.txt`. When a difference remains at a point fed by a paired register that held the same value on both sides, that register is added as a candidate, with its data input compared with the value. A constant is therefore never taken on trust. It passes only as part of the induction below, which proves it, and a wrong guess fails the check.
 
-The check fails on a missing file, a cell without a logic model, a net without a driver, a register or macro without a partner, a port that differs, a difference found by ABC or a proof that ABC leaves undecided. A failing output is named after its gold register. The pairs, with the way each was found, are written to `registers.txt`, and the points without a partner to `unmatched.txt`.
+Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. A held register becomes the constant instead of an input, and its data input one more output. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value and every held register its constant, so the netlist matches the RTL from any state in which the invariant holds, for example after reset. A held register with a reset takes its value in reset, because its data input is proved equal to the value for every input, `rst_n` included. The clock outputs check that the clock tree only buffers `clk`.
+
+The check fails on a missing file, a cell without a logic model, a net without a driver, a register or macro without a partner, a port that differs, a difference found by ABC or a proof that ABC leaves undecided. A failing output is named after its gold register, and when it checks a guess of the simulation the check says so. A guess that stays wrong after the held values are settled fails the check, and no other guess is tried for it. The pairs, with the way each was found, are written to `registers.txt`, and the points without a partner to `unmatched.txt`.
 
 The gold side assumes the following:
 

@@ -132,8 +132,9 @@ stalls on every channel.
 | Layout of the solver stage `rtm_iter_stage`, the hard block of `rtm_iter` | the same | 29,089 cells and 2 macros, 10,499.1 um2 at 42.0 %, WC setup +15.2 ps and hold +100.2 ps, BC setup +704.9 ps and hold -1.6 ps (total -2.4 ps), 0 DRC violations, 0 unrouted nets, 2 h 29 min of flow time (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
 | Equivalence of the final netlist of `rtm_prop` with its RTL at the layout size | no difference, every register paired | 290 of 290 registers paired by name, 713 outputs proved equal by ABC `cec`, 2.3 s of CPU (passed) | `make pnr-lec PNR_TOP=rtm_prop` |
 | Equivalence of the final netlist of `rtm_post` | the same | 3,943 of 3,947 registers paired by name and 4 unnamed copies of the FIFO read pointers paired by simulation, 2 macros, 9,227 outputs proved equal, 138 s of CPU of which 91 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_post` |
-| Equivalence of the final netlist of the solver stage `rtm_iter_stage` (second layout attempt, with the registered gradient record) | the same | 2,613 registers paired by name and 903 by simulation (896 bits of the gradient pipeline `g_pipe`, which the name pairing missed, 4 sign copies, the row select of the line buffer as a copy of the address register and 2 bits of the averages), 2 macros, 7,455 outputs proved equal, 185 s of CPU of which 132 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
+| Equivalence of the final netlist of the solver stage `rtm_iter_stage` (second layout attempt, with the registered gradient record) | the same | 2,613 registers paired by name and 903 by simulation (896 bits of the gradient pipeline `g_pipe`, which the memory mapping of the gold side names by another index, 4 sign copies, the row select of the line buffer as a copy of the address register and 2 bits of the averages), 2 macros, 7,455 outputs proved equal, 187 s of CPU of which 130 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
 | Equivalence of the final netlist of `rtm_seq` (second layout attempt) | the same | 3,765 registers paired by name and 19 by simulation (4 copies, 15 held at 0), 16 held values proved (the 15 and one paired register), 8,158 outputs proved equal, 170 s of CPU of which 106 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_seq` |
+| Equivalence of the final netlist of `rtm_pyr` at its layout size (`LEVELS=2`) | the same | 3,523 registers paired by name and 303 by simulation (301 gold registers of the filter `u_level1` that the flow removed, held at 0, and 2 unnamed copies), 301 held values proved, 3 macros, 8,609 outputs proved equal, 185 s of CPU of which 124 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_pyr` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 306 s of wall time) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, 20 checks, 4,356 cycles of the job in 2 s of simulation; 1,092 s of wall time for the target with its build (145 s translation, 904 s for the eight libraries with a warm C++ compile cache, 37 s testbench) (passed) | `make gls` (`gls-test`) |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 142 checks, 321 s of simulation (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -205,7 +206,7 @@ weakness found in review.
 | Issue | Reason and state |
 |---|---|
 | `make pnr` | The layout runs are incomplete. `rtm_prop` and `rtm_post` pass. The solver stage was routed without a DRC violation but misses hold at the fast corner by 1.6 ps, in its first attempt. `rtm_iter` stopped in the flow's synthesis in its first attempt, because it passes parameters to the stage (`AVG_MUL_HI` and others) while the laid-out block's timing model has none, so the parent must instantiate the block without parameter overrides. `rtm_csr` failed both of its attempts, the first by running out of memory in detailed routing with WC setup at -4.8 ps after global routing on the path from `PADDR` to `PRDATA` (since removed by decoding the read from a held address), the second in clock tree synthesis with hold at -12.8 ps when the hold repair reached the flow's buffer limit (setup +10.3 ps). `rtm_seq` failed its first attempt the same way (hold -91.2 ps after 5,206 buffers). The hold failures come from the port constraints, as `syn/README.md` (section Limits) describes. `rtm_spad` failed its first attempt the same way (hold -310.4 ps before repair and -183.3 ps after 3,889 buffers, at the bank data registers that its write data inputs feed). `rtm_grad` was being laid out, and `rtm_warp`, `rtm_dma` and `rtm_pyr` were not laid out. At the layout size `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741 before the flow (`make gls-netlist`), past the 60,000 that take 18 GB in the flow, so they will need a reduced size or a hard block. No figure of the layout exists for the whole top, and its hold and slew figures are estimates before placement. |
-| Layout equivalence | `make pnr-lec` passes for `rtm_prop` and `rtm_post` (first layout attempts), and for the solver stage and `rtm_seq` (second attempts). The earlier failure of `rtm_seq` was a wrong guess of the check, not a difference of the netlist. The simulation never reached a second stripe, so it took the stripe start bit `u_stripe.read_start[3]` as constant 0, while it is 1 from the second stripe on. The check now proves every constant it guesses and drops a refuted one, and `read_start[3]` is paired as a copy of bit 4. The check still relies on simulation to propose the pairs of left-over registers, and a wrong copy guess fails the check rather than being replaced by another. `rtm_iter` and `rtm_dma` hold hard blocks and fail with a message. The units without a finished layout were not checked. |
+| Layout equivalence | `make pnr-lec` passes for `rtm_prop` and `rtm_post` (first layout attempts), and for the solver stage, `rtm_seq` and `rtm_pyr` at `LEVELS=2` (second attempts). The earlier failure of `rtm_seq` was a wrong guess of the check, not a difference of the netlist. The simulation never reached a second stripe, so it took the stripe start bit `u_stripe.read_start[3]` as constant 0, while it is 1 from the second stripe on. The check now proves every constant it guesses and drops a refuted one, and `read_start[3]` is paired as a copy of bit 4. The check still relies on simulation to propose the pairs of left-over registers, and a wrong copy guess fails the check rather than being replaced by another. `rtm_iter` and `rtm_dma` hold hard blocks and fail with a message. The units without a finished layout were not checked. |
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seeds 1 and 2) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |

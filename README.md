@@ -130,8 +130,8 @@ stalls on every channel.
 | Layout of `rtm_prop` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative slack at either corner | 1,987 cells, 531.7 um2 of core at 47.9 %, WC setup +513.0 ps and hold +5.0 ps, BC setup +679.8 ps and hold +23.0 ps, 0 DRC violations, 0 unrouted nets, 13 min of flow time (passed) | `make pnr PNR_TOP=rtm_prop`, `make pnr-report` |
 | Layout of `rtm_post` alone at the layout size | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, WC setup +122.6 ps and hold +76.5 ps, BC setup +725.7 ps and hold +9.8 ps, 0 DRC violations, 0 unrouted nets, 54 min of flow time (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-report` |
 | Layout of the solver stage `rtm_iter_stage`, the hard block of `rtm_iter` | the same | 29,089 cells and 2 macros, 10,499.1 um2 at 42.0 %, WC setup +15.2 ps and hold +100.2 ps, BC setup +704.9 ps and hold -1.6 ps (total -2.4 ps), 0 DRC violations, 0 unrouted nets, 2 h 29 min of flow time (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
-| Equivalence of the final netlist of `rtm_prop` with its RTL at the layout size | no difference, every register paired | 290 of 290 registers paired by name, 713 outputs proved equal by ABC `cec`, 2.3 s of CPU (passed) | `make pnr-lec PNR_TOP=rtm_prop` |
-| Equivalence of the final netlist of `rtm_post` | the same | 3,943 of 3,947 registers paired by name and 4 unnamed copies of the FIFO read pointers paired by simulation, 2 macros, 9,227 outputs proved equal, 138 s of CPU of which 91 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_post` |
+| Equivalence of the final netlist of `rtm_prop` with its RTL at the layout size | no difference, every register paired | 290 of 290 registers paired by name, 713 outputs proved equal by ABC `cec`, 1.8 s of CPU (passed) | `make pnr-lec PNR_TOP=rtm_prop` |
+| Equivalence of the final netlist of `rtm_post` | the same | 3,943 of 3,947 registers paired by name and 4 unnamed copies of the FIFO read pointers paired by simulation, 2 macros, 9,227 outputs proved equal, 174 s of CPU of which 129 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_post` |
 | Equivalence of the final netlist of the solver stage `rtm_iter_stage` (second layout attempt, with the registered gradient record) | the same | 2,613 registers paired by name and 903 by simulation (896 bits of the gradient pipeline `g_pipe`, which the memory mapping of the gold side names by another index, 4 sign copies, the row select of the line buffer as a copy of the address register and 2 bits of the averages), 2 macros, 7,455 outputs proved equal, 187 s of CPU of which 130 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
 | Equivalence of the final netlist of `rtm_seq` (second layout attempt) | the same | 3,765 registers paired by name and 19 by simulation (4 copies, 15 held at 0), 16 held values proved (the 15 and one paired register), 8,158 outputs proved equal, 170 s of CPU of which 106 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_seq` |
 | Equivalence of the final netlist of `rtm_pyr` at its layout size (`LEVELS=2`) | the same | 3,523 registers paired by name and 303 by simulation (301 gold registers of the filter `u_level1` that the flow removed, held at 0, and 2 unnamed copies), 301 held values proved, 3 macros, 8,609 outputs proved equal, 185 s of CPU of which 124 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_pyr` |

@@ -148,7 +148,7 @@ The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-l
 
 Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register whose data input equals that of a paired register of its own side, or failing that with the same values as a paired register, is taken as a copy of that register. Among several candidates the nearest bit of the same register is taken, as for a sign copy. A copy shares its partner's output, and its data input is compared with the partner's data input on the other side.
 
-A left-over register that held one value (all zeros or all ones) after reset in every run is only a candidate for that constant, because the simulation can miss the case that sets it. The candidates are first thinned by evaluating their data inputs with every candidate at its value and the other registers at random, a third of the samples mostly zeros and a third mostly ones. A candidate whose data input leaves its value is dropped, and the evaluation is repeated until the rest hold each other. The remaining candidates are held at their values while the copies are searched, because the flow often simplifies a register with the constants it found. When the proof below fails, the held values are proved alone. A held value that ABC refutes is dropped and the proof is run again, and the refuted guess is listed in `registers.txt`. When a difference remains at a point fed by a paired register that held the same value on both sides, that register is added as a candidate, with its data input compared with the value. A constant is therefore never taken on trust. It passes only as part of the induction below, which proves it, and a wrong guess fails the check.
+A left-over register that held one value (all zeros or all ones) after reset in every run is only a candidate for that constant, because the simulation can miss the case that sets it. The candidates are first thinned by evaluating their data inputs with every candidate at its value and the other registers at random, a third of the samples mostly zeros and a third mostly ones. A candidate whose data input leaves its value is dropped, and the evaluation is repeated until the rest hold each other. The remaining candidates are held at their values while the copies are searched, because the flow often simplifies a register with the constants it found. When the proof below fails, the held values are proved alone. A held value that ABC refutes is dropped and the proof is run again, at most 40 times, and the refuted guess is listed in `registers.txt`. When a difference remains at a point fed by a paired register that held the same value on both sides, that register is added as a candidate, with its data input compared with the value. A constant is therefore never taken on trust. It passes only as part of the induction below, which proves it, and a wrong guess fails the check.
 
 Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. A held register becomes the constant instead of an input, and its data input one more output. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value and every held register its constant, so the netlist matches the RTL from any state in which the invariant holds, for example after reset. A held register with a reset takes its value in reset, because its data input is proved equal to the value for every input, `rst_n` included. The clock outputs check that the clock tree only buffers `clk`.
 
@@ -161,6 +161,7 @@ The gold side assumes the following:
 - An `x` of the RTL is taken as 0.
 - The macros behave alike on both sides, which holds because both instantiate the same macro.
 - The flow may merge equal registers or drop constant and unused ones, and the gold side does the same with `opt` and `opt_dff -sat`. A register without a reset whose data input can only hold one value is replaced by that value, which differs from the RTL only before the register's first load.
+- A held register without a reset takes its value at its first load, so like the registers above it can differ from the RTL only before then.
 
 ## Limits
 

@@ -126,19 +126,23 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (713 of 713), branches 99.8 % (928 of 930), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone (`.ci/run`) | half an hour | 25 min 12 s of wall time on 8 cores shared with a layout run, 120 CPU-minutes (test-top 47, mutants 35, formal 18), 19 of 19 targets passed | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below | `make synth` |
-| Layout of `rtm_prop` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative slack at either corner | 1,987 cells, 531.7 um2 of core at 47.9 %, WC setup +513.0 ps and hold +5.0 ps, BC setup +679.8 ps and hold +23.0 ps, 0 DRC violations, 0 unrouted nets, 13 min of flow time (passed) | `make pnr PNR_TOP=rtm_prop`, `make pnr-report` |
-| Layout of `rtm_post` alone at the layout size | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, WC setup +122.6 ps and hold +76.5 ps, BC setup +725.7 ps and hold +9.8 ps, 0 DRC violations, 0 unrouted nets, 54 min of flow time (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-report` |
-| Layout of the solver stage `rtm_iter_stage`, the hard block of `rtm_iter` | the same | 29,089 cells and 2 macros, 10,499.1 um2 at 42.0 %, WC setup +15.2 ps and hold +100.2 ps, BC setup +704.9 ps and hold -1.6 ps (total -2.4 ps), 0 DRC violations, 0 unrouted nets, 2 h 29 min of flow time (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below, with the earlier port constraints. The same netlists timed again with the current `constraints.sdc`: +46.0 ps setup, +2.6 ps hold (met, at an input of `rtm_dma`) | `make synth`, `make synth-sta SYNTH_UNIT=top` |
+| Layout of `rtm_seq` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners, second attempt | every net routed, no router DRC violation, no negative slack at either corner | 25,895 cells, 8,358.0 um2 of core at 42.2 %, WC setup +136.1 ps and hold +38.4 ps, BC setup +734.7 ps and hold +25.6 ps, 0 DRC violations, 0 unrouted nets, 1 h 24 min of flow time, 8.2 GB (passed) | `make pnr PNR_TOP=rtm_seq`, `make pnr-report` |
+| Layout of `rtm_csr`, third attempt | the same | 21,595 cells and 13 macros, 9,883.1 um2 at 42.8 %, WC setup +270.7 ps and hold +37.9 ps, BC setup +595.5 ps and hold +7.3 ps, 0 DRC violations, 0 unrouted nets, 1 h 31 min of flow time, 7.6 GB (passed) | `make pnr PNR_TOP=rtm_csr`, `make pnr-report` |
+| Layout of `rtm_pyr` at its reduced layout size (`LEVELS=2`), first attempt | the same | 29,466 cells and 3 macros, 11,810.2 um2 at 41.2 %, WC setup +292.7 ps and hold +42.6 ps, BC setup +827.1 ps and hold +7.6 ps, 0 DRC violations, 0 unrouted nets, 1 h 40 min of flow time, 9.2 GB (passed) | `make pnr PNR_TOP=rtm_pyr`, `make pnr-report` |
+| Layout of the solver stage `rtm_iter_stage` as a hard block (up to M5, 30 % utilization), second attempt, with the registered gradient record | the same | 28,395 cells and 2 macros at 30.9 %, WC setup +212.2 ps and hold +38.0 ps, BC setup +804.4 ps and hold -23.4 ps (total -515.6 ps, at the address pins of the line macros), 0 DRC violations, 0 unrouted nets, 1 h 6 min of flow time, 9.9 GB (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
+| Layout of `rtm_prop`, first attempt, made with the earlier port constraints (minimum delays from the ideal clock edge) | the same | 1,987 cells, 531.7 um2 at 47.9 %, 0 DRC violations, 0 unrouted nets (passed). Timed again with the current `constraints.sdc` on its extracted parasitics: WC setup +513.0 ps, WC hold +89.2 ps, BC setup +679.8 ps, BC hold +28.0 ps (passed) | `make pnr PNR_TOP=rtm_prop`, `make pnr-sta PNR_TOP=rtm_prop` |
+| Layout of `rtm_post`, first attempt, made with the earlier port constraints | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, 0 DRC violations, 0 unrouted nets (passed). Timed again with the current `constraints.sdc`: WC setup +122.6 ps, WC hold +75.2 ps, BC setup +727.0 ps, BC hold +9.8 ps (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-sta PNR_TOP=rtm_post` |
+| `rtm_spad` and `rtm_grad`, second attempts, stopped after global routing for lack of machine time (not a layout result) | | `rtm_spad`: WC setup +97.5 ps (reset to `s_wr_ready`), BC hold +5.0 ps at the macro data pins. `rtm_grad`: WC setup +37.1 ps (18 end points under 100 ps, the coefficient register `p0_reg` into the multipliers), BC hold +12.3 ps. Both with global-route parasitics. | `make pnr-sta PNR_STA_ODB=5_1_grt.odb` |
 | Equivalence of the final netlist of `rtm_prop` with its RTL at the layout size | no difference, every register paired | 290 of 290 registers paired by name, 713 outputs proved equal by ABC `cec`, 1.8 s of CPU (passed) | `make pnr-lec PNR_TOP=rtm_prop` |
 | Equivalence of the final netlist of `rtm_post` | the same | 3,943 of 3,947 registers paired by name and 4 unnamed copies of the FIFO read pointers paired by simulation, 2 macros, 9,227 outputs proved equal, 174 s of CPU of which 129 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_post` |
 | Equivalence of the final netlist of the solver stage `rtm_iter_stage` (second layout attempt, with the registered gradient record) | the same | 2,613 registers paired by name and 903 by simulation (896 bits of the gradient pipeline `g_pipe`, which the memory mapping of the gold side names by another index, 4 sign copies, the row select of the line buffer as a copy of the address register and 2 bits of the averages), 2 macros, 7,455 outputs proved equal, 187 s of CPU of which 130 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
 | Equivalence of the final netlist of `rtm_seq` (second layout attempt) | the same | 3,765 registers paired by name and 19 by simulation (4 copies, 15 held at 0), 16 held values proved (the 15 and one paired register), 8,158 outputs proved equal, 170 s of CPU of which 106 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_seq` |
 | Equivalence of the final netlist of `rtm_pyr` at its layout size (`LEVELS=2`) | the same | 3,523 registers paired by name and 303 by simulation (301 gold registers of the filter `u_level1` that the flow removed, held at 0, and 2 unnamed copies), 301 held values proved, 3 macros, 8,609 outputs proved equal, 185 s of CPU of which 124 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_pyr` |
-| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 306 s of wall time) | `make gls` (`gls-xstart`) |
-| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, 20 checks, 4,356 cycles of the job in 2 s of simulation; 1,092 s of wall time for the target with its build (145 s translation, 904 s for the eight libraries with a warm C++ compile cache, 37 s testbench) (passed) | `make gls` (`gls-test`) |
-| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 142 checks, 321 s of simulation (passed) | `make gls-test GLS_TEST=spad_fit` |
-| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 600,385 cells and macros in the elaborated hierarchy, 85,480 flops, from the current RTL; 1,260 s of wall time on a loaded 8-core machine in an earlier run | `make gls-netlist` |
+| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 143 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
+| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, 20 checks, 4,356 cycles of the job in 2 s of simulation; 1,092 s of wall time for the target with its build (145 s translation, 904 s for the eight libraries with a warm C++ compile cache, 37 s testbench) (passed), on the netlist of the RTL before the solver stage registered its gradient record | `make gls` (`gls-test`) |
+| The same earlier netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 142 checks, 321 s of simulation (passed) | `make gls-test GLS_TEST=spad_fit` |
+| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 599,538 cells in the linked hierarchy from the current RTL, in 198 s of wall time with the synthesis cache of the earlier netlist (600,385 cells and macros, 85,480 flops before the stage change; a complete synthesis took 1,260 s on a loaded 8-core machine) | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -167,6 +171,12 @@ the linked top was repaired again. The timing run took about 14 minutes on a
 shared 8-core machine, with every module but the changed ones taken from the
 synthesis cache. A complete mapping of every module took about 25 minutes in
 an earlier run.
+
+These figures were measured before the solver stage took its gradient record
+into a register of its own (191 more flops a stage, so about 6,100 more in the
+32 stages), and the whole top has not been timed again since. The netlists of
+the changed modules were mapped again, but the timing run was stopped for lack
+of memory next to the layout runs.
 
 The pyramid now holds the four rows of a column in one RAM word, so it has
 51,215 cells and 6,480 flops instead of 170,490 and 28,990, and its kernel
@@ -205,10 +215,10 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | The layout runs are incomplete. `rtm_prop` and `rtm_post` pass. The solver stage was routed without a DRC violation but misses hold at the fast corner by 1.6 ps, in its first attempt. `rtm_iter` stopped in the flow's synthesis in its first attempt, because it passes parameters to the stage (`AVG_MUL_HI` and others) while the laid-out block's timing model has none, so the parent must instantiate the block without parameter overrides. `rtm_csr` failed both of its attempts, the first by running out of memory in detailed routing with WC setup at -4.8 ps after global routing on the path from `PADDR` to `PRDATA` (since removed by decoding the read from a held address), the second in clock tree synthesis with hold at -12.8 ps when the hold repair reached the flow's buffer limit (setup +10.3 ps). `rtm_seq` failed its first attempt the same way (hold -91.2 ps after 5,206 buffers). The hold failures come from the port constraints, as `syn/README.md` (section Limits) describes. `rtm_spad` failed its first attempt the same way (hold -310.4 ps before repair and -183.3 ps after 3,889 buffers, at the bank data registers that its write data inputs feed). `rtm_grad` was being laid out, and `rtm_warp`, `rtm_dma` and `rtm_pyr` were not laid out. At the layout size `rtm_warp` has 87,771 cells, `rtm_pyr` 83,689 and `rtm_dma` 68,741 before the flow (`make gls-netlist`), past the 60,000 that take 18 GB in the flow, so they will need a reduced size or a hard block. No figure of the layout exists for the whole top, and its hold and slew figures are estimates before placement. |
+| `make pnr` | Every unit has had at least one layout attempt with the current flow configuration, but not every unit passes. Passed: `rtm_seq` (second attempt), `rtm_csr` (third), `rtm_pyr` at `LEVELS=2` (first), and `rtm_prop` and `rtm_post`, whose first attempts were made with the earlier port constraints and pass when timed with the current ones (`make pnr-sta`). The solver stage misses BC hold after two attempts: -1.6 ps in the first (earlier port constraints, gradient record from the shared delay buffer) and -23.4 ps in the second (hard-block build up to M5, registered gradient record), at the address and data pins of its line macros, whose hold slack fell by up to 29 ps between global and detailed routing. The stage's `config.mk` now repairs its hold to 40 ps above zero; STAGE3 PARENT `rtm_spad` and `rtm_grad` stopped after global routing in their second attempts for lack of machine time, with no negative slack at that point (see Measured results); the first attempt of `rtm_spad` failed in clock tree synthesis at the hold-buffer limit under the earlier port constraints, and the first attempt of `rtm_grad` was stopped by a machine restart in detailed routing. `rtm_warp` (at `LINE_W=32`, 43,215 cells before the flow) was stopped by the out-of-memory killer at 13.0 GB in detailed routing while two other layouts ran, and `rtm_dma` (read and write channel blocks and the parent) reached global routing of the read channel block only. No figure of the layout exists for the whole top. |
 | Layout equivalence | `make pnr-lec` passes for `rtm_prop` and `rtm_post` (first layout attempts), and for the solver stage, `rtm_seq` and `rtm_pyr` at `LEVELS=2` (second attempts). The earlier failure of `rtm_seq` was a wrong guess of the check, not a difference of the netlist. The simulation never reached a second stripe, so it took the stripe start bit `u_stripe.read_start[3]` as constant 0, while it is 1 from the second stripe on. The check now proves every constant it guesses and drops a refuted one, and `read_start[3]` is paired as a copy of bit 4. The check still relies on simulation to propose the pairs of left-over registers, and a wrong copy guess fails the check rather than being replaced by another. `rtm_iter` and `rtm_dma` hold hard blocks and fail with a message. The units without a finished layout were not checked. |
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
-| Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seeds 1 and 2) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. |
+| Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seeds 1 and 2) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. The passing runs of `gls-test` were made on the netlist of the RTL before the solver stage took its gradient record into a register of its own. On the netlist of the current RTL, `gls-xstart` passes, and `gls-test` has not passed yet: its first run failed to link the libraries when the build folder was given as an absolute path (since fixed), and its second was stopped by the out-of-memory killer next to the layout runs. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
 | CI time on two cores | `.ci/run` used 120 CPU-minutes in its last run, so a 2-core machine needs about an hour, inside the 120-minute limit but over the half-hour aim. Most of it is the top-level builds and runs with coverage, the C++ compile of the mutants' testbenches and the DMA proofs. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |

@@ -123,9 +123,9 @@ stalls on every channel.
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 waived | `make mutants` (in CI) |
 | Formal proofs and covers | every task passes | 36 of 36 tasks passed, unbounded or to the depth that the verification chapter gives for each | `make formal` (in CI) |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (713 of 713), branches 99.8 % (928 of 930), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (714 of 714), branches 99.8 % (930 of 932), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone (`.ci/run`) | half an hour | 25 min 12 s of wall time on 8 cores shared with a layout run, 120 CPU-minutes (test-top 47, mutants 35, formal 18), 19 of 19 targets passed | `.ci/run` |
+| `make ci` on a clean clone (`.ci/run`) | half an hour | 34 min 21 s of wall time on 8 cores shared with a layout run, 146 CPU-minutes (test-top 58, mutants 47, formal 21), 19 of 19 targets passed | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below, with the earlier port constraints. The same netlists timed again with the current `constraints.sdc`: +46.0 ps setup, +2.6 ps hold (met, at an input of `rtm_dma`) | `make synth`, `make synth-sta SYNTH_UNIT=top` |
 | Layout of `rtm_seq` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners, second attempt | every net routed, no router DRC violation, no negative slack at either corner | 25,895 cells, 8,358.0 um2 of core at 42.2 %, WC setup +136.1 ps and hold +38.4 ps, BC setup +734.7 ps and hold +25.6 ps, 0 DRC violations, 0 unrouted nets, 1 h 24 min of flow time, 8.2 GB (passed) | `make pnr PNR_TOP=rtm_seq`, `make pnr-report` |
 | Layout of `rtm_csr`, third attempt | the same | 21,595 cells and 13 macros, 9,883.1 um2 at 42.8 %, WC setup +270.7 ps and hold +37.9 ps, BC setup +595.5 ps and hold +7.3 ps, 0 DRC violations, 0 unrouted nets, 1 h 31 min of flow time, 7.6 GB (passed) | `make pnr PNR_TOP=rtm_csr`, `make pnr-report` |
@@ -221,7 +221,7 @@ weakness found in review.
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seeds 1 and 2) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. The passing runs of `gls-test` were made on the netlist of the RTL before the solver stage took its gradient record into a register of its own. On the netlist of the current RTL, `gls-xstart` passes, and `gls-test` has not passed yet: its first run failed to link the libraries when the build folder was given as an absolute path (since fixed), and its second was stopped by the out-of-memory killer next to the layout runs. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
-| CI time on two cores | `.ci/run` used 120 CPU-minutes in its last run, so a 2-core machine needs about an hour, inside the 120-minute limit but over the half-hour aim. Most of it is the top-level builds and runs with coverage, the C++ compile of the mutants' testbenches and the DMA proofs. |
+| CI time on two cores | `.ci/run` used 146 CPU-minutes in its last run, on a machine shared with a layout run, so a 2-core machine needs well over an hour, inside the 120-minute limit but over the half-hour aim. Most of it is the top-level builds and runs with coverage, the C++ compile of the mutants' testbenches and the DMA proofs. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
 | Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
 | Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |

@@ -219,7 +219,7 @@ weakness found in review.
 | `make pnr` | Every unit has had at least one layout attempt, but not every unit passes, and six attempts did not finish. Passed: `rtm_seq` (second attempt), `rtm_csr` (third), `rtm_pyr` at `LEVELS=2` (first), and `rtm_prop` and `rtm_post`, whose first attempts were made with the earlier port constraints and pass when timed with the current ones (`make pnr-sta`). The solver stage misses BC hold after two attempts: -1.6 ps in the first (earlier port constraints, gradient record from the shared delay buffer) and -23.4 ps in the second (hard-block build up to M5, registered gradient record), at the address and data pins of its line macros, whose hold slack fell by up to 29 ps between global and detailed routing. The stage's `config.mk` now repairs its hold to 40 ps above zero, and a third attempt with that setting was stopped before detailed routing for lack of memory. `rtm_iter` (its own logic with the eight stage blocks of the second attempt, placed by `iter_macros.tcl` in a 660 x 450 um die) passed global routing in its second attempt with WC setup at +144.3 ps and no setup or hold violation in the flow's report, but its detailed routing ended the first iteration with 2,774 violations, held 15.3 GB and was stopped at 3,601 violations early in the second iteration, for lack of time (its first attempt stopped in the flow's synthesis on the stage parameters). `rtm_spad` and `rtm_grad` stopped after global routing in their second attempts for lack of machine time, with no negative slack at that point (see Measured results); the first attempt of `rtm_spad` failed in clock tree synthesis at the hold-buffer limit under the earlier port constraints, and the first attempt of `rtm_grad` was stopped by a machine restart in detailed routing. `rtm_warp` (at `LINE_W=32`, 43,215 cells before the flow) was stopped by the out-of-memory killer at 13.0 GB in detailed routing while two other layouts ran, and `rtm_dma` (read and write channel blocks and the parent) reached global routing of the read channel block only. No figure of the layout exists for the whole top. |
 | Layout equivalence | `make pnr-lec` passes for `rtm_prop` and `rtm_post` (first layout attempts), and for the solver stage, `rtm_seq` and `rtm_pyr` at `LEVELS=2` (second attempts). The earlier failure of `rtm_seq` was a wrong guess of the check, not a difference of the netlist. The simulation never reached a second stripe, so it took the stripe start bit `u_stripe.read_start[3]` as constant 0, while it is 1 from the second stripe on. The check now proves every constant it guesses and drops a refuted one, and `read_start[3]` is paired as a copy of bit 4. The check still relies on simulation to propose the pairs of left-over registers, and a wrong copy guess fails the check rather than being replaced by another. `rtm_iter` and `rtm_dma` hold hard blocks and fail with a message. The units without a finished layout were not checked. |
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
-| Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seeds 1 and 2) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. |
+| Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seed 1, and seed 2 on the netlist before the stage change) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
 | CI time on two cores | `.ci/run` used 146 CPU-minutes in its last run, on a machine shared with a layout run, so a 2-core machine needs well over an hour, inside the 120-minute limit but over the half-hour aim. Most of it is the top-level builds and runs with coverage, the C++ compile of the mutants' testbenches and the DMA proofs. |
 | Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |

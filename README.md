@@ -135,11 +135,6 @@ stalls on every channel.
 | Layout of `rtm_post`, first attempt, made with the earlier port constraints | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, 0 DRC violations, 0 unrouted nets (passed). Timed again with the current `constraints.sdc`: WC setup +122.6 ps, WC hold +75.2 ps, BC setup +727.0 ps, BC hold +9.8 ps (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-sta PNR_TOP=rtm_post` |
 | `rtm_iter` with the eight stage blocks, second attempt, stopped in detailed routing (not a layout result) | | After global routing: 131,331 um2 of design area at 45 %, worst WC setup slack +144.3 ps, no setup or hold violation (the flow's global-route report). Detailed routing: 2,774 violations after the first iteration, 15.3 GB. | `make pnr PNR_TOP=rtm_iter` |
 | `rtm_spad` and `rtm_grad`, second attempts, stopped after global routing for lack of machine time (not a layout result) | | `rtm_spad`: WC setup +97.5 ps (reset to `s_wr_ready`), BC hold +5.0 ps at the macro data pins. `rtm_grad`: WC setup +37.1 ps (18 end points under 100 ps, the coefficient register `p0_reg` into the multipliers), BC hold +12.3 ps. Both with global-route parasitics. | `make pnr-sta PNR_STA_ODB=5_1_grt.odb` |
-| Equivalence of the final netlist of `rtm_prop` with its RTL at the layout size | no difference, every register paired | 290 of 290 registers paired by name, 713 outputs proved equal by ABC `cec`, 1.8 s of CPU (passed) | `make pnr-lec PNR_TOP=rtm_prop` |
-| Equivalence of the final netlist of `rtm_post` | the same | 3,943 of 3,947 registers paired by name and 4 unnamed copies of the FIFO read pointers paired by simulation, 2 macros, 9,227 outputs proved equal, 174 s of CPU of which 129 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_post` |
-| Equivalence of the final netlist of the solver stage `rtm_iter_stage` (second layout attempt, with the registered gradient record) | the same | 2,613 registers paired by name and 903 by simulation (896 bits of the gradient pipeline `g_pipe`, which the memory mapping of the gold side names by another index, 4 sign copies, the row select of the line buffer as a copy of the address register and 2 bits of the averages), 2 macros, 7,455 outputs proved equal, 187 s of CPU of which 130 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_iter_stage` |
-| Equivalence of the final netlist of `rtm_seq` (second layout attempt) | the same | 3,765 registers paired by name and 19 by simulation (4 copies, 15 held at 0), 16 held values proved (the 15 and one paired register), 8,158 outputs proved equal, 170 s of CPU of which 106 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_seq` |
-| Equivalence of the final netlist of `rtm_pyr` at its layout size (`LEVELS=2`) | the same | 3,523 registers paired by name and 303 by simulation (301 gold registers of the filter `u_level1` that the flow removed, held at 0, and 2 unnamed copies), 301 held values proved, 3 macros, 8,609 outputs proved equal, 185 s of CPU of which 124 s of simulation (passed) | `make pnr-lec PNR_TOP=rtm_pyr` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 143 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, 4,356 cycles of the job in 4 s of simulation, on the netlist of the current RTL (passed). The eight unit libraries took 1,092 s with a warm C++ compile cache in an earlier build. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist of the current RTL (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -217,7 +212,6 @@ weakness found in review.
 | Issue | Reason and state |
 |---|---|
 | `make pnr` | Every unit has had at least one layout attempt, but not every unit passes, and six attempts did not finish. Passed: `rtm_seq` (second attempt), `rtm_csr` (third), `rtm_pyr` at `LEVELS=2` (first), and `rtm_prop` and `rtm_post`, whose first attempts were made with the earlier port constraints and pass when timed with the current ones (`make pnr-sta`). The solver stage misses BC hold after two attempts: -1.6 ps in the first (earlier port constraints, gradient record from the shared delay buffer) and -23.4 ps in the second (hard-block build up to M5, registered gradient record), at the address and data pins of its line macros, whose hold slack fell by up to 29 ps between global and detailed routing. The stage's `config.mk` now repairs its hold to 40 ps above zero, and a third attempt with that setting was stopped before detailed routing for lack of memory. `rtm_iter` (its own logic with the eight stage blocks of the second attempt, placed by `iter_macros.tcl` in a 660 x 450 um die) passed global routing in its second attempt with WC setup at +144.3 ps and no setup or hold violation in the flow's report, but its detailed routing ended the first iteration with 2,774 violations, held 15.3 GB and was stopped at 3,601 violations early in the second iteration, for lack of time (its first attempt stopped in the flow's synthesis on the stage parameters). `rtm_spad` and `rtm_grad` stopped after global routing in their second attempts for lack of machine time, with no negative slack at that point (see Measured results); the first attempt of `rtm_spad` failed in clock tree synthesis at the hold-buffer limit under the earlier port constraints, and the first attempt of `rtm_grad` was stopped by a machine restart in detailed routing. `rtm_warp` (at `LINE_W=32`, 43,215 cells before the flow) was stopped by the out-of-memory killer at 13.0 GB in detailed routing while two other layouts ran, and `rtm_dma` (read and write channel blocks and the parent) reached global routing of the read channel block only. No figure of the layout exists for the whole top. |
-| Layout equivalence | `make pnr-lec` passes for `rtm_prop` and `rtm_post` (first layout attempts), and for the solver stage, `rtm_seq` and `rtm_pyr` at `LEVELS=2` (second attempts). The earlier failure of `rtm_seq` was a wrong guess of the check, not a difference of the netlist. The simulation never reached a second stripe, so it took the stripe start bit `u_stripe.read_start[3]` as constant 0, while it is 1 from the second stripe on. The check now proves every constant it guesses and drops a refuted one, and `read_start[3]` is paired as a copy of bit 4. The check still relies on simulation to propose the pairs of left-over registers, and a wrong copy guess fails the check rather than being replaced by another. `rtm_iter` and `rtm_dma` hold hard blocks and fail with a message. The units without a finished layout were not checked. |
 | Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
 | Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seed 1, and seed 2 on the netlist before the stage change) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. |
 | Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |

@@ -115,7 +115,6 @@ The configuration uses the slang front end, the macro define, an empty adder map
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default, and synthesizes again each time. For `rtm_dma` it synthesizes the two channel blocks first, and the parent takes them as black boxes from their source, because their timing models exist only after their layout. The parent's check then ends with the Yosys netlist, because the black boxes read from source carry parameters, which the netlist reader of OpenROAD rejects. |
 | `pnr-macros` | Counts the macros of every unit and of the top at the layout size |
 | `pnr-sta` | Times the last step of every run in the flow folders of `PNR_STA_WORK`, or only of `PNR_TOP`, with the current `constraints.sdc` at both corners |
-| `pnr-lec` | Proves the final netlist of every laid-out top, or of `PNR_TOP`, equivalent to its RTL, in every flow folder of `PNR_LEC_DIRS` that holds the run |
 
 After the final step of each run, `pnr_corners.tcl` loads the routed layout with its extracted parasitics and writes `6_corners.rpt` into the run's report folder: the worst slack and total negative slack of setup and hold at each corner, the number of signal nets without a routed wire, and the worst paths of each corner. `pnr_report.py` reads that file, the flow's metrics of the final step (`6_report.json`), the router's violation report (`5_route_drc.rpt`, checked against the router's own count in `5_2_route.json`) and the step logs. It prints, per run, the standard cells, macros, core area and utilization, the slack figures of both corners, the router DRC violations, the unrouted nets, the flow time and the peak memory. A run passes when every net is routed, the router reports no violation and no slack is negative at either corner. A missing report, a missing figure or a line it cannot parse fails the run.
 
@@ -130,38 +129,6 @@ After the final step of each run, `pnr_corners.tcl` loads the routed layout with
 The report (`pnr_sta.rpt` in `$(BUILD)/pnr-sta/reports/asap7/<run>/base/`) adds the clock latency of each corner and the worst path of every class in full. The target fails when a flow folder is missing or the tool stops with an error. It does not judge the slack.
 
 The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of `config.mk`, so delete the folders of a run made with an earlier configuration before `make pnr` lays it out again. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
-
-## Equivalence of the layout
-
-`make pnr-lec` checks that the final netlist of a run (`6_final.v`) still implements the RTL after synthesis, buffering, resizing, clock tree synthesis and hold repair. The flow folders are given in `PNR_LEC_DIRS` (`$(BUILD)/pnr` by default), and the top in `PNR_TOP` (for example `rtm_prop`, or `rtm_iter_stage` for the solver block). A top is checked in every folder of the list that holds its run, and a top without a run fails. The run name and the parameters are read from the flow configuration of the top, so `rtm_warp` is checked at `LINE_W=32` and `rtm_pyr` with `LEVELS=2`, as they were laid out. The target needs the finished layout runs, so it is not part of CI. `rtm_iter` and `rtm_dma` fail with a message, because their netlists hold hard blocks and the check has no black-box view of a block. The blocks are checked on their own as `rtm_iter_stage`, `rtm_dma_rd_chan` and `rtm_dma_wr_chan`.
-
-```
-make -f syn/syn.mk pnr-lec PNR_TOP=rtm_post PNR_LEC_DIRS="/path/to/flow/a /path/to/flow/b"
-```
-
-The two sides are built as follows (`syn/pnr_lec.py`, outputs in `$(BUILD)/pnr-lec/<n>.<run>/`):
-
-| Side | Source | Processing |
-|---|---|---|
-| Gold | The common files of `rtl/rtm.f` and the file list that holds the top, at the parameters of its flow configuration (`VERILOG_TOP_PARAMS`), with `SYNTHESIS` and `RTM_ASAP7_MACROS` defined | `read_slang` as in the flow, then `proc`, `flatten`, `opt`, `fsm`, `wreduce`, `alumacc`, `share`, `memory_map`, `opt_dff -sat`, and enables and synchronous resets turned into logic (`dffunmap`) |
-| Gate | `6_final.v` | The ASAP7 RVT cells read from their Liberty files with their logic (the tie cells as constants), the flops and macros as black boxes. Tap, filler and decap cells, which have no logic, are removed and counted. A flop other than `DFFHQx*` and `DFFHQNx*`, or any other cell without a logic model, fails the check. |
-
-Every flop of the gate is paired with the gold flop whose name, or the name of a wire the flop drives, equals the instance name without its `$_DFF...` suffix. The registers left over on either side, such as the flops that the flow's memory mapping creates without a name, are paired by simulation. Both sides are simulated for 2,000 cycles from the all-zero state, 512 runs at a time, with `rst_n` low for the first two cycles. Every other input bit is random, and in each run it is 1 with a probability of 1/2, 1/256 or 255/256, so that rare events such as the end of a long line occur too. Two left-over registers with the same values in every cycle form a pair. A left-over register whose data input equals that of a paired register of its own side, or failing that with the same values as a paired register, is taken as a copy of that register. Among several candidates the nearest bit of the same register is taken, as for a sign copy. A copy shares its partner's output, and its data input is compared with the partner's data input on the other side.
-
-A left-over register that held one value (all zeros or all ones) after reset in every run is only a candidate for that constant, because the simulation can miss the case that sets it. The candidates are first thinned by evaluating their data inputs with every candidate at its value and the other registers at random, a third of the samples mostly zeros and a third mostly ones. A candidate whose data input leaves its value is dropped, and the evaluation is repeated until the rest hold each other. The remaining candidates are held at their values while the copies are searched, because the flow often simplifies a register with the constants it found. When the proof below fails, the held values are proved alone. A held value that ABC refutes is dropped and the proof is run again, at most 40 times, and the refuted guess is listed in `registers.txt`. When a difference remains at a point fed by a paired register that held the same value on both sides, that register is added as a candidate, with its data input compared with the value. A constant is therefore never taken on trust. It passes only as part of the induction below, which proves it, and a wrong guess fails the check.
-
-Each pair becomes one input (the register's output) and two outputs (its data and clock inputs) on both sides, and each RAM macro is cut the same way by instance name. A held register becomes the constant instead of an input, and its data input one more output. ABC `cec` then proves every output of both sides equal for all values of the inputs. This is the induction step of the sequential proof with the invariant that every register pair (and every copy) holds the same value and every held register its constant, so the netlist matches the RTL from any state in which the invariant holds, for example after reset. A held register with a reset takes its value in reset, because its data input is proved equal to the value for every input, `rst_n` included. The clock outputs check that the clock tree only buffers `clk`.
-
-The check fails on a missing file, a cell without a logic model, a net without a driver, a register or macro without a partner, a port that differs, a difference found by ABC or a proof that ABC leaves undecided. A failing output is named after its gold register, and when it checks a guess of the simulation the check says so. A guess that stays wrong after the held values are settled fails the check, and no other guess is tried for it. The pairs, with the way each was found, are written to `registers.txt`, and the points without a partner to `unmatched.txt`.
-
-The gold side assumes the following:
-
-- `fsm` re-encodes the state registers of the RTL in the same way as the flow's synthesis, because the re-encoded bits are paired by name. The encoding itself is not checked against the RTL.
-- The arithmetic goes through the same Yosys passes as in the flow's synthesis (`wreduce`, `alumacc`, `share`), so that a multiplier has the same partial products on both sides. Without them, ABC had not finished the 16-bit multipliers of `rtm_post` after 25 minutes of wall time. These passes are not checked against the RTL.
-- An `x` of the RTL is taken as 0.
-- The macros behave alike on both sides, which holds because both instantiate the same macro.
-- The flow may merge equal registers or drop constant and unused ones, and the gold side does the same with `opt` and `opt_dff -sat`. A register without a reset whose data input can only hold one value is replaced by that value, which differs from the RTL only before the register's first load.
-- A held register without a reset takes its value at its first load, so like the registers above it can differ from the RTL only before then.
 
 ## Limits
 

@@ -17,19 +17,22 @@ run_one() {
   local sby_file=formal/$proof/$proof.sby
   local work_dir=$build_dir/$proof-$task
   local log=$work_dir.log
-  local mode depth start code seconds status result
+  local mode depth expect start code seconds status result trace
 
-  # Read the mode and depth the task runs with, through its tags
+  # Read the mode, depth and expected outcome of the task, through its tags
   local tags tag value
   tags=$(awk -v task="$task" '/^\[/ { in_tasks = ($0 == "[tasks]"); next }
     in_tasks && $1 == task { print }' "$sby_file")
   mode=
   depth=
+  expect=
   for tag in $tags; do
     value=$(sed -n "s/^$tag: *mode *//p" "$sby_file" | head -n 1)
     [ -n "$value" ] && [ -z "$mode" ] && mode=$value
     value=$(sed -n "s/^$tag: *depth *//p" "$sby_file" | head -n 1)
     [ -n "$value" ] && [ -z "$depth" ] && depth=$value
+    value=$(sed -n "s/^$tag: *expect *//p" "$sby_file" | head -n 1)
+    [ -n "$value" ] && [ -z "$expect" ] && expect=$value
   done
 
   echo "formal: $proof $task ($mode) started"
@@ -45,6 +48,26 @@ run_one() {
   fi
   if [ "$code" -eq 124 ]; then
     status=TIMEOUT
+  fi
+
+  # Count a planted bug as caught only by a counterexample trace, or by the
+  # flop list check of the harness script
+  if [ -n "$expect" ]; then
+    trace=$(grep -oE "failed assertion [^ ]+ .* step [0-9]+" "$log" | sed 's/ at [^ ]* / /' | head -n 1)
+    if [ "$code" -eq 0 ] && [ "$expect" = fail ] && [ "$status" = FAIL ] && [ -n "$trace" ] &&
+      ls "$work_dir"/engine_*/trace*.vcd >/dev/null 2>&1; then
+      echo "PASS $proof $task: failed as expected, $trace (${seconds} s)" >"$work_dir.result"
+    elif [ "$code" -eq 0 ] && [ "$expect" = error ] && [ "$status" = ERROR ] &&
+      grep -qs "Assertion failed: selection is not empty" "$work_dir/model/design.log"; then
+      trace=$(sed -n '/^Selection contains:/{n;p;q}' "$work_dir/model/design.log")
+      echo "PASS $proof $task: rejected as expected by the flop list check, $trace (${seconds} s)" \
+        >"$work_dir.result"
+    else
+      echo "FAIL $proof $task: expected $expect, got status $status, exit $code (${seconds} s)" \
+        >"$work_dir.result"
+    fi
+    echo "formal: $(cat "$work_dir.result")"
+    return
   fi
 
   # Name what a pass means for the mode

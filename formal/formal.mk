@@ -12,10 +12,10 @@ FORMAL_RUNS := \
   seq:windows_nopost seq:windows csr:fields csr:queues \
   pack:prove pack:bmc_wide dma:read dma:write dma:read_legal dma:write_legal dma:ready \
   iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 iter_chain:cover \
-  dma:drain spad:prove spad:cover \
+  dma:drain iter_hold:chain spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
-  fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
-  csr:cover seq:cover spad:resp spad:resp_cover
+  iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
+  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg
 
 .PHONY: formal
 formal:

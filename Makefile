@@ -62,7 +62,7 @@ CASE_DIR := $(TOP_DIR)/cases
 CASE_GEN := dv/tests/cases/translate_minimal.py
 TB_SRCS := dv/tb/rtm_apb_if.sv dv/tb/rtm_axi_if.sv dv/tb/rtm_sys_if.sv dv/tb/rtm_tb_pkg.sv \
   dv/tests/top/rtm_top_tests_pkg.sv dv/tb/rtm_tb.sv
-TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh) $(wildcard formal/*/*_sva.sv) \
+TB_DEPS := $(TB_SRCS) $(wildcard dv/tb/*.svh) $(wildcard dv/tests/top/*.svh) $(wildcard formal/*/*_sva.sv formal/*/*.svh) \
   $(wildcard dv/coverage/*.vlt dv/coverage/*.cpp)
 
 # Mutants

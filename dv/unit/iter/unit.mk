@@ -19,6 +19,7 @@ ITER_TB := dv/unit/iter/rtm_iter_tb_cases.sv dv/unit/iter/rtm_iter_tb_run.sv dv/
 ITER_DPI := dv/unit/iter/iter_dpi.cpp
 ITER_DEPS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
   rtl/rtm_defs.vh rtl/iter/files.f rtl/iter/sva.f $(wildcard rtl/iter/*.v rtl/iter/*.sv) \
+  $(wildcard formal/iter_chain/*_sva.sv formal/iter_hold/*_sva.sv formal/iter_hold/*.svh) \
   $(ITER_TB) $(ITER_DPI) $(wildcard dv/model/*.cpp dv/model/*.h)
 
 UNIT_TESTS += test-iter

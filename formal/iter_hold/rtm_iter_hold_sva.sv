@@ -1,0 +1,81 @@
+// Stall hold checker of the solver chain's own logic
+
+`include "rtm_iter_hold_regs.svh"
+
+module rtm_iter_hold_sva #(
+    parameter integer HELD_W  = 1,
+    parameter integer DELAY_W = 1
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               clear,
+    input wire               pass_start,
+    input wire [        1:0] mode_reg,
+    input wire               advance_next,
+    input wire               advance_reg,
+    input wire               in_pop,
+    input wire               out_s_valid,
+    input wire               acc1_valid_reg,
+    input wire               acc1_last_reg,
+    input wire               delay_wr_en,
+    input wire               delay_rd_en,
+    input wire [ HELD_W-1:0] held,
+    input wire [DELAY_W-1:0] delay_held
+);
+
+  localparam [1:0] MODE_BYPASS = 2'd3;
+
+  wire live = rst_n && !clear && !pass_start;
+  wire stall = live && !advance_reg && (mode_reg != MODE_BYPASS);
+
+  // Check the enable follows advance_next
+  a_enable :
+  assert property (@(posedge clk) 1'b1 |=> advance_reg == $past(live && advance_next));
+
+  // Check no pixel leaves the head, no record enters the output FIFO, and
+  // the delay buffer is neither written nor read in a stall
+  a_no_pop :
+  assert property (@(posedge clk) stall |-> !in_pop);
+
+  a_no_push :
+  assert property (@(posedge clk) stall |-> !out_s_valid);
+
+  a_no_delay_write :
+  assert property (@(posedge clk) stall |-> !delay_wr_en);
+
+  a_no_delay_read :
+  assert property (@(posedge clk) stall |-> !delay_rd_en);
+
+  // Check the held registers keep their values and the accumulator takes no
+  // record across a stall
+  a_held :
+  assert property (@(posedge clk) stall |=> $stable(held));
+
+  a_delay_held :
+  assert property (@(posedge clk) stall |=> $stable(delay_held));
+
+  a_no_record :
+  assert property (@(posedge clk) stall |=> !acc1_valid_reg && !acc1_last_reg);
+
+endmodule
+
+bind rtm_iter rtm_iter_hold_sva #(
+    .HELD_W ($bits(`RTM_ITER_HELD)),
+    .DELAY_W(3 * DELAY_ADDR_W + 1 + 64 * STAGES)
+) u_hold_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (clear),
+    .pass_start    (pass_start),
+    .mode_reg      (mode_reg),
+    .advance_next  (advance_next),
+    .advance_reg   (advance_reg),
+    .in_pop        (in_pop),
+    .out_s_valid   (out_s_valid),
+    .acc1_valid_reg(acc1_valid_reg),
+    .acc1_last_reg (acc1_last_reg),
+    .delay_wr_en   (u_delay.u_ram.wr_en),
+    .delay_rd_en   (u_delay.u_ram.rd_en),
+    .held          (`RTM_ITER_HELD),
+    .delay_held    (`RTM_ITER_DELAY_HELD)
+);

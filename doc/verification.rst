@@ -353,6 +353,24 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        hand-off must hold for any value and the cut removes the multipliers.
      - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, cover
        at 90 steps (a whole 4 x 2 frame leaves the second stage at step 57)
+   * - ``iter_hold:stage``
+     - in a clock with the stage's registered enable (``en_reg``) low and
+       neither reset nor restart, every other register, every line word and
+       every output keeps its value, and the line buffer is neither written
+       nor read. ``en_reg`` follows ``en_next``.
+     - unbounded (k-induction, smtbmc bitwuzla, 2 steps), ``LINE_W=4``,
+       ``DIM_W=4``, 6 s
+   * - ``iter_hold:chain``
+     - the same for both stages of a chain, and in a clock with the chain
+       enable (``advance_reg``) low outside a bypass pass and without reset,
+       clear or pass start, the pass configuration, the head and tail
+       counters, the head pipeline and every register and word of the
+       gradient delay buffer keep their values. The delay buffer is neither
+       written nor read, no pixel leaves the input FIFO, no record enters the
+       output FIFO and none enters the accumulator. ``advance_reg`` follows
+       ``advance_next``, like the enable of every stage.
+     - unbounded (k-induction, smtbmc bitwuzla, 2 steps), ``STAGES=2``,
+       ``CHAIN_W=4``, 24 s
    * - ``equiv.sby`` tasks ``m24``, ``m11`` (``make mutants``),
        ``iter_cover``
      - the solver chain with mutant M24 or M11 gives the same outputs as the
@@ -386,6 +404,72 @@ did not finish in 9 minutes, and with three rows not in 17 minutes, so no
 proof reaches a third row either. The 16-beat limit, the page rule and the
 address of the third and later rows are checked by the simulation checkers
 only.
+
+Stage hand-off
+~~~~~~~~~~~~~~
+
+Rows are handed between the stages of the chain on a common enable. The
+chain registers ``advance_next`` into ``advance_reg``, and every stage
+registers the same signal into its own ``en_reg``, with the same reset.
+``iter_chain`` proves the hand-off between two stages for a whole frame, but
+with the enable held high after reset, because a bounded run with free
+stalls did not reach a whole frame. ``iter_hold`` closes that gap with a
+one-step property: in a stall clock no register of a stage or of the chain
+between the stages changes, no RAM word is written and no stage output moves.
+The enable of every stage and that of the chain follow ``advance_next``
+alike, so they are low in the same clocks. A run with stalls therefore passes
+the stages through the same states as the run with its stall clocks deleted,
+which is a run with the enable always high, and the hand-off that
+``iter_chain`` proves for such runs holds with stalls as well. This last step
+is an argument drawn from the two proofs, not a proof of its own.
+
+The proofs still leave these gaps:
+
+* ``iter_chain`` is bounded and covers two stages and frames of 4 x 2,
+  4 x 3 and 8 x 2 pixels only.
+* ``iter_hold`` runs at ``LINE_W=4`` and with two stages at ``CHAIN_W=4``.
+  The RAMs are the behavioural arrays of ``rtm_ram_1r1w``, so the macro
+  tiling of the full-size build is not covered. Its words hold only if the
+  macros hold them while their enables are low.
+* A stall is defined outside reset, restart (a clear or pass start) and
+  bypass passes. The input side of the chain (the take counters and the
+  write side of the input FIFO), the read side of the output FIFO and the
+  accumulator, which drains the records it took before the stall, run on.
+  They are checked at their ports only, and the FIFO has its own proof.
+
+The register lists of the property are in
+``formal/iter_hold/rtm_iter_hold_regs.svh``, and the checkers sample the
+listed registers one clock back (the registers named ``*_last_reg``). After
+elaboration, the script of ``iter_hold.sby`` collects every flop of the design
+with Yosys ``select`` and fails, naming the flop, when a flop is neither
+sampled by a checker nor named in the script as free to move in a stall. The
+free flops are the enables themselves and the parts of the chain listed
+above. A register added later without a place in a list therefore fails the
+proof. The simulation checkers (``rtm_iter_stage_hold_sva`` and
+``rtm_iter_hold_sva``, bound through ``rtl/iter/sva.f``) use the same lists
+in ``test-iter`` and the top-level builds. They check the read and write
+enables of the RAMs but not their words.
+
+The two tasks below run on a copy of the stage with a deliberate test bug
+that the tasks plant with ``sed``. The product is never changed. Such a task
+passes only when the proof rejects the copy in the expected way, with a
+counterexample trace or with the flop list check naming the register. A
+proof that passes, a time-out or any other error fails the task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Deliberate test bug in the copy of ``rtm_iter_stage``
+     - Expected result
+   * - ``iter_hold:bug_s_reg``
+     - ``s_reg`` loads on every clock, its enable condition replaced by
+       ``1'b1``
+     - ``a_held`` fails with a counterexample at step 1
+   * - ``iter_hold:bug_new_reg``
+     - a register ``next_data_reg``, on the enable but in no list, is placed
+       before ``out_data_reg``
+     - the flop list check stops the run and names ``next_data_reg``
 
 The times are the CPU seconds that SymbiYosys reports for ``make formal``
 on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).

@@ -5,41 +5,57 @@ module rtm_grad_mul #(
 ) (
     input  wire                   clk,
     input  wire                   en,
+    // One stage ahead of the operand
     input  wire        [    15:0] coef,
     input  wire signed [ B_W-1:0] operand,
     output wire signed [B_W+15:0] product
 );
 
   localparam integer CW = 16;
-  localparam integer LO_W = 8;
-  localparam integer HI_W = B_W - LO_W;
+  localparam integer PART_W = 6;
+  localparam integer HI_LSB = 2 * PART_W;
+  localparam integer HI_W = B_W - HI_LSB;
   localparam integer P_W = B_W + CW;
 
-  reg         [CW+LO_W-1:0] lo_reg;
+  reg         [       CW-1:0] coef_reg;
+  reg         [CW+PART_W-1:0] lo_reg;
+  reg         [CW+PART_W-1:0] mid_reg;
   // The top bit of the signed product is never needed, the product fits one bit less
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [  CW+HI_W:0] hi_reg;
+  reg signed  [    CW+HI_W:0] hi_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [    P_W-1:0] product_reg;
+  reg signed  [      P_W-1:0] product_reg;
 
-  wire signed [   HI_W-1:0] operand_hi = operand[B_W-1:LO_W];
-  wire signed [       CW:0] coef_signed = {1'b0, coef};
+  wire signed [     HI_W-1:0] operand_hi = operand[B_W-1:HI_LSB];
+  wire signed [         CW:0] coef_signed = {1'b0, coef_reg};
 
   assign product = product_reg;
 
-  // Multiply the low byte and the signed upper bits apart. The operand is
-  // split at bit 8 so that neither product is a full 16x16 array.
+  // Register the coefficient next to the partial products. The copies of a
+  // shared coefficient are kept apart, because one merged register would
+  // drive every multiplier of the unit and need a deep buffer tree.
+  (* keep *)
   always @(posedge clk) begin
     if (en) begin
-      lo_reg <= coef * operand[LO_W-1:0];
-      hi_reg <= coef_signed * operand_hi;
+      coef_reg <= coef;
+    end
+  end
+
+  // Multiply two unsigned parts and the signed upper bits apart
+  always @(posedge clk) begin
+    if (en) begin
+      lo_reg  <= coef_reg * operand[PART_W-1:0];
+      mid_reg <= coef_reg * operand[HI_LSB-1:PART_W];
+      hi_reg  <= coef_signed * operand_hi;
     end
   end
 
   // Combine the partial products
   always @(posedge clk) begin
     if (en) begin
-      product_reg <= {hi_reg[P_W-LO_W-1:0], {LO_W{1'b0}}} + {{(P_W - CW - LO_W) {1'b0}}, lo_reg};
+      product_reg <= {hi_reg[P_W-HI_LSB-1:0], {HI_LSB{1'b0}}} +
+          {{(P_W - CW - HI_LSB) {1'b0}}, mid_reg, {PART_W{1'b0}}} +
+          {{(P_W - CW - PART_W) {1'b0}}, lo_reg};
     end
   end
 

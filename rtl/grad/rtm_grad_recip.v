@@ -18,7 +18,7 @@ module rtm_grad_recip (
     output wire        m_eof
 );
 
-  localparam integer STAGES = 15;
+  localparam integer STAGES = 17;
   localparam integer GW = 16;
   localparam integer TAG_W = 3 * GW + 2;
   localparam integer D_W = 32;
@@ -28,9 +28,11 @@ module rtm_grad_recip (
   localparam integer M_W = 13;
   localparam integer CHECK_W = X_W + M_W + 1;
   localparam integer ALPHA_SHIFT = 10;
-  localparam integer SQ_LO_W = 8;
-  localparam integer SQ_HI_W = GW - SQ_LO_W;
-  localparam integer SQ_PART_W = GW + SQ_LO_W;
+  localparam integer SQ_MID_LSB = 6;
+  localparam integer SQ_HI_LSB = 11;
+  localparam integer SQ_LO_W = GW + SQ_MID_LSB + 1;
+  localparam integer SQ_MID_W = GW + SQ_HI_LSB - SQ_MID_LSB + 1;
+  localparam integer SQ_HI_W = D_W - SQ_HI_LSB;
 
   localparam [D_W:0] E_BIAS = 33'h1_0000_4000;
   localparam [E_W+15:0] Y_HALF = 34'h0_0000_8000;
@@ -45,10 +47,12 @@ module rtm_grad_recip (
   reg [STAGES-1:0] valid_reg;
 
   // Denominator
-  reg [SQ_PART_W-1:0] sq_x_lo_reg;
-  reg [SQ_PART_W-1:0] sq_x_hi_reg;
-  reg [SQ_PART_W-1:0] sq_y_lo_reg;
-  reg [SQ_PART_W-1:0] sq_y_hi_reg;
+  reg [SQ_LO_W-1:0] sq_x_lo_reg;
+  reg [SQ_MID_W-1:0] sq_x_mid_reg;
+  reg [SQ_HI_W-1:0] sq_x_hi_reg;
+  reg [SQ_LO_W-1:0] sq_y_lo_reg;
+  reg [SQ_MID_W-1:0] sq_y_mid_reg;
+  reg [SQ_HI_W-1:0] sq_y_hi_reg;
   reg [D_W-1:0] sq_x_reg;
   reg [D_W-1:0] sq_y_reg;
   reg [D_W-1:0] sum_reg;
@@ -65,67 +69,86 @@ module rtm_grad_recip (
   reg [15:0] y0_reg;
   reg [K_W-1:0] k6_reg;
   reg empty6_reg;
-  reg [31:0] xy_reg;
+
+  // Newton step
   reg [15:0] y0_7_reg;
   reg [X_W-1:0] x7_reg;
   reg [K_W-1:0] k7_reg;
   reg empty7_reg;
-
-  // Newton step
-  reg [E_W-1:0] e_reg;
   reg [15:0] y0_8_reg;
   reg [X_W-1:0] x8_reg;
   reg [K_W-1:0] k8_reg;
   reg empty8_reg;
+  reg [E_W-1:0] e_reg;
   reg [X_W-1:0] x9_reg;
   reg [K_W-1:0] k9_reg;
   reg empty9_reg;
   reg [X_W-1:0] x10_reg;
   reg [K_W-1:0] k10_reg;
   reg empty10_reg;
-  reg [M_W-1:0] m0_reg;
   reg [X_W-1:0] x11_reg;
   reg [K_W-1:0] k11_reg;
   reg empty11_reg;
-  reg [M_W-1:0] m0_12_reg;
-  reg [M_W-1:0] m0_less_reg;
-  reg [M_W-1:0] m0_more_reg;
+  reg [M_W-1:0] m0_reg;
   reg [X_W-1:0] x12_reg;
   reg [K_W-1:0] k12_reg;
   reg empty12_reg;
 
   // Rounding correction
-  reg [CHECK_W-1:0] over_reg;
-  reg [CHECK_W-1:0] under_reg;
   reg [M_W-1:0] m0_13_reg;
-  reg [M_W-1:0] m0_less13_reg;
-  reg [M_W-1:0] m0_more13_reg;
+  reg [M_W-1:0] m0_less_reg;
+  reg [M_W-1:0] m0_more_reg;
   reg [K_W-1:0] k13_reg;
   reg empty13_reg;
+  reg [M_W-1:0] m0_14_reg;
+  reg [M_W-1:0] m0_less14_reg;
+  reg [M_W-1:0] m0_more14_reg;
+  reg [K_W-1:0] k14_reg;
+  reg empty14_reg;
+  reg [M_W-1:0] m0_15_reg;
+  reg [M_W-1:0] m0_less15_reg;
+  reg [M_W-1:0] m0_more15_reg;
+  reg [K_W-1:0] k15_reg;
+  reg empty15_reg;
   reg [GW-1:0] r_reg;
 
   wire signed [GW-1:0] ix = s_ix;
   wire signed [GW-1:0] iy = s_iy;
-  wire signed [SQ_HI_W-1:0] ix_hi = s_ix[GW-1:SQ_LO_W];
-  wire signed [SQ_HI_W-1:0] iy_hi = s_iy[GW-1:SQ_LO_W];
-  wire signed [SQ_LO_W:0] ix_lo = {1'b0, s_ix[SQ_LO_W-1:0]};
-  wire signed [SQ_LO_W:0] iy_lo = {1'b0, s_iy[SQ_LO_W-1:0]};
-  wire signed [SQ_PART_W-1:0] sq_x_lo = ix * ix_lo;
-  wire signed [SQ_PART_W-1:0] sq_x_hi = ix * ix_hi;
-  wire signed [SQ_PART_W-1:0] sq_y_lo = iy * iy_lo;
-  wire signed [SQ_PART_W-1:0] sq_y_hi = iy * iy_hi;
-  wire [D_W-1:0] sq_x = {sq_x_hi_reg, {SQ_LO_W{1'b0}}} + {{SQ_LO_W{sq_x_lo_reg[SQ_PART_W-1]}}, sq_x_lo_reg};
-  wire [D_W-1:0] sq_y = {sq_y_hi_reg, {SQ_LO_W{1'b0}}} + {{SQ_LO_W{sq_y_lo_reg[SQ_PART_W-1]}}, sq_y_lo_reg};
+  wire signed [GW-SQ_HI_LSB-1:0] ix_hi = s_ix[GW-1:SQ_HI_LSB];
+  wire signed [GW-SQ_HI_LSB-1:0] iy_hi = s_iy[GW-1:SQ_HI_LSB];
+  wire signed [SQ_HI_LSB-SQ_MID_LSB:0] ix_mid = {1'b0, s_ix[SQ_HI_LSB-1:SQ_MID_LSB]};
+  wire signed [SQ_HI_LSB-SQ_MID_LSB:0] iy_mid = {1'b0, s_iy[SQ_HI_LSB-1:SQ_MID_LSB]};
+  wire signed [SQ_MID_LSB:0] ix_lo = {1'b0, s_ix[SQ_MID_LSB-1:0]};
+  wire signed [SQ_MID_LSB:0] iy_lo = {1'b0, s_iy[SQ_MID_LSB-1:0]};
+  wire signed [SQ_LO_W-1:0] sq_x_lo = ix * ix_lo;
+  wire signed [SQ_MID_W-1:0] sq_x_mid = ix * ix_mid;
+  wire signed [SQ_HI_W-1:0] sq_x_hi = ix * ix_hi;
+  wire signed [SQ_LO_W-1:0] sq_y_lo = iy * iy_lo;
+  wire signed [SQ_MID_W-1:0] sq_y_mid = iy * iy_mid;
+  wire signed [SQ_HI_W-1:0] sq_y_hi = iy * iy_hi;
+  wire [D_W-1:0] sq_x = {sq_x_hi_reg, {SQ_HI_LSB{1'b0}}} +
+      {{(D_W - SQ_MID_W - SQ_MID_LSB) {sq_x_mid_reg[SQ_MID_W-1]}}, sq_x_mid_reg, {SQ_MID_LSB{1'b0}}} +
+      {{(D_W - SQ_LO_W) {sq_x_lo_reg[SQ_LO_W-1]}}, sq_x_lo_reg};
+  wire [D_W-1:0] sq_y = {sq_y_hi_reg, {SQ_HI_LSB{1'b0}}} +
+      {{(D_W - SQ_MID_W - SQ_MID_LSB) {sq_y_mid_reg[SQ_MID_W-1]}}, sq_y_mid_reg, {SQ_MID_LSB{1'b0}}} +
+      {{(D_W - SQ_LO_W) {sq_y_lo_reg[SQ_LO_W-1]}}, sq_y_lo_reg};
   wire [15:0] seed;
+  // The products carry a sign bit and headroom the results do not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [X_W+16:0] xy_product;
+  wire [M_W+17:0] over_product;
+  wire [M_W+17:0] under_product;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [E_W+15:0] y_product;
   // Rounding shifts drop the low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [D_W:0] e_full = E_BIAS - {1'b0, xy_reg};
+  wire [D_W:0] e_full = E_BIAS - {1'b0, xy_product[D_W-1:0]};
   wire [E_W+15:0] y_rounded = y_product + Y_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHECK_W-1:0] over = over_product[CHECK_W-1:0];
+  wire [CHECK_W-1:0] under = under_product[CHECK_W-1:0];
   wire [X_W-1:0] x_norm;
-  wire [       M_W-1:0] m12 = (over_reg < ONE) ? m0_more13_reg :
-                                (under_reg > ONE) ? m0_less13_reg : m0_13_reg;
+  wire [M_W-1:0] m12 = (over < ONE) ? m0_more15_reg : (under > ONE) ? m0_less15_reg : m0_15_reg;
 
   // Normalize the denominator to its leading one
   reg [K_W-1:0] lead;
@@ -150,6 +173,17 @@ module rtm_grad_recip (
       .seed (seed)
   );
 
+  // First Newton product, the seed enters with the mantissa
+  rtm_grad_mul #(
+      .B_W(X_W + 1)
+  ) u_xy_mul (
+      .clk    (clk),
+      .en     (en),
+      .coef   (seed),
+      .operand({1'b0, x6_reg}),
+      .product(xy_product)
+  );
+
   // Second Newton product, the error term reaches 17 bits
   rtm_grad_mul #(
       .B_W(E_W)
@@ -159,6 +193,27 @@ module rtm_grad_recip (
       .coef   (y0_8_reg),
       .operand(e_reg),
       .product(y_product)
+  );
+
+  // Estimate and its lower neighbour at their half steps
+  rtm_grad_mul #(
+      .B_W(M_W + 2)
+  ) u_over_mul (
+      .clk    (clk),
+      .en     (en),
+      .coef   (x12_reg),
+      .operand({1'b0, m0_13_reg, 1'b1}),
+      .product(over_product)
+  );
+
+  rtm_grad_mul #(
+      .B_W(M_W + 2)
+  ) u_under_mul (
+      .clk    (clk),
+      .en     (en),
+      .coef   (x12_reg),
+      .operand({1'b0, m0_less_reg, 1'b1}),
+      .product(under_product)
   );
 
   assign m_valid = valid_reg[STAGES-1];
@@ -186,17 +241,19 @@ module rtm_grad_recip (
     end
   end
 
-  // Square each gradient in two halves of the second factor
+  // Square each gradient in three parts of the second factor
   always @(posedge clk) begin
     if (en) begin
-      sq_x_lo_reg <= sq_x_lo;
-      sq_x_hi_reg <= sq_x_hi;
-      sq_y_lo_reg <= sq_y_lo;
-      sq_y_hi_reg <= sq_y_hi;
+      sq_x_lo_reg  <= sq_x_lo;
+      sq_x_mid_reg <= sq_x_mid;
+      sq_x_hi_reg  <= sq_x_hi;
+      sq_y_lo_reg  <= sq_y_lo;
+      sq_y_mid_reg <= sq_y_mid;
+      sq_y_hi_reg  <= sq_y_hi;
     end
   end
 
-  // Combine the halves, add and find the leading one
+  // Combine the parts, add and find the leading one
   always @(posedge clk) begin
     if (en) begin
       sq_x_reg   <= sq_x;
@@ -222,72 +279,76 @@ module rtm_grad_recip (
     end
   end
 
-  // First Newton product and the error term
+  // Wait for the first product, then form the error term
   always @(posedge clk) begin
     if (en) begin
-      xy_reg     <= x6_reg * y0_reg;
       y0_7_reg   <= y0_reg;
       x7_reg     <= x6_reg;
       k7_reg     <= k6_reg;
       empty7_reg <= empty6_reg;
-      e_reg      <= e_full[D_W-:E_W];
       y0_8_reg   <= y0_7_reg;
       x8_reg     <= x7_reg;
       k8_reg     <= k7_reg;
       empty8_reg <= empty7_reg;
+      e_reg      <= e_full[D_W-:E_W];
+      x9_reg     <= x8_reg;
+      k9_reg     <= k8_reg;
+      empty9_reg <= empty8_reg;
     end
   end
 
   // Wait for the second product, then round it to Q1.12
   always @(posedge clk) begin
     if (en) begin
-      x9_reg      <= x8_reg;
-      k9_reg      <= k8_reg;
-      empty9_reg  <= empty8_reg;
       x10_reg     <= x9_reg;
       k10_reg     <= k9_reg;
       empty10_reg <= empty9_reg;
-      m0_reg      <= y_rounded[20+:M_W];
       x11_reg     <= x10_reg;
       k11_reg     <= k10_reg;
       empty11_reg <= empty10_reg;
-    end
-  end
-
-  // Neighbours of the estimate
-  always @(posedge clk) begin
-    if (en) begin
-      m0_12_reg   <= m0_reg;
-      m0_less_reg <= m0_reg - 1'b1;
-      m0_more_reg <= m0_reg + 1'b1;
+      m0_reg      <= y_rounded[20+:M_W];
       x12_reg     <= x11_reg;
       k12_reg     <= k11_reg;
       empty12_reg <= empty11_reg;
     end
   end
 
-  // Check the estimate against its half steps
+  // Neighbours of the estimate
   always @(posedge clk) begin
     if (en) begin
-      over_reg      <= x12_reg * {m0_12_reg, 1'b1};
-      under_reg     <= x12_reg * {m0_less_reg, 1'b1};
-      m0_13_reg     <= m0_12_reg;
-      m0_less13_reg <= m0_less_reg;
-      m0_more13_reg <= m0_more_reg;
-      k13_reg       <= k12_reg;
-      empty13_reg   <= empty12_reg;
+      m0_13_reg   <= m0_reg;
+      m0_less_reg <= m0_reg - 1'b1;
+      m0_more_reg <= m0_reg + 1'b1;
+      k13_reg     <= k12_reg;
+      empty13_reg <= empty12_reg;
+    end
+  end
+
+  // Wait for the checks of the estimate against its half steps
+  always @(posedge clk) begin
+    if (en) begin
+      m0_14_reg     <= m0_13_reg;
+      m0_less14_reg <= m0_less_reg;
+      m0_more14_reg <= m0_more_reg;
+      k14_reg       <= k13_reg;
+      empty14_reg   <= empty13_reg;
+      m0_15_reg     <= m0_14_reg;
+      m0_less15_reg <= m0_less14_reg;
+      m0_more15_reg <= m0_more14_reg;
+      k15_reg       <= k14_reg;
+      empty15_reg   <= empty14_reg;
     end
   end
 
   // Pack mantissa and exponent
   always @(posedge clk) begin
     if (en) begin
-      if (empty13_reg) begin
+      if (empty15_reg) begin
         r_reg <= R_EMPTY;
       end else if (m12 == M_WRAP) begin
-        r_reg <= {k13_reg - K_BIAS_LO, 11'd0};
+        r_reg <= {k15_reg - K_BIAS_LO, 11'd0};
       end else begin
-        r_reg <= {k13_reg - K_BIAS_HI, m12[10:0]};
+        r_reg <= {k15_reg - K_BIAS_HI, m12[10:0]};
       end
     end
   end

@@ -95,25 +95,25 @@ module rtm_grad #(
   reg [DIM_W-1:0] in_y_reg;
 
   // Temporal filter
-  reg [4:0] t_valid_reg;
+  reg [5:0] t_valid_reg;
   reg [TW-1:0] t1_sum_reg;
   reg [TW-1:0] t1_diff_reg;
   reg [LW-1:0] t1_i0_reg;
-  reg [LW-1:0] t_avg_reg[1:4];
-  reg [TW-1:0] t_step_reg[1:4];
-  reg [SW-1:0] t4_sum_reg;
-  reg [PW-1:0] t4_diff_reg;
-  reg [LW-1:0] t5_a_reg;
-  reg [TW-1:0] t5_t_reg;
+  reg [LW-1:0] t_avg_reg[1:5];
+  reg [TW-1:0] t_step_reg[1:5];
+  reg [SW-1:0] t5_sum_reg;
+  reg [PW-1:0] t5_diff_reg;
+  reg [LW-1:0] t6_a_reg;
+  reg [TW-1:0] t6_t_reg;
 
   // Vertical filter
   reg [DIM_W-1:0] v_x_reg;
   reg [DIM_W-1:0] v_y_reg;
   reg [1:0] v_state_reg;
-  reg [7:1] v_valid_reg;
-  reg [7:1] v_first_reg;
-  reg [7:1] v_last_reg;
-  reg [7:1] v_lrow_reg;
+  reg [8:1] v_valid_reg;
+  reg [8:1] v_first_reg;
+  reg [8:1] v_last_reg;
+  reg [8:1] v_lrow_reg;
   reg [AT_W-1:0] v1_cur_reg;
   reg v1_par_reg;
   reg v1_top_clamp_reg;
@@ -125,10 +125,10 @@ module rtm_grad #(
   reg [OW-1:0] v3_sum_t_reg;
   reg [OW-1:0] v3_mid_a_reg;
   reg [OW-1:0] v3_mid_t_reg;
-  reg [SW-1:0] v6_pa_reg;
-  reg [PW-1:0] v6_da_reg;
-  reg [SW-1:0] v6_pt_reg;
-  reg [COL_W-1:0] v7_col_reg;
+  reg [SW-1:0] v7_pa_reg;
+  reg [PW-1:0] v7_da_reg;
+  reg [SW-1:0] v7_pt_reg;
+  reg [COL_W-1:0] v8_col_reg;
   wire [AT_W-1:0] buf0_rd_data;
   wire [AT_W-1:0] buf1_rd_data;
 
@@ -137,9 +137,9 @@ module rtm_grad #(
   reg [COL_W-1:0] prev2_reg;
   reg pending_reg;
   reg pending_lrow_reg;
-  reg [6:1] h_valid_reg;
-  reg [6:1] h_eol_reg;
-  reg [6:1] h_eof_reg;
+  reg [7:1] h_valid_reg;
+  reg [7:1] h_eol_reg;
+  reg [7:1] h_eof_reg;
   reg [COL_W-1:0] h1_left_reg;
   // The centre column's PA has no tap
   /* verilator lint_off UNUSEDSIGNAL */
@@ -151,12 +151,12 @@ module rtm_grad #(
   reg [OW-1:0] h2_mid_da_reg;
   reg [OW-1:0] h2_sum_pt_reg;
   reg [OW-1:0] h2_mid_pt_reg;
-  reg [PW-1:0] h5_ix_reg;
-  reg [SW-1:0] h5_iy_reg;
-  reg [SW-1:0] h5_it_reg;
-  reg [RTM_GRAD_W-1:0] h6_ix_reg;
-  reg [RTM_GRAD_W-1:0] h6_iy_reg;
-  reg [RTM_GRAD_W-1:0] h6_it_reg;
+  reg [PW-1:0] h6_ix_reg;
+  reg [SW-1:0] h6_iy_reg;
+  reg [SW-1:0] h6_it_reg;
+  reg [RTM_GRAD_W-1:0] h7_ix_reg;
+  reg [RTM_GRAD_W-1:0] h7_iy_reg;
+  reg [RTM_GRAD_W-1:0] h7_it_reg;
 
   // Reciprocal and output
   wire recip_valid;
@@ -175,7 +175,7 @@ module rtm_grad #(
   wire in_x_last = (in_x_reg == width_reg - 1'b1);
   wire v_running = (v_state_reg == STATE_RUN);
   wire v_flushing = (v_state_reg == STATE_FLUSH);
-  wire v_take = advance & t_valid_reg[4] & v_running;
+  wire v_take = advance & t_valid_reg[5] & v_running;
   wire v_issue = v_take | (advance & v_flushing);
   wire v_x_last = (v_x_reg == width_reg - 1'b1);
   wire v_row_out = (v_y_reg != {DIM_W{1'b0}}) | v_flushing;
@@ -188,7 +188,7 @@ module rtm_grad #(
   wire [LW:0] in_pair = {1'b0, in_i0} + {1'b0, in_ip} + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Products, two stages each
+  // Products, three stages each
   wire [PW-1:0] t_prod_a;
   wire [PW-1:0] t_prod_b;
   wire [PW-1:0] t_prod_d;
@@ -226,21 +226,21 @@ module rtm_grad #(
   wire [TW-1:0] mid_pt = h1_mid_reg[0+:TW];
   wire [TW-1:0] right_pt = h1_right_reg[0+:TW];
 
-  wire emit_col = v_valid_reg[7] & ~v_first_reg[7];
-  wire emit_pending = pending_reg & (~v_valid_reg[7] | v_first_reg[7]);
+  wire emit_col = v_valid_reg[8] & ~v_first_reg[8];
+  wire emit_pending = pending_reg & (~v_valid_reg[8] | v_first_reg[8]);
 
   // Temporal results, the rounded values fit 16 and 17 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OW-1:0] t_a_tri = {
-    2'b00, round_satu({{(40 - SW) {t4_sum_reg[SW-1]}}, t4_sum_reg}, SHIFT_V)
+    2'b00, round_satu({{(40 - SW) {t5_sum_reg[SW-1]}}, t5_sum_reg}, SHIFT_V)
   };
-  wire [OW-1:0] t_t_tri = round_sat({{(40 - PW) {t4_diff_reg[PW-1]}}, t4_diff_reg}, SHIFT_V, TW);
-  wire [OW-1:0] v_pa = {2'b00, round_satu({{(40 - SW) {v6_pa_reg[SW-1]}}, v6_pa_reg}, SHIFT_V)};
-  wire [OW-1:0] v_da = round_sat({{(40 - PW) {v6_da_reg[PW-1]}}, v6_da_reg}, SHIFT_V, TW);
-  wire [OW-1:0] v_pt = round_sat({{(40 - SW) {v6_pt_reg[SW-1]}}, v6_pt_reg}, SHIFT_V, TW);
-  wire [OW-1:0] h_ix = round_sat({{(40 - PW) {h5_ix_reg[PW-1]}}, h5_ix_reg}, SHIFT_H, RTM_GRAD_W);
-  wire [OW-1:0] h_iy = round_sat({{(40 - SW) {h5_iy_reg[SW-1]}}, h5_iy_reg}, SHIFT_H, RTM_GRAD_W);
-  wire [OW-1:0] h_it = round_sat({{(40 - SW) {h5_it_reg[SW-1]}}, h5_it_reg}, SHIFT_H, RTM_GRAD_W);
+  wire [OW-1:0] t_t_tri = round_sat({{(40 - PW) {t5_diff_reg[PW-1]}}, t5_diff_reg}, SHIFT_V, TW);
+  wire [OW-1:0] v_pa = {2'b00, round_satu({{(40 - SW) {v7_pa_reg[SW-1]}}, v7_pa_reg}, SHIFT_V)};
+  wire [OW-1:0] v_da = round_sat({{(40 - PW) {v7_da_reg[PW-1]}}, v7_da_reg}, SHIFT_V, TW);
+  wire [OW-1:0] v_pt = round_sat({{(40 - SW) {v7_pt_reg[SW-1]}}, v7_pt_reg}, SHIFT_V, TW);
+  wire [OW-1:0] h_ix = round_sat({{(40 - PW) {h6_ix_reg[PW-1]}}, h6_ix_reg}, SHIFT_H, RTM_GRAD_W);
+  wire [OW-1:0] h_iy = round_sat({{(40 - SW) {h6_iy_reg[SW-1]}}, h6_iy_reg}, SHIFT_H, RTM_GRAD_W);
+  wire [OW-1:0] h_it = round_sat({{(40 - SW) {h6_it_reg[SW-1]}}, h6_it_reg}, SHIFT_H, RTM_GRAD_W);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_luma_ready = advance & in_open_reg;
@@ -297,15 +297,15 @@ module rtm_grad #(
   // Valid bits, all stages advance together
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      t_valid_reg <= 5'd0;
-      v_valid_reg <= 7'd0;
-      h_valid_reg <= 6'd0;
+      t_valid_reg <= 6'd0;
+      v_valid_reg <= 8'd0;
+      h_valid_reg <= 7'd0;
       pending_reg <= 1'b0;
     end else if (advance) begin
-      t_valid_reg <= {t_valid_reg[3:0], accept};
-      v_valid_reg <= {v_valid_reg[6:1], v_issue & v_row_out};
-      h_valid_reg <= {h_valid_reg[5:1], emit_col | emit_pending};
-      if (v_valid_reg[7] && v_last_reg[7]) begin
+      t_valid_reg <= {t_valid_reg[4:0], accept};
+      v_valid_reg <= {v_valid_reg[7:1], v_issue & v_row_out};
+      h_valid_reg <= {h_valid_reg[6:1], emit_col | emit_pending};
+      if (v_valid_reg[8] && v_last_reg[8]) begin
         pending_reg <= 1'b1;
       end else if (emit_pending) begin
         pending_reg <= 1'b0;
@@ -327,6 +327,8 @@ module rtm_grad #(
       t_step_reg[3] <= t_step_reg[2];
       t_avg_reg[4]  <= t_avg_reg[3];
       t_step_reg[4] <= t_step_reg[3];
+      t_avg_reg[5]  <= t_avg_reg[4];
+      t_step_reg[5] <= t_step_reg[4];
     end
   end
 
@@ -357,10 +359,10 @@ module rtm_grad #(
   // Weigh the frames, then pick the mode
   always @(posedge clk) begin
     if (advance) begin
-      t4_sum_reg  <= {t_prod_a[PW-1], t_prod_a} + {t_prod_b[PW-1], t_prod_b};
-      t4_diff_reg <= t_prod_d;
-      t5_a_reg    <= tri_reg ? t_a_tri[LW-1:0] : t_avg_reg[4];
-      t5_t_reg    <= tri_reg ? t_t_tri[TW-1:0] : t_step_reg[4];
+      t5_sum_reg  <= {t_prod_a[PW-1], t_prod_a} + {t_prod_b[PW-1], t_prod_b};
+      t5_diff_reg <= t_prod_d;
+      t6_a_reg    <= tri_reg ? t_a_tri[LW-1:0] : t_avg_reg[5];
+      t6_t_reg    <= tri_reg ? t_t_tri[TW-1:0] : t_step_reg[5];
     end
   end
 
@@ -372,7 +374,7 @@ module rtm_grad #(
       .clk    (clk),
       .wr_en  (v_take & ~v_y_reg[0]),
       .wr_addr(v_x_reg[ADDR_W-1:0]),
-      .wr_data({t5_a_reg, t5_t_reg}),
+      .wr_data({t6_a_reg, t6_t_reg}),
       .rd_en  (v_issue),
       .rd_addr(v_x_reg[ADDR_W-1:0]),
       .rd_data(buf0_rd_data)
@@ -385,7 +387,7 @@ module rtm_grad #(
       .clk    (clk),
       .wr_en  (v_take & v_y_reg[0]),
       .wr_addr(v_x_reg[ADDR_W-1:0]),
-      .wr_data({t5_a_reg, t5_t_reg}),
+      .wr_data({t6_a_reg, t6_t_reg}),
       .rd_en  (v_issue),
       .rd_addr(v_x_reg[ADDR_W-1:0]),
       .rd_data(buf1_rd_data)
@@ -419,12 +421,12 @@ module rtm_grad #(
   // Read the rows above and form the column
   always @(posedge clk) begin
     if (advance) begin
-      v1_cur_reg       <= {t5_a_reg, t5_t_reg};
+      v1_cur_reg       <= {t6_a_reg, t6_t_reg};
       v1_par_reg       <= v_y_reg[0];
       v1_top_clamp_reg <= (v_y_reg == {{(DIM_W - 1) {1'b0}}, 1'b1});
-      v_first_reg      <= {v_first_reg[6:1], v_x_reg == {DIM_W{1'b0}}};
-      v_last_reg       <= {v_last_reg[6:1], v_x_last};
-      v_lrow_reg       <= {v_lrow_reg[6:1], v_flushing};
+      v_first_reg      <= {v_first_reg[7:1], v_x_reg == {DIM_W{1'b0}}};
+      v_last_reg       <= {v_last_reg[7:1], v_x_last};
+      v_lrow_reg       <= {v_lrow_reg[7:1], v_flushing};
       v2_top_reg       <= col_top;
       v2_mid_reg       <= col_mid;
       v2_bot_reg       <= col_bot;
@@ -485,10 +487,10 @@ module rtm_grad #(
   // Sum the taps, then round and saturate
   always @(posedge clk) begin
     if (advance) begin
-      v6_pa_reg  <= {v_prod_pa[PW-1], v_prod_pa} + {v_prod_ma[PW-1], v_prod_ma};
-      v6_da_reg  <= v_prod_da;
-      v6_pt_reg  <= {v_prod_pt[PW-1], v_prod_pt} + {v_prod_mt[PW-1], v_prod_mt};
-      v7_col_reg <= {v_pa[LW-1:0], v_da[TW-1:0], v_pt[TW-1:0]};
+      v7_pa_reg  <= {v_prod_pa[PW-1], v_prod_pa} + {v_prod_ma[PW-1], v_prod_ma};
+      v7_da_reg  <= v_prod_da;
+      v7_pt_reg  <= {v_prod_pt[PW-1], v_prod_pt} + {v_prod_mt[PW-1], v_prod_mt};
+      v8_col_reg <= {v_pa[LW-1:0], v_da[TW-1:0], v_pt[TW-1:0]};
     end
   end
 
@@ -504,19 +506,19 @@ module rtm_grad #(
         h_eol_reg[1] <= 1'b1;
         h_eof_reg[1] <= pending_lrow_reg;
       end else begin
-        h1_right_reg <= v7_col_reg;
+        h1_right_reg <= v8_col_reg;
         h_eol_reg[1] <= 1'b0;
         h_eof_reg[1] <= 1'b0;
       end
-      if (v_valid_reg[7]) begin
-        prev1_reg <= v7_col_reg;
-        prev2_reg <= v_first_reg[7] ? v7_col_reg : prev1_reg;
-        if (v_last_reg[7]) begin
-          pending_lrow_reg <= v_lrow_reg[7];
+      if (v_valid_reg[8]) begin
+        prev1_reg <= v8_col_reg;
+        prev2_reg <= v_first_reg[8] ? v8_col_reg : prev1_reg;
+        if (v_last_reg[8]) begin
+          pending_lrow_reg <= v_lrow_reg[8];
         end
       end
-      h_eol_reg[6:2] <= h_eol_reg[5:1];
-      h_eof_reg[6:2] <= h_eof_reg[5:1];
+      h_eol_reg[7:2] <= h_eol_reg[6:1];
+      h_eof_reg[7:2] <= h_eof_reg[6:1];
     end
   end
 
@@ -574,12 +576,12 @@ module rtm_grad #(
   // Sum the taps, then round and saturate to Q10.5
   always @(posedge clk) begin
     if (advance) begin
-      h5_ix_reg <= h_prod_ix;
-      h5_iy_reg <= {h_prod_iy[PW-1], h_prod_iy} + {h_prod_my[PW-1], h_prod_my};
-      h5_it_reg <= {h_prod_it[PW-1], h_prod_it} + {h_prod_mt[PW-1], h_prod_mt};
-      h6_ix_reg <= h_ix[RTM_GRAD_W-1:0];
-      h6_iy_reg <= h_iy[RTM_GRAD_W-1:0];
-      h6_it_reg <= h_it[RTM_GRAD_W-1:0];
+      h6_ix_reg <= h_prod_ix;
+      h6_iy_reg <= {h_prod_iy[PW-1], h_prod_iy} + {h_prod_my[PW-1], h_prod_my};
+      h6_it_reg <= {h_prod_it[PW-1], h_prod_it} + {h_prod_mt[PW-1], h_prod_mt};
+      h7_ix_reg <= h_ix[RTM_GRAD_W-1:0];
+      h7_iy_reg <= h_iy[RTM_GRAD_W-1:0];
+      h7_it_reg <= h_it[RTM_GRAD_W-1:0];
     end
   end
 
@@ -589,12 +591,12 @@ module rtm_grad #(
       .clear  (clear),
       .en     (advance),
       .alpha2 (alpha2_reg),
-      .s_valid(h_valid_reg[6]),
-      .s_ix   (h6_ix_reg),
-      .s_iy   (h6_iy_reg),
-      .s_it   (h6_it_reg),
-      .s_eol  (h_eol_reg[6]),
-      .s_eof  (h_eof_reg[6]),
+      .s_valid(h_valid_reg[7]),
+      .s_ix   (h7_ix_reg),
+      .s_iy   (h7_iy_reg),
+      .s_it   (h7_it_reg),
+      .s_eol  (h_eol_reg[7]),
+      .s_eof  (h_eof_reg[7]),
       .m_valid(recip_valid),
       .m_data (recip_data),
       .m_eol  (recip_eol),

@@ -1,4 +1,4 @@
-// Coefficient multiply in two stages
+// Coefficient multiply in three stages
 
 module rtm_grad_mul #(
     parameter integer B_W = 18
@@ -16,18 +16,21 @@ module rtm_grad_mul #(
   localparam integer HI_LSB = 2 * PART_W;
   localparam integer HI_W = B_W - HI_LSB;
   localparam integer P_W = B_W + CW;
+  localparam integer LOW_W = CW + HI_LSB;
 
-  reg         [       CW-1:0] coef_reg;
-  reg         [CW+PART_W-1:0] lo_reg;
-  reg         [CW+PART_W-1:0] mid_reg;
+  reg         [        CW-1:0] coef_reg;
+  reg         [ CW+PART_W-1:0] lo_reg;
+  reg         [ CW+PART_W-1:0] mid_reg;
   // The top bit of the signed product is never needed, the product fits one bit less
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [    CW+HI_W:0] hi_reg;
+  reg signed  [     CW+HI_W:0] hi_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [      P_W-1:0] product_reg;
+  reg         [     LOW_W-1:0] low_reg;
+  reg         [P_W-HI_LSB-1:0] high_reg;
+  reg signed  [       P_W-1:0] product_reg;
 
-  wire signed [     HI_W-1:0] operand_hi = operand[B_W-1:HI_LSB];
-  wire signed [         CW:0] coef_signed = {1'b0, coef_reg};
+  wire signed [      HI_W-1:0] operand_hi = operand[B_W-1:HI_LSB];
+  wire signed [          CW:0] coef_signed = {1'b0, coef_reg};
 
   assign product = product_reg;
 
@@ -50,12 +53,12 @@ module rtm_grad_mul #(
     end
   end
 
-  // Combine the partial products
+  // Add the unsigned parts, then the upper part, one adder a stage
   always @(posedge clk) begin
     if (en) begin
-      product_reg <= {hi_reg[P_W-HI_LSB-1:0], {HI_LSB{1'b0}}} +
-          {{(P_W - CW - HI_LSB) {1'b0}}, mid_reg, {PART_W{1'b0}}} +
-          {{(P_W - CW - PART_W) {1'b0}}, lo_reg};
+      low_reg <= {mid_reg, {PART_W{1'b0}}} + {{PART_W{1'b0}}, lo_reg};
+      high_reg <= hi_reg[P_W-HI_LSB-1:0];
+      product_reg <= {high_reg, {HI_LSB{1'b0}}} + {{(P_W - LOW_W) {1'b0}}, low_reg};
     end
   end
 

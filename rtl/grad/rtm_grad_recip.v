@@ -18,7 +18,13 @@ module rtm_grad_recip (
     output wire        m_eof
 );
 
-  localparam integer STAGES = 17;
+  // Stages of the steps, counted from the squares at 0
+  localparam integer MUL_STAGES = 3;
+  localparam integer SEED_STAGE = 6;
+  localparam integer E_STAGE = SEED_STAGE + MUL_STAGES + 1;
+  localparam integer M0_STAGE = E_STAGE + MUL_STAGES + 1;
+  localparam integer CHECK_STAGE = M0_STAGE + MUL_STAGES + 1;
+  localparam integer STAGES = CHECK_STAGE + 2;
   localparam integer GW = 16;
   localparam integer TAG_W = 3 * GW + 2;
   localparam integer D_W = 32;
@@ -53,13 +59,15 @@ module rtm_grad_recip (
   reg [SQ_LO_W-1:0] sq_y_lo_reg;
   reg [SQ_MID_W-1:0] sq_y_mid_reg;
   reg [SQ_HI_W-1:0] sq_y_hi_reg;
-  reg [D_W-1:0] sq_x_reg;
-  reg [D_W-1:0] sq_y_reg;
-  reg [D_W-1:0] sum_reg;
+  reg [SQ_LO_W:0] sq_lo_reg;
+  reg [SQ_MID_W:0] sq_mid_reg;
+  reg [SQ_HI_W-1:0] sq_hi_reg;
+  reg [D_W-1:0] den_low_reg;
+  reg [D_W-1:0] den_high_reg;
   reg [D_W-1:0] den_reg;
   reg [D_W-1:0] den2_reg;
   reg [K_W-1:0] k_reg;
-  reg empty3_reg;
+  reg empty4_reg;
 
   // Mantissa of the denominator and its seed
   reg [X_W-1:0] x5_reg;
@@ -70,46 +78,18 @@ module rtm_grad_recip (
   reg [K_W-1:0] k6_reg;
   reg empty6_reg;
 
-  // Newton step
-  reg [15:0] y0_7_reg;
-  reg [X_W-1:0] x7_reg;
-  reg [K_W-1:0] k7_reg;
-  reg empty7_reg;
-  reg [15:0] y0_8_reg;
-  reg [X_W-1:0] x8_reg;
-  reg [K_W-1:0] k8_reg;
-  reg empty8_reg;
+  // Newton step, the values wait for the products
+  reg [15:0] y0_pipe[SEED_STAGE+1:E_STAGE-1];
+  reg [X_W-1:0] x_pipe[SEED_STAGE+1:M0_STAGE];
+  reg [K_W-1:0] k_pipe[SEED_STAGE+1:CHECK_STAGE];
+  reg [CHECK_STAGE:SEED_STAGE+1] empty_pipe;
   reg [E_W-1:0] e_reg;
-  reg [X_W-1:0] x9_reg;
-  reg [K_W-1:0] k9_reg;
-  reg empty9_reg;
-  reg [X_W-1:0] x10_reg;
-  reg [K_W-1:0] k10_reg;
-  reg empty10_reg;
-  reg [X_W-1:0] x11_reg;
-  reg [K_W-1:0] k11_reg;
-  reg empty11_reg;
   reg [M_W-1:0] m0_reg;
-  reg [X_W-1:0] x12_reg;
-  reg [K_W-1:0] k12_reg;
-  reg empty12_reg;
 
   // Rounding correction
-  reg [M_W-1:0] m0_13_reg;
-  reg [M_W-1:0] m0_less_reg;
-  reg [M_W-1:0] m0_more_reg;
-  reg [K_W-1:0] k13_reg;
-  reg empty13_reg;
-  reg [M_W-1:0] m0_14_reg;
-  reg [M_W-1:0] m0_less14_reg;
-  reg [M_W-1:0] m0_more14_reg;
-  reg [K_W-1:0] k14_reg;
-  reg empty14_reg;
-  reg [M_W-1:0] m0_15_reg;
-  reg [M_W-1:0] m0_less15_reg;
-  reg [M_W-1:0] m0_more15_reg;
-  reg [K_W-1:0] k15_reg;
-  reg empty15_reg;
+  reg [M_W-1:0] m0_pipe[M0_STAGE+1:CHECK_STAGE];
+  reg [M_W-1:0] m0_less_pipe[M0_STAGE+1:CHECK_STAGE];
+  reg [M_W-1:0] m0_more_pipe[M0_STAGE+1:CHECK_STAGE];
   reg [GW-1:0] r_reg;
 
   wire signed [GW-1:0] ix = s_ix;
@@ -126,12 +106,6 @@ module rtm_grad_recip (
   wire signed [SQ_LO_W-1:0] sq_y_lo = iy * iy_lo;
   wire signed [SQ_MID_W-1:0] sq_y_mid = iy * iy_mid;
   wire signed [SQ_HI_W-1:0] sq_y_hi = iy * iy_hi;
-  wire [D_W-1:0] sq_x = {sq_x_hi_reg, {SQ_HI_LSB{1'b0}}} +
-      {{(D_W - SQ_MID_W - SQ_MID_LSB) {sq_x_mid_reg[SQ_MID_W-1]}}, sq_x_mid_reg, {SQ_MID_LSB{1'b0}}} +
-      {{(D_W - SQ_LO_W) {sq_x_lo_reg[SQ_LO_W-1]}}, sq_x_lo_reg};
-  wire [D_W-1:0] sq_y = {sq_y_hi_reg, {SQ_HI_LSB{1'b0}}} +
-      {{(D_W - SQ_MID_W - SQ_MID_LSB) {sq_y_mid_reg[SQ_MID_W-1]}}, sq_y_mid_reg, {SQ_MID_LSB{1'b0}}} +
-      {{(D_W - SQ_LO_W) {sq_y_lo_reg[SQ_LO_W-1]}}, sq_y_lo_reg};
   wire [15:0] seed;
   // The products carry a sign bit and headroom the results do not need
   /* verilator lint_off UNUSEDSIGNAL */
@@ -148,7 +122,8 @@ module rtm_grad_recip (
   wire [CHECK_W-1:0] over = over_product[CHECK_W-1:0];
   wire [CHECK_W-1:0] under = under_product[CHECK_W-1:0];
   wire [X_W-1:0] x_norm;
-  wire [M_W-1:0] m12 = (over < ONE) ? m0_more15_reg : (under > ONE) ? m0_less15_reg : m0_15_reg;
+  wire [M_W-1:0] m12 = (over < ONE) ? m0_more_pipe[CHECK_STAGE] :
+      (under > ONE) ? m0_less_pipe[CHECK_STAGE] : m0_pipe[CHECK_STAGE];
 
   // Normalize the denominator to its leading one
   reg [K_W-1:0] lead;
@@ -190,7 +165,7 @@ module rtm_grad_recip (
   ) u_y_mul (
       .clk    (clk),
       .en     (en),
-      .coef   (y0_8_reg),
+      .coef   (y0_pipe[E_STAGE-1]),
       .operand(e_reg),
       .product(y_product)
   );
@@ -201,8 +176,8 @@ module rtm_grad_recip (
   ) u_over_mul (
       .clk    (clk),
       .en     (en),
-      .coef   (x12_reg),
-      .operand({1'b0, m0_13_reg, 1'b1}),
+      .coef   (x_pipe[M0_STAGE]),
+      .operand({1'b0, m0_pipe[M0_STAGE+1], 1'b1}),
       .product(over_product)
   );
 
@@ -211,8 +186,8 @@ module rtm_grad_recip (
   ) u_under_mul (
       .clk    (clk),
       .en     (en),
-      .coef   (x12_reg),
-      .operand({1'b0, m0_less_reg, 1'b1}),
+      .coef   (x_pipe[M0_STAGE]),
+      .operand({1'b0, m0_less_pipe[M0_STAGE+1], 1'b1}),
       .product(under_product)
   );
 
@@ -253,16 +228,27 @@ module rtm_grad_recip (
     end
   end
 
-  // Combine the parts, add and find the leading one
+  // Add the parts of the two squares and alpha2, one adder a stage. The sums
+  // wrap at 32 bits, which the denominator never exceeds.
   always @(posedge clk) begin
     if (en) begin
-      sq_x_reg   <= sq_x;
-      sq_y_reg   <= sq_y;
-      sum_reg    <= sq_x_reg + sq_y_reg;
-      den_reg    <= sum_reg + {6'd0, alpha2, {ALPHA_SHIFT{1'b0}}};
+      sq_lo_reg <= {sq_x_lo_reg[SQ_LO_W-1], sq_x_lo_reg} + {sq_y_lo_reg[SQ_LO_W-1], sq_y_lo_reg};
+      sq_mid_reg <= {sq_x_mid_reg[SQ_MID_W-1], sq_x_mid_reg} +
+          {sq_y_mid_reg[SQ_MID_W-1], sq_y_mid_reg};
+      sq_hi_reg <= sq_x_hi_reg + sq_y_hi_reg;
+      den_low_reg <= {{(D_W - SQ_MID_W - 1 - SQ_MID_LSB) {sq_mid_reg[SQ_MID_W]}}, sq_mid_reg,
+                      {SQ_MID_LSB{1'b0}}} + {{(D_W - SQ_LO_W - 1) {sq_lo_reg[SQ_LO_W]}}, sq_lo_reg};
+      den_high_reg <= {sq_hi_reg, {SQ_HI_LSB{1'b0}}} + {6'd0, alpha2, {ALPHA_SHIFT{1'b0}}};
+      den_reg <= den_low_reg + den_high_reg;
+    end
+  end
+
+  // Find the leading one
+  always @(posedge clk) begin
+    if (en) begin
       den2_reg   <= den_reg;
       k_reg      <= lead;
-      empty3_reg <= (den_reg == {D_W{1'b0}});
+      empty4_reg <= (den_reg == {D_W{1'b0}});
     end
   end
 
@@ -271,7 +257,7 @@ module rtm_grad_recip (
     if (en) begin
       x5_reg     <= x_norm;
       k5_reg     <= k_reg;
-      empty5_reg <= empty3_reg;
+      empty5_reg <= empty4_reg;
       x6_reg     <= x5_reg;
       y0_reg     <= seed;
       k6_reg     <= k5_reg;
@@ -279,76 +265,57 @@ module rtm_grad_recip (
     end
   end
 
-  // Wait for the first product, then form the error term
+  // Carry the mantissa, seed, exponent and empty flag to their use
   always @(posedge clk) begin
     if (en) begin
-      y0_7_reg   <= y0_reg;
-      x7_reg     <= x6_reg;
-      k7_reg     <= k6_reg;
-      empty7_reg <= empty6_reg;
-      y0_8_reg   <= y0_7_reg;
-      x8_reg     <= x7_reg;
-      k8_reg     <= k7_reg;
-      empty8_reg <= empty7_reg;
-      e_reg      <= e_full[D_W-:E_W];
-      x9_reg     <= x8_reg;
-      k9_reg     <= k8_reg;
-      empty9_reg <= empty8_reg;
+      y0_pipe[SEED_STAGE+1] <= y0_reg;
+      x_pipe[SEED_STAGE+1] <= x6_reg;
+      k_pipe[SEED_STAGE+1] <= k6_reg;
+      empty_pipe[SEED_STAGE+1] <= empty6_reg;
+      for (stage = SEED_STAGE + 2; stage < E_STAGE; stage = stage + 1) begin
+        y0_pipe[stage] <= y0_pipe[stage-1];
+      end
+      for (stage = SEED_STAGE + 2; stage <= M0_STAGE; stage = stage + 1) begin
+        x_pipe[stage] <= x_pipe[stage-1];
+      end
+      for (stage = SEED_STAGE + 2; stage <= CHECK_STAGE; stage = stage + 1) begin
+        k_pipe[stage] <= k_pipe[stage-1];
+        empty_pipe[stage] <= empty_pipe[stage-1];
+      end
     end
   end
 
-  // Wait for the second product, then round it to Q1.12
+  // Form the error term, then round the second product to Q1.12
   always @(posedge clk) begin
     if (en) begin
-      x10_reg     <= x9_reg;
-      k10_reg     <= k9_reg;
-      empty10_reg <= empty9_reg;
-      x11_reg     <= x10_reg;
-      k11_reg     <= k10_reg;
-      empty11_reg <= empty10_reg;
-      m0_reg      <= y_rounded[20+:M_W];
-      x12_reg     <= x11_reg;
-      k12_reg     <= k11_reg;
-      empty12_reg <= empty11_reg;
+      e_reg  <= e_full[D_W-:E_W];
+      m0_reg <= y_rounded[20+:M_W];
     end
   end
 
-  // Neighbours of the estimate
+  // Neighbours of the estimate, carried to the checks against its half steps
   always @(posedge clk) begin
     if (en) begin
-      m0_13_reg   <= m0_reg;
-      m0_less_reg <= m0_reg - 1'b1;
-      m0_more_reg <= m0_reg + 1'b1;
-      k13_reg     <= k12_reg;
-      empty13_reg <= empty12_reg;
-    end
-  end
-
-  // Wait for the checks of the estimate against its half steps
-  always @(posedge clk) begin
-    if (en) begin
-      m0_14_reg     <= m0_13_reg;
-      m0_less14_reg <= m0_less_reg;
-      m0_more14_reg <= m0_more_reg;
-      k14_reg       <= k13_reg;
-      empty14_reg   <= empty13_reg;
-      m0_15_reg     <= m0_14_reg;
-      m0_less15_reg <= m0_less14_reg;
-      m0_more15_reg <= m0_more14_reg;
-      k15_reg       <= k14_reg;
-      empty15_reg   <= empty14_reg;
+      m0_pipe[M0_STAGE+1] <= m0_reg;
+      m0_less_pipe[M0_STAGE+1] <= m0_reg - 1'b1;
+      m0_more_pipe[M0_STAGE+1] <= m0_reg + 1'b1;
+      for (stage = M0_STAGE + 2; stage <= CHECK_STAGE; stage = stage + 1) begin
+        m0_pipe[stage] <= m0_pipe[stage-1];
+        m0_less_pipe[stage] <= m0_less_pipe[stage-1];
+        m0_more_pipe[stage] <= m0_more_pipe[stage-1];
+      end
     end
   end
 
   // Pack mantissa and exponent
   always @(posedge clk) begin
     if (en) begin
-      if (empty15_reg) begin
+      if (empty_pipe[CHECK_STAGE]) begin
         r_reg <= R_EMPTY;
       end else if (m12 == M_WRAP) begin
-        r_reg <= {k15_reg - K_BIAS_LO, 11'd0};
+        r_reg <= {k_pipe[CHECK_STAGE] - K_BIAS_LO, 11'd0};
       end else begin
-        r_reg <= {k15_reg - K_BIAS_HI, m12[10:0]};
+        r_reg <= {k_pipe[CHECK_STAGE] - K_BIAS_HI, m12[10:0]};
       end
     end
   end

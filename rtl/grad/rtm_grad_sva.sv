@@ -14,7 +14,7 @@ module rtm_grad_sva #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire               in_open_reg,
     input wire [        1:0] v_state_reg,
-    input wire               t5_valid,
+    input wire               t6_valid,
     input wire               advance,
     input wire               s_luma_valid,
     input wire               s_luma_ready,
@@ -78,7 +78,7 @@ module rtm_grad_sva #(
   // Every filtered pixel reaches the line buffers while they scan rows
   a_rows_scanned :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      advance && t5_valid |-> v_state_reg == STATE_RUN);
+      advance && t6_valid |-> v_state_reg == STATE_RUN);
 
 endmodule
 
@@ -93,7 +93,7 @@ bind rtm_grad rtm_grad_sva #(
     .pcfg        (pcfg),
     .in_open_reg (in_open_reg),
     .v_state_reg (v_state_reg),
-    .t5_valid    (t_valid_reg[4]),
+    .t6_valid    (t_valid_reg[5]),
     .advance     (advance),
     .s_luma_valid(s_luma_valid),
     .s_luma_ready(s_luma_ready),

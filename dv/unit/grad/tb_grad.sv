@@ -465,8 +465,8 @@ module tb_grad #(
         iy = (i % 5 == 0) ? 16'($signed($urandom_range(64)) - 32) : 16'($urandom);
       end
       recip_exp_q.push_back(grad_model_recip(int'(alpha2), int'($signed(ix)), int'($signed(iy))));
-      // alpha2 is a pass setting, so it is held for the four cycles the input
-      // takes to reach the denominator adder
+      // alpha2 is a pass setting, so it is held for four cycles, longer than
+      // the three the input takes to reach the adder of alpha2
       recip_alpha2 = alpha2;
       recip_ix = ix;
       recip_iy = iy;

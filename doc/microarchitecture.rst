@@ -217,6 +217,83 @@ with the other products. Each part wraps at the accumulator width and only
 their sum is the product. The filter keeps its number of stages, so the pass
 lengths do not change.
 
+Gradient pipeline
+-----------------
+
+``rtm_grad`` is one pipeline under a single enable. Every stage advances
+unless the last stage of the reciprocal holds a record that the two-entry
+output FIFO cannot take, so the unit keeps one record a clock under
+backpressure whatever its depth. The vertical filter emits row y - 1 while
+row y enters, and a flush row after the last row. The horizontal filter emits
+a column once its right neighbour has arrived, and the last column of a row
+in the slot of the next row's first column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Stages
+     - Steps
+   * - temporal filter
+     - 6
+     - frame sums and differences, product (3), tap sum, mode select
+   * - vertical filter
+     - 8
+     - line buffer read, column, operands, product (3), tap sum, rounding
+   * - horizontal filter
+     - 7
+     - window, operands, product (3), tap sum, rounding
+   * - reciprocal
+     - 20
+     - see below
+
+Each coefficient product goes through ``rtm_grad_mul``, which registers its
+own copy of the coefficient one stage ahead of the operand. The copies of
+p0, p1 and d1 carry a keep attribute, because synthesis would otherwise merge
+them into one register that drives all 13 filter multipliers. The multiplier
+splits the operand into two unsigned 6-bit parts and the signed upper bits,
+registers the three partial products, adds the two unsigned parts in the next
+stage and the upper part in the third.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reciprocal stage
+     - Step
+   * - 1
+     - three partial products of Ix*Ix and of Iy*Iy
+   * - 2
+     - sum of the matching parts of the two squares
+   * - 3
+     - the low and middle parts added, and the high part plus ``alpha2 << 10``
+   * - 4
+     - D
+   * - 5
+     - k
+   * - 6
+     - x
+   * - 7
+     - y0 from the seed table
+   * - 8 to 10
+     - x*y0
+   * - 11
+     - e
+   * - 12 to 14
+     - y0*e
+   * - 15
+     - m0
+   * - 16
+     - m0 - 1 and m0 + 1
+   * - 17 to 19
+     - x*(2*m0 + 1) and x*(2*m0 - 1)
+   * - 20
+     - correction to M12, and R packed
+
+The stages change none of the arithmetic of the datapath specification, and
+the records are the same as with fewer stages, only later. The extra cycles
+are part of the pipeline fill of a pass, and the nominal pass lengths of the
+interface specification do not change.
+
 Sequencer
 ---------
 

@@ -251,9 +251,9 @@ Each coefficient product goes through ``rtm_grad_mul``, which registers its
 own copy of the coefficient one stage ahead of the operand. The copies of
 p0, p1 and d1 carry a keep attribute, because synthesis would otherwise merge
 them into one register that drives all 13 filter multipliers. The multiplier
-splits the operand into two unsigned 6-bit parts and the signed upper bits,
-registers the three partial products, adds the two unsigned parts in the next
-stage and the upper part in the third.
+splits the operand into two unsigned 4-bit parts, a third unsigned part and
+the signed top bits, registers the four partial products, adds them in pairs
+in the next stage and the two pair sums in the third.
 
 .. list-table::
    :header-rows: 1

@@ -445,10 +445,12 @@ with Yosys ``select`` and fails, naming the flop, when a flop is neither
 sampled by a checker nor named in the script as free to move in a stall. The
 free flops are the enables themselves and the parts of the chain listed
 above. A register added later without a place in a list therefore fails the
-proof. The simulation checkers (``rtm_iter_stage_hold_sva`` and
-``rtm_iter_hold_sva``, bound through ``rtl/iter/sva.f``) use the same lists
-in ``test-iter`` and the top-level builds. They check the read and write
-enables of the RAMs but not their words.
+proof. The simulation checkers use the same lists. ``rtm_iter_hold_sva`` is
+bound through ``rtl/iter/sva.f`` in ``test-iter`` and the top-level builds,
+while ``rtm_iter_stage_hold_sva`` is bound in ``test-iter`` only, because it
+samples the whole state of a stage each clock and would slow the 32-stage
+top-level runs. They check the read and write enables of the RAMs but not
+their words.
 
 The two tasks below run on a copy of the stage with a deliberate test bug
 that the tasks plant with ``sed``. The product is never changed. Such a task

@@ -2,5 +2,4 @@
 rtl/iter/rtm_iter_stage_sva.sv
 rtl/iter/rtm_iter_sva.sv
 formal/iter_chain/rtm_iter_chain_sva.sv
-formal/iter_hold/rtm_iter_stage_hold_sva.sv
 formal/iter_hold/rtm_iter_hold_sva.sv

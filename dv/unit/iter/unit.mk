@@ -22,6 +22,10 @@ ITER_DEPS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stre
   $(wildcard formal/iter_chain/*_sva.sv formal/iter_hold/*_sva.sv formal/iter_hold/*.svh) \
   $(ITER_TB) $(ITER_DPI) $(wildcard dv/model/*.cpp dv/model/*.h)
 
+# Bind the stall hold checker of every stage here only. It samples the whole
+# state of a stage each clock, which would slow the 32-stage top-level runs.
+ITER_STAGE_HOLD_SVA := formal/iter_hold/rtm_iter_stage_hold_sva.sv
+
 UNIT_TESTS += test-iter
 COVERAGE_FILES += $(ITER_OUT)/run.dat
 
@@ -36,7 +40,7 @@ $(ITER_BIN): $(ITER_DEPS)
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_iter_tb -Mdir $(ITER_OUT)/obj -o ../Vrtm_iter_tb \
 	  +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
-	  -f rtl/iter/files.f -f rtl/iter/sva.f $(ITER_TB) \
+	  -f rtl/iter/files.f -f rtl/iter/sva.f $(ITER_STAGE_HOLD_SVA) $(ITER_TB) \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
 	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(ITER_OUT)/build.log; exit 1; }

@@ -10,10 +10,14 @@ VL_JOBS ?= 2
 PYTHON ?= python3
 
 # Cache the C++ compiles of the Verilator builds, so that a mutant's build,
-# which changes one line, recompiles only the files that the line touches
+# which changes one line, recompiles only the files that the line touches.
+# The base folder turns the absolute paths of the compiles into relative ones,
+# so that the copies of the tree under the mutant folder hit the entries of
+# the unit test builds.
 ifneq ($(shell command -v ccache 2> /dev/null),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
 UNIT_TESTS :=
@@ -217,11 +221,12 @@ model model-test:
 	@exit 1
 endif
 
-# Mutants
+# Mutants, built with the coverage options of the unit tests so that every
+# file that the mutated line leaves alone comes from the compile cache
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --baseline-build $(abspath $(BUILD)) \
-	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 COVERAGE_BUILD=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
 	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
 mutants-draw:

@@ -141,8 +141,9 @@ and the covergroups. Every full run of ``make test`` and ``make test-top``
 writes its own data file, which includes the runs of every shipped build
 (default, no three-frame mode, no scratchpad, no post option and striped)
 and the top-level runs that fail for a listed known issue. A run of selected
-cases (``<UNIT>_CASES``) and the mutant runs write no data, and the mutant
-copies are built without coverage (``COVERAGE_BUILD=0``).
+cases (``<UNIT>_CASES``) and the mutant runs write no data. The mutant
+copies are built with the same coverage options as the unit tests, so that
+their compiles can come from the compile cache (see Mutants).
 ``scripts/coverage.py`` merges the files with ``verilator_coverage``, sums
 every point over instances and builds, and leaves out the testbenches, the
 bound checkers and the models. It prints the figures of each unit and of the
@@ -487,7 +488,10 @@ unit test builds, and strings that differ only in their case lists share one
 build. In ``make ci`` the mutants start after the unit tests and ``elab`` for
 this reason. Each mutant then runs its own target on its own copy, which is removed
 afterwards, so every mutant builds its unit testbench once, in the variant its
-target names. The baselines and the mutants share ``MUTANT_JOBS`` workers. A
+target names. Where ccache is installed, the copies share the compile cache
+of the tree, whose base folder is the top of the tree, so a mutant's build
+compiles only the files that its line changes and takes every other object
+from the unit test build of the same variant. The baselines and the mutants share ``MUTANT_JOBS`` workers. A
 mutant counts as killed only when its target reports a failed check or an
 assertion. A build error or a time-out is not a kill.
 

@@ -9,6 +9,11 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 PYTHON ?= python3
 
+# Compile the code that runs every cycle at -O1 and leave the constructors and
+# initial blocks (the Slow files) at -O0, Verilator's own default for them. An
+# -O in -CFLAGS would apply to both.
+VL_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
 # Cache the C++ compiles of the Verilator builds, so that a mutant's build,
 # which changes one line, recompiles only the files that the line touches.
 # The base folder turns the absolute paths of the compiles into relative ones,
@@ -167,7 +172,7 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	  --top-module rtm_tb -Mdir $(TOP_DIR)/$*/obj -o Vrtm_tb \
 	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$*) \
 	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS))
 
 # Run one test of one variant into its own log and result file

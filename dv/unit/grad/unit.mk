@@ -32,7 +32,7 @@ $(GRAD_DIR)/%/Vtb_grad: $(GRAD_SRCS) dv/unit/grad/grad_dpi.cpp $(wildcard dv/mod
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_grad -Mdir $(GRAD_DIR)/$* -o Vtb_grad +incdir+rtl \
 	  $(GRAD_PARAMS_$*) $(GRAD_SRCS) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(GRAD_CPP))
 
 test-grad: $(addprefix $(GRAD_DIR)/,$(addsuffix /Vtb_grad,$(GRAD_BUILDS)))

@@ -36,7 +36,7 @@ $(ITER_BIN): $(ITER_DEPS)
 	  --top-module rtm_iter_tb -Mdir $(ITER_OUT)/obj -o ../Vrtm_iter_tb \
 	  +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
 	  -f rtl/iter/files.f -f rtl/iter/sva.f $(ITER_TB) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(ITER_OUT)/build.log; exit 1; }
 

@@ -34,7 +34,7 @@ $(POST_DIR)/%/Vtb_post: $(POST_SRCS) dv/unit/post/post_dpi.cpp $(wildcard dv/mod
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_post -Mdir $(POST_DIR)/$* -o Vtb_post +incdir+rtl \
 	  $(POST_PARAMS_$*) $(POST_SRCS) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(POST_CPP))
 
 test-post: $(addprefix $(POST_DIR)/,$(addsuffix /Vtb_post,$(POST_BUILDS)))

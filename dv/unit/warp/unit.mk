@@ -39,7 +39,7 @@ $(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
 	  --top-module rtm_warp_tb -Mdir $(WARP_DIR)/$* -o Vrtm_warp_tb \
 	  +incdir+rtl $(WARP_PARAMS_$*) \
 	  $(WARP_RTL) -f rtl/warp/files.f -f rtl/warp/sva.f $(WARP_TB) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(WARP_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS))
 
 # Run every build, then report the cases over all of them

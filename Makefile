@@ -263,7 +263,8 @@ ci:
 	[ $$fail -eq 0 ]
 
 # Start the mutants after the unit tests and elab, so that their baselines reuse
-# those builds instead of building them again
+# those builds instead of building them again, and their own builds find the
+# objects of the unit builds in the compile cache
 ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
 
 # Merge the coverage data after the tests that write it, without running them again

@@ -491,9 +491,10 @@ afterwards, so every mutant builds its unit testbench once, in the variant its
 target names. Where ccache is installed, the copies share the compile cache
 of the tree, whose base folder is the top of the tree, so a mutant's build
 compiles only the files that its line changes and takes every other object
-from the unit test build of the same variant. The baselines and the mutants share ``MUTANT_JOBS`` workers. A
-mutant counts as killed only when its target reports a failed check or an
-assertion. A build error or a time-out is not a kill.
+from the unit test build of the same variant. The baselines and the mutants
+share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
+target reports a failed check or an assertion. A build error or a time-out
+is not a kill.
 
 When a row's recorded line no longer holds its old text, the runner uses the
 only line of the same file that does, and reports the move. ``make

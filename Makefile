@@ -9,11 +9,20 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 PYTHON ?= python3
 
+# Compile the code that runs every cycle at -O1 and leave the constructors and
+# initial blocks (the Slow files) at -O0, Verilator's own default for them. An
+# -O in -CFLAGS would apply to both.
+VL_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
 # Cache the C++ compiles of the Verilator builds, so that a mutant's build,
-# which changes one line, recompiles only the files that the line touches
+# which changes one line, recompiles only the files that the line touches.
+# The base folder turns the absolute paths of the compiles into relative ones,
+# so that the copies of the tree under the mutant folder hit the entries of
+# the unit test builds.
 ifneq ($(shell command -v ccache 2> /dev/null),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
 UNIT_TESTS :=
@@ -163,7 +172,7 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	  --top-module rtm_tb -Mdir $(TOP_DIR)/$*/obj -o Vrtm_tb \
 	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$*) \
 	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS))
 
 # Run one test of one variant into its own log and result file
@@ -217,11 +226,12 @@ model model-test:
 	@exit 1
 endif
 
-# Mutants
+# Mutants, built with the coverage options of the unit tests so that every
+# file that the mutated line leaves alone comes from the compile cache
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --baseline-build $(abspath $(BUILD)) \
-	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 COVERAGE_BUILD=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
 	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
 
 mutants-draw:
@@ -253,7 +263,8 @@ ci:
 	[ $$fail -eq 0 ]
 
 # Start the mutants after the unit tests and elab, so that their baselines reuse
-# those builds instead of building them again
+# those builds instead of building them again, and their own builds find the
+# objects of the unit builds in the compile cache
 ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
 
 # Merge the coverage data after the tests that write it, without running them again

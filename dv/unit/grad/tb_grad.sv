@@ -121,6 +121,7 @@ module tb_grad #(
   int                  passed;
   int                  failed;
   longint              cycle;
+  realtime             last_record_time;
   int                  in_stalls;
   bit                  count_stalls;
 
@@ -191,6 +192,7 @@ module tb_grad #(
       end else begin
         bit [65:0] want;
         want = exp_q.pop_front();
+        last_record_time <= $realtime;
         if (got !== want) begin
           mon_errors <= mon_errors + 1;
           $display("ERROR: record mismatch, %0d left, got %h want %h", exp_q.size(), got, want);
@@ -444,6 +446,108 @@ module tb_grad #(
     else do_clear();
   endtask
 
+  // Run passes back to back, each started one clock after the last record of
+  // the pass before. Odd passes take the complement of the settings before
+  // them, so a stale coefficient copy corrupts every bit of its operand.
+  task automatic run_back_to_back(string name, int gaps, int stalls);
+    localparam int PASSES = 8;
+    int sizes[PASSES][2] = '{
+        '{23, 7}, '{1, 1}, '{31, 5}, '{2, 2}, '{40, 6}, '{9, 1}, '{1, 7}, '{17, 9}
+    };
+    int errors_before;
+    longint limit;
+    bit timeout;
+    bit [15:0] setting[4];
+    if (!case_selected(name)) return;
+    errors_before = errors();
+    gap_pct = gaps;
+    stall_pct = stalls;
+    timeout = 1'b0;
+    checking = 1'b1;
+    setting = '{16'd9014, 16'd3685, 16'd7395, 16'd1600};
+
+    for (int pass = 0; pass < PASSES && !timeout; pass++) begin
+      bit three;
+      bit [2:0] kind;
+      int w;
+      int h;
+
+      // Choose the settings of this pass
+      if (pass % 2 == 1) begin
+        foreach (setting[i]) setting[i] = ~setting[i];
+      end else if (pass != 0) begin
+        foreach (setting[i]) setting[i] = 16'($urandom);
+      end
+      if (setting[3] == 16'd0) setting[3] = 16'd1;
+      three = pass % 2 == 1;
+      kind = (pass == 4) ? KIND_GRAD : KIND_SOLVE0;
+      w = sizes[pass][0];
+      h = sizes[pass][1];
+      $display("case %s: pass %0d kind %0d %0dx%0d three %0d p0 %0d p1 %0d d1 %0d alpha2 %0d", name,
+               pass, kind, w, h, three, setting[0], setting[1], setting[2], setting[3]);
+
+      // Frames and model records
+      grad_model_size(w, h);
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          bit [47:0] tuple;
+          tuple = 48'({$urandom, $urandom});
+          grad_model_put(y * w + x, int'(tuple[15:0]), int'(tuple[31:16]), int'(tuple[47:32]));
+          tuple_q.push_back(tuple);
+        end
+      end
+      grad_model_run(w, h, int'(three), int'(setting[0]), int'(setting[1]), int'(setting[2]),
+                     int'(setting[3]));
+      for (int i = 0; i < w * h; i++) begin
+        exp_q.push_back({i == w * h - 1, (i % w) == w - 1, grad_model_get(i)});
+      end
+
+      // Start the pass with its new pcfg in the same cycle
+      @(negedge clk);
+      pcfg = '0;
+      pcfg[2:0] = kind;
+      pcfg[5:3] = 3'd1;
+      pcfg[17:6] = 12'(w);
+      pcfg[29:18] = 12'(h);
+      pcfg[32:30] = 3'd4;
+      pcfg[33] = three;
+      pcfg[78:63] = setting[0];
+      pcfg[94:79] = setting[1];
+      pcfg[110:95] = setting[2];
+      pcfg[126:111] = setting[3];
+      pass_start = 1'b1;
+
+      // Check that the start follows the last record by one clock
+      if (pass != 0 && $realtime - last_record_time > 2.0) begin
+        $display("ERROR: case %s pass %0d started %0t after the last record", name, pass,
+                 $realtime - last_record_time);
+        tb_errors++;
+      end
+
+      @(negedge clk);
+      pass_start = 1'b0;
+      width = w;
+      height = h;
+      fork
+        drive_luma();
+      join_none
+
+      // Wait until the monitor has taken the last record
+      limit = cycle + 64 * longint'(w * h) + 64 * w + 4000;
+      do begin
+        @(negedge clk);
+        #0.3;
+        if (cycle > limit) timeout = 1'b1;
+      end while (!timeout && (tuple_q.size() + exp_q.size()) != 0);
+      if (timeout) $display("ERROR: case %s pass %0d watchdog expired", name, pass);
+    end
+
+    disable fork;
+    luma_valid = 1'b0;
+    repeat (60) @(negedge clk);
+    finish_case(name, timeout, errors_before);
+  endtask
+
   // Sweep every mantissa, then random denominators, through the reciprocal
   task automatic run_recip_sweep(int randoms);
     int errors_before;
@@ -536,6 +640,8 @@ module tb_grad #(
     run_case("full_line", LINE_W, 3, 1'b1, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 10, 20);
     run_case("backpressure", 33, 9, 1'b1, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 40, 60);
     run_case("rate", 96, 12, 1'b1, PATTERN_RANDOM, 9014, 3685, 7395, 1600, 0, 0, 1'b1);
+    run_back_to_back("back_to_back", 0, 0);
+    run_back_to_back("back_to_back_stall", 20, 50);
     run_idle("pyr_kind", KIND_PYR);
     run_idle("solve_kind", KIND_SOLVE);
     run_clear_midway(30, 8);

@@ -24,6 +24,10 @@ Pass configuration
 ``pcfg`` (layout in ``rtm_defs.vh``) is driven by ``rtm_seq`` and is stable from
 the ``pass_start`` pulse until the next one. Units latch what they need at
 ``pass_start`` and count rows and columns against ``width`` and ``height``.
+A unit can assume that the last item of the previous pass has left its
+outputs before ``pass_start``, that ``pcfg`` takes its new value in the cycle
+of the pulse, and that no input of the new pass arrives before the cycle
+after it.
 ``clear`` returns every unit to idle and empties its FIFOs. It is pulsed after
 an abort or an error once the DMA has drained, and at the start of every job.
 

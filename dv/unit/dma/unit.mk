@@ -11,6 +11,7 @@ DMA_UNIT_SEED ?= 1
 DMA_CASES ?=
 DMA_UNIT_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
   formal/fifo/rtm_fifo_sva.sv formal/dma/rtm_dma_resp_sva.sv formal/dma/rtm_dma_path_sva.sv \
+  formal/dma/rtm_dma_burst_sva.sv \
   $(shell cat rtl/dma/files.f rtl/dma/sva.f)
 DMA_UNIT_TB := dv/unit/dma/rtm_dma_tb_pkg.sv dv/unit/dma/rtm_dma_tb.sv
 

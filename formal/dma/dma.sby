@@ -8,6 +8,16 @@ route bit
 drain bit
 window
 cover
+limit bit burst
+limit_prove bit burst
+walk_rd bit burst
+walk_wr bit burst
+walk_wr_long bit burst
+ids bit burst
+limit_cover burst
+walk_cover burst
+walk_wr_cover burst
+ids_cover burst
 
 [options]
 ready: mode bmc
@@ -28,6 +38,24 @@ window: mode prove
 window: depth 4
 cover: mode cover
 cover: depth 16
+limit: mode bmc
+limit: depth 24
+limit_prove: mode prove
+ids: mode prove
+walk_rd: mode bmc
+walk_rd: depth 16
+walk_wr: mode bmc
+walk_wr: depth 14
+walk_wr_long: mode bmc
+walk_wr_long: depth 21
+limit_cover: mode cover
+limit_cover: depth 24
+walk_cover: mode cover
+walk_cover: depth 16
+walk_wr_cover: mode cover
+walk_wr_cover: depth 14
+ids_cover: mode cover
+ids_cover: depth 10
 
 [engines]
 ready: abc bmc3
@@ -39,18 +67,39 @@ route: abc bmc3
 drain: abc bmc3
 window: smtbmc yices
 cover: smtbmc boolector
+limit: abc bmc3
+limit_prove: abc pdr
+ids: abc pdr
+walk_rd: abc bmc3
+walk_wr: abc bmc3
+walk_wr_long: abc bmc3
+limit_cover: smtbmc boolector
+walk_cover: smtbmc boolector
+walk_wr_cover: smtbmc boolector
+ids_cover: smtbmc boolector
 
 [script]
 ready: read_slang -D RTM_FV_CHECK_READY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
-read: read_slang -D RTM_FV_CHECK_READ -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
-read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
-write: read_slang -D RTM_FV_CHECK_WRITE -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
-write_legal: read_slang -D RTM_FV_CHECK_WRITE -D RTM_FV_NO_STRAY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
-route: read_slang -D RTM_FV_CHECK_ROUTE -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+read: read_slang -D RTM_FV_CHECK_READ -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+write: read_slang -D RTM_FV_CHECK_WRITE -G RD_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+write_legal: read_slang -D RTM_FV_CHECK_WRITE -D RTM_FV_NO_STRAY -G RD_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+route: read_slang -D RTM_FV_CHECK_ROUTE -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 drain: read_slang -D RTM_FV_CHECK_DRAIN -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 window: read_slang -D RTM_FV_WINDOW -G SPAD_KIB=32 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
 cover: read_slang -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
-prep -top rtm_dma_fv
+limit: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+limit_prove: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+walk_rd: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=544 --top rtm_dma_burst_fv -f files.f
+walk_wr: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+walk_wr_long: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=512 -G MAX_ROWS=1 --top rtm_dma_burst_fv -f files.f
+ids: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_burst_fv -f files.f
+limit_cover: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+walk_cover: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=544 --top rtm_dma_burst_fv -f files.f
+walk_wr_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+ids_cover: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_burst_fv -f files.f
+~burst: prep -top rtm_dma_fv
+burst: prep -top rtm_dma_burst_fv
 bit: memory_map -formal
 bit: techmap
 bit: setundef -anyseq
@@ -68,6 +117,7 @@ rtm_dma.v
 rtm_fifo.v
 rtm_ram_1r1w.v
 rtm_dma_fv.sv
+rtm_dma_burst_fv.sv
 
 [files]
 rtl/rtm_defs.vh
@@ -83,3 +133,4 @@ rtl/dma/rtm_dma_wdata.v
 rtl/dma/rtm_dma_resp.v
 rtl/dma/rtm_dma.v
 formal/dma/rtm_dma_fv.sv
+formal/dma/rtm_dma_burst_fv.sv

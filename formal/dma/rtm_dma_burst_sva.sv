@@ -26,6 +26,10 @@ module rtm_dma_burst_sva #(
     input wire [ 7:0] m_axi_awlen,
     input wire        m_axi_awvalid,
     input wire        m_axi_awready,
+    input wire [31:0] m_axi_wstrb,
+    input wire        m_axi_wlast,
+    input wire        m_axi_wvalid,
+    input wire        m_axi_wready,
     // Only the error bits are read
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 1:0] m_axi_bresp,
@@ -52,6 +56,7 @@ module rtm_dma_burst_sva #(
   localparam [3:0] CH_WR3 = 4'd9;
   localparam integer BURST_BEATS = 16;
   localparam integer PAGE_BEATS = 128;
+  localparam integer AW_QUEUE_D = 64;
 
   // Beats of the next burst of a row, cut at 16, at the row end and at 4 KiB
   function automatic integer burst_beats(input [6:0] page_beat, input integer beats_left);
@@ -63,6 +68,8 @@ module rtm_dma_burst_sva #(
   endfunction
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
@@ -105,6 +112,25 @@ module rtm_dma_burst_sva #(
       stopped_reg <= 1'b0;
     end else if (abort || (r_fire && m_axi_rresp[1]) || (b_fire && m_axi_bresp[1])) begin
       stopped_reg <= 1'b1;
+    end
+  end
+
+  // Channels of the accepted AW bursts, whose W beats follow in that order
+  reg     [3:0] aw_queue[0:AW_QUEUE_D-1];
+  integer       aw_head;
+  integer       aw_held;
+
+  wire          w_known = aw_held > 0;
+  wire    [3:0] w_channel = aw_queue[aw_head];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_head <= 0;
+      aw_held <= 0;
+    end else begin
+      if (aw_fire) aw_queue[(aw_head+aw_held)%AW_QUEUE_D] <= m_axi_awid;
+      if (w_fire && m_axi_wlast && w_known) aw_head <= (aw_head + 1) % AW_QUEUE_D;
+      aw_held <= aw_held + (aw_fire ? 1 : 0) - ((w_fire && m_axi_wlast && w_known) ? 1 : 0);
     end
   end
 
@@ -159,6 +185,29 @@ module rtm_dma_burst_sva #(
       a_page :
       assert property (@(posedge clk) disable iff (!rst_n)
           here |-> integer'(addr[11:5]) + integer'(len) < PAGE_BEATS);
+      // Count the W beats of the command in row order
+      if (c >= NUM_RD) begin : g_strb
+        integer     w_col;
+        reg  [ 4:0] tail_bytes_reg;
+        wire        w_here = m_axi_wvalid && w_known && w_channel == c;
+        wire        w_eol = w_col == beats - 1;
+        wire [31:0] strb = (w_eol && tail_bytes_reg != 5'd0) ?
+            ~(32'hffff_ffff << tail_bytes_reg) : 32'hffff_ffff;
+
+        always @(posedge clk) begin
+          if (start) begin
+            w_col          <= 0;
+            tail_bytes_reg <= cmd_row_bytes[4:0];
+          end else if (w_fire && w_here) begin
+            w_col <= w_eol ? 0 : w_col + 1;
+          end
+        end
+
+        a_w_strb :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            w_here && !stopped_reg |-> m_axi_wstrb == strb);
+      end
+
       a_idle_walked :
       assert property (@(posedge clk) disable iff (!rst_n)
           started_reg && !ch_busy[c] && !stopped_reg |-> rows_left == 0);
@@ -188,6 +237,10 @@ bind rtm_dma rtm_dma_burst_sva #(
     .m_axi_awlen  (m_axi_awlen),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
     .m_axi_bresp  (m_axi_bresp),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),

@@ -17,6 +17,7 @@ ids bit burst
 limit_cover burst
 walk_cover burst
 walk_wr_cover burst
+walk_wr_long_cover burst
 ids_cover burst
 
 [options]
@@ -54,6 +55,8 @@ walk_cover: mode cover
 walk_cover: depth 16
 walk_wr_cover: mode cover
 walk_wr_cover: depth 14
+walk_wr_long_cover: mode cover
+walk_wr_long_cover: depth 21
 ids_cover: mode cover
 ids_cover: depth 10
 
@@ -76,6 +79,7 @@ walk_wr_long: abc bmc3
 limit_cover: smtbmc boolector
 walk_cover: smtbmc boolector
 walk_wr_cover: smtbmc boolector
+walk_wr_long_cover: smtbmc boolector
 ids_cover: smtbmc boolector
 
 [script]
@@ -97,6 +101,7 @@ ids: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_bu
 limit_cover: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 walk_cover: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=544 --top rtm_dma_burst_fv -f files.f
 walk_wr_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+walk_wr_long_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=512 -G MAX_ROWS=1 --top rtm_dma_burst_fv -f files.f
 ids_cover: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_burst_fv -f files.f
 ~burst: prep -top rtm_dma_fv
 burst: prep -top rtm_dma_burst_fv

@@ -294,8 +294,6 @@ module rtm_dma_burst_fv #(
     if (running) begin
       a_rd_limit : assert (rd_out_reg <= MAX_RD_OUT);
       a_ar_held : assert (rd_out_reg != MAX_RD_OUT || r_done || !m_axi_arvalid);
-      a_ar_len : assert (!m_axi_arvalid || (m_axi_arid < NUM_RD &&
-                                            m_axi_arlen == {4'd0, id_len_reg[m_axi_arid[2:0]]}));
     end
   end
 

@@ -290,16 +290,16 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
        command (base, row bytes, rows, stride), and every scratchpad write
        lies inside it and below ``SPAD_KIB``
      - unbounded (k-induction, smtbmc yices, 4 steps), rows of up to
-       128 bytes, ``SPAD_KIB=32``, 149 s
+       128 bytes, ``SPAD_KIB=32``, 135 s
    * - ``dma:route``
      - every read beat reaches the stream of its ID, in arrival order, none
        is lost without an abort or an error response, and stray beats reach
        no stream
-     - bounded, 16 steps (abc bmc3), 124 s
+     - bounded, 16 steps (abc bmc3), read channels only, 186 s
    * - ``dma:drain``
      - after an abort, ``drained`` follows at most 4 cycles after memory
        has answered every request
-     - bounded, 16 steps (abc bmc3), 30 s
+     - bounded, 16 steps (abc bmc3), 36 s
    * - ``dma:ready``
      - RREADY and BREADY high out of reset, no W before its AW, and from the
        second cycle of reset no valid or ready toward memory, the streams or
@@ -307,12 +307,35 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
      - bounded, 20 steps (abc bmc3), 36 s
    * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
      - outstanding burst limits, with stray responses and without
-     - bounded, 20 steps (abc bmc3), 32 to 68 s each
+     - bounded, 20 steps (abc bmc3), read or write channels only, 46 to 98 s each
    * - ``dma:cover``
      - full read and write limits, a stray beat, a scratchpad read and
        write, a whole read job on its stream, and ``drained`` after an abort
        with reads and writes in flight
-     - reached within 16 steps (smtbmc boolector), 144 s
+     - reached within 16 steps (smtbmc boolector), 173 s
+   * - ``dma:limit``
+     - at most 16 read bursts outstanding at the AXI port, counted by the
+       harness from the AR handshakes and the R last beats, no ARVALID while
+       16 are outstanding unless an R last is taken in the same cycle, and
+       every AR as long as a row of its command
+     - bounded, 24 steps (abc bmc3), 52 s
+   * - ``dma:walk_rd``, ``walk_wr``, ``walk_wr_long``
+     - every AR of RD5 and every AW of WR3 is the next burst of the walk of
+       its command, with the address and length that the harness computes
+       from the command fields, inside one 4 KiB page, and every W beat of
+       WR3 carries the byte strobes of its place in the row
+     - bounded, 16, 14 and 21 steps (abc bmc3), 45, 46 and 78 s
+   * - ``dma:ids``
+     - every AR and AW of a command carries its channel number as ID, for
+       each of the ten channels
+     - unbounded (PDR), 16 s
+   * - ``dma:limit_cover``, ``walk_cover``, ``walk_wr_cover``,
+       ``walk_wr_long_cover``, ``ids_cover``
+     - 16 reads outstanding and the next AR after an R last, a 16-beat burst
+       in the last row and the last burst of a command of the most rows that
+       each walk task allows, and a burst of each of the ten IDs
+     - reached within 24, 16, 14, 21 and 10 steps (smtbmc boolector), 450,
+       8, 8, 51 and 35 s
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
@@ -364,31 +387,125 @@ The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
 and 1 and write channels 0 and 1, in either target, with two rows at most,
 FIFOs of 16 beats (the least the channel credit counters allow) and two
-bursts outstanding in each direction. Memory answers in order within an ID
-and in any order across IDs, with any delay, error responses and stray IDs. The scratchpad accepts with
-any delay and answers a read after exactly its read latency. Read beats carry
-their channel and arrival number in byte 0, so the streams can be checked
-without a data model. The window and route properties are also bound as
-concurrent checkers in every simulation (``rtm_dma_path_sva``). In
-simulation, the scratchpad bound is the port's 512 KiB, because the DMA
-does not know ``SPAD_KIB``.
+bursts outstanding in each direction. The read tasks and ``dma:route`` give
+commands to the read channels only, and the write tasks to the write
+channels only. Memory answers in order within an ID and in any order across
+IDs, with any delay, error responses and stray IDs. The scratchpad accepts
+with any delay and answers a read after exactly its read latency. Read beats
+carry their channel and arrival number in byte 0, so the streams can be
+checked without a data model. The window and route properties are also bound
+as concurrent checkers in every simulation (``rtm_dma_path_sva``). In
+simulation, the scratchpad bound is the port's 512 KiB, because the DMA does
+not know ``SPAD_KIB``.
 
-The bounded tasks run with rows of up to 64 bytes, so a burst has at most 2
-beats and a job at most 4 beats. A read FIFO never holds more than one job,
-because a channel takes its next command only after its stream has taken
-the last beat of the one before. The cover ``c_full_job`` delivers the last
-beat of a whole job on read channel 0, whose stream leaves through a register
-slice, at step 11. Every bounded depth therefore covers the longest burst of
-the harness and a full FIFO. No DMA proof reaches a burst
-of 16 beats, the longest the DMA issues, because ``dma:window`` has rows of
-up to 128 bytes (4 beats). With rows of up to 1,024 bytes its induction step
-did not finish in 9 minutes, and with three rows not in 17 minutes, so no
-proof reaches a third row either. The 16-beat limit, the page rule and the
-address of the third and later rows are checked by the simulation checkers
-only.
+The bounded tasks of this harness run with rows of up to 64 bytes, so a
+burst has at most 2 beats and a job at most 4 beats. A read FIFO never holds
+more than one job, because a channel takes its next command only after its
+stream has taken the last beat of the one before. The cover ``c_full_job``
+delivers the last beat of a whole job on read channel 0, whose stream leaves
+through a register slice, at step 11. Every bounded depth therefore covers
+the longest burst of the harness and a full FIFO.
+
+The burst harness (``formal/dma/rtm_dma_burst_fv.sv``) sees the DMA through
+its ports only. It counts bursts and walks commands in its own registers,
+from the command fields and the AXI handshakes, and never reads a signal
+inside the DMA. The scratchpad is never addressed.
+
+In ``dma:limit``, commands go to read channels 0 and 5 with the default
+limit of 16 read bursts and FIFOs of 16 beats. Two channels are needed,
+because one channel alone is held at 16 bursts by its own FIFO. Rows have up
+to 64 bytes and start on 512-byte boundaries, so every burst of a command is
+one whole row. Memory takes AR at any time and returns R for any ID with a
+burst outstanding, in any order across IDs, with RLAST on the last beat of
+the oldest burst of the ID, any response code and any delay, and an abort
+can come at any time. A channel gets a new command only when it is idle and
+memory owes it nothing, and no command follows an abort or an error
+response. The cover ``c_rd_full`` reaches 16 outstanding reads at step 20,
+and ``c_ar_after_full`` the next AR after an R last at step 23, so
+24 steps hold the full limit and the next burst.
+
+The walk tasks give one command to RD5 or WR3 (ID 9), with any 32-byte
+aligned base and stride and a window that ends inside 4 GiB. The harness
+walks the command as the interface specification defines it: row y starts at
+``base + y * stride``, and each burst is 16 beats long or shorter where the
+row ends or the next 4 KiB page begins. Every AR or AW must be the next
+burst of that walk, and on WR3 every W beat must set all byte strobes except
+above the row's end on its last beat. Memory takes every AR, AW and W at
+once, the stream of WR3 offers a beat in every cycle that the command still
+owes one, and no response returns. The read FIFO of ``dma:walk_rd`` holds 64
+beats (the default), so a command of three rows of 15 to 17 beats (480 to
+544 bytes) issues every burst without an answer, and no write walk has more
+than the 16 bursts that may wait for a response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Commands
+     - Depth and reason
+   * - ``dma:walk_rd``
+     - RD5, 1 to 3 rows of 480 to 544 bytes
+     - 16 steps. The last burst of a three-row command and a 16-beat burst
+       in its third row are reached at step 6, so a command given in the
+       first 10 steps is walked to its end.
+   * - ``dma:walk_wr``
+     - WR3, 1 to 3 rows of 1 to 64 bytes
+     - 14 steps. The last burst of a three-row command is reached at step
+       6.
+   * - ``dma:walk_wr_long``
+     - WR3, one row of 480 to 512 bytes
+     - 21 steps. An AW waits until its whole burst is in the FIFO, so the
+       16-beat burst of a 512-byte row leaves at step 19, after
+       16 stream beats.
+
+A write walk of three rows of 16 beats needs 48 stream beats, about 55
+steps. The BMC of WR3 with such rows needed 30 s or more for each step after
+the first AW and had spent 109 s by step 22, so three long write rows are
+left to simulation. The walks also run with memory at full rate only. With
+free AR and AW ready the BMC about doubled its time with each step from step
+8 on and spent 176 s on step 10 alone, before any third row. PDR did not
+finish the limit within 10 minutes of wall time on the loaded machine (with
+an earlier form of the harness that also checked the burst lengths), nor the
+read walk, so ``dma:limit_prove`` stays in the file but not in ``make
+formal``, and the limit is bounded.
+
+In ``dma:ids``, one command goes to any of the ten channels, with up to two
+rows of 64 bytes and no response from memory, and every AR and AW must carry
+the command's channel number as its ID. The cover task reaches a burst of
+each ID within 10 steps.
+
+The burst checker (``rtm_dma_burst_sva``) repeats these properties for all
+ten channels in ``make test-dma``, where memory stalls at random and
+answers with errors and stray IDs. It walks every command that a channel
+accepts and compares each AR and AW with the next burst, checks the page
+rule and the ID ranges of AR and AW, requires a channel to have issued its
+whole walk before ``ch_busy`` falls (unless an abort or an error response
+came since the last ``clear``), checks the byte strobes of every W beat
+before an abort or an error response, and holds ARVALID low while 16 reads
+are outstanding. It is not bound in the top-level tests.
+
+The burst proofs still leave these gaps:
+
+* The limit is proved to 24 steps only, on RD0 and RD5, with rows of up to
+  64 bytes. Its memory ends a burst after as many beats as a row has, which
+  the walk tasks and the simulation checker confirm but the limit task does
+  not.
+* The formal walks cover RD5 and WR3 at full memory rate, and the write walk
+  reaches three rows only when they are short. Stalls, the other channels
+  and three rows of 16-beat writes are checked in simulation only.
+* A formal walk ends without responses, so ``ch_busy`` after the last
+  response and the scratchpad addresses of a walk are not covered by these
+  tasks.
+* ``dma:ids`` takes one command a run, so two channels at once are checked
+  by the simulation checker only.
 
 The times are the CPU seconds that SymbiYosys reports for ``make formal``
-on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).
+on a machine whose load was three times its core count. The DMA proofs
+together take 1,622 s (27 CPU-minutes), 789 s of it in the burst harness and
+450 s in ``dma:limit_cover`` alone. That is well over the aim of 10
+CPU-minutes. The tasks of ``rtm_dma_fv.sv`` took 554 s in a run on the same
+machine at a load of half its core count and 833 s in this run, so part of
+the excess is the load.
 
 Gate-level check
 ----------------

@@ -10,6 +10,7 @@ module rtm_dma_burst_fv #(
     parameter integer MAX_ROW_BYTES = 512,
     parameter integer MAX_ROWS      = 3,
     parameter integer LIMIT_MASK    = 6'b100001,
+    parameter integer LIMIT_REACH   = 0,
     parameter integer WALK_STRB     = 1
 ) (
     input wire clk,
@@ -304,6 +305,18 @@ module rtm_dma_burst_fv #(
       full_seen_reg <= 1'b0;
     end else if (rd_out_reg == MAX_RD_OUT) begin
       full_seen_reg <= 1'b1;
+    end
+  end
+
+  // Steer the cover run straight at the limit. Memory takes every AR at once
+  // and answers only once 16 reads are out, and rows are one beat, so the
+  // search stays short while the limit still holds and releases in the DMA.
+  always @(*) begin
+    if (LIMIT_REACH) begin
+      assume (m_axi_arready && m_rd_ready == 6'h3f && !abort_in);
+      assume (!m_axi_rvalid || (m_axi_rresp == 2'b00 &&
+                                (full_seen_reg || rd_out_reg == MAX_RD_OUT)));
+      if (cmd_valid) assume (cmd_row_bytes <= 16'd32 && cmd_rows <= 12'd16);
     end
   end
 

@@ -289,53 +289,51 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
      - every AW burst of a write channel lies inside the window of its
        command (base, row bytes, rows, stride), and every scratchpad write
        lies inside it and below ``SPAD_KIB``
-     - unbounded (k-induction, smtbmc yices, 4 steps), rows of up to
-       128 bytes, ``SPAD_KIB=32``, 135 s
+     - unbounded (k-induction, 4 steps), rows of up to 128 bytes,
+       ``SPAD_KIB=32``
    * - ``dma:route``
      - every read beat reaches the stream of its ID, in arrival order, none
        is lost without an abort or an error response, and stray beats reach
        no stream
-     - bounded, 16 steps (abc bmc3), read channels only, 186 s
+     - bounded, 16 steps, read channels only
    * - ``dma:drain``
      - after an abort, ``drained`` follows at most 4 cycles after memory
        has answered every request
-     - bounded, 16 steps (abc bmc3), 36 s
+     - bounded, 16 steps
    * - ``dma:ready``
      - RREADY and BREADY high out of reset, no W before its AW, and from the
        second cycle of reset no valid or ready toward memory, the streams or
        the scratchpad, and no channel busy after it
-     - bounded, 20 steps (abc bmc3), 36 s
+     - bounded, 20 steps
    * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
      - outstanding burst limits, with stray responses and without
-     - bounded, 20 steps (abc bmc3), read or write channels only, 46 to 98 s each
+     - bounded, 20 steps, read or write channels only
    * - ``dma:cover``
      - full read and write limits, a stray beat, a scratchpad read and
        write, a whole read job on its stream, and ``drained`` after an abort
        with reads and writes in flight
-     - reached within 16 steps (smtbmc boolector), 173 s
+     - reached within 16 steps
    * - ``dma:limit``
      - at most 16 read bursts outstanding at the AXI port, counted by the
-       harness from the AR handshakes and the R last beats, no ARVALID while
-       16 are outstanding unless an R last is taken in the same cycle, and
-       every AR as long as a row of its command
-     - bounded, 24 steps (abc bmc3), 52 s
+       harness from the AR handshakes and the R last beats, and no ARVALID
+       while 16 are outstanding unless an R last is taken in the same cycle
+     - bounded, 24 steps
    * - ``dma:walk_rd``, ``walk_wr``, ``walk_wr_long``
      - every AR of RD5 and every AW of WR3 is the next burst of the walk of
        its command, with the address and length that the harness computes
        from the command fields, inside one 4 KiB page, and every W beat of
        WR3 carries the byte strobes of its place in the row
-     - bounded, 16, 14 and 21 steps (abc bmc3), 45, 46 and 78 s
+     - bounded, 16, 14 and 21 steps
    * - ``dma:ids``
      - every AR and AW of a command carries its channel number as ID, for
        each of the ten channels
-     - unbounded (PDR), 16 s
+     - unbounded (PDR)
    * - ``dma:limit_cover``, ``walk_cover``, ``walk_wr_cover``,
        ``walk_wr_long_cover``, ``ids_cover``
      - 16 reads outstanding and the next AR after an R last, a 16-beat burst
        in the last row and the last burst of a command of the most rows that
        each walk task allows, and a burst of each of the ten IDs
-     - reached within 24, 16, 14, 21 and 10 steps (smtbmc boolector), 450,
-       8, 8, 51 and 35 s
+     - reached within 24, 16, 14, 21 and 10 steps
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
@@ -420,9 +418,19 @@ burst outstanding, in any order across IDs, with RLAST on the last beat of
 the oldest burst of the ID, any response code and any delay, and an abort
 can come at any time. A channel gets a new command only when it is idle and
 memory owes it nothing, and no command follows an abort or an error
-response. The cover ``c_rd_full`` reaches 16 outstanding reads at step 20,
-and ``c_ar_after_full`` the next AR after an R last at step 23, so
-24 steps hold the full limit and the next burst.
+response.
+
+The cover task ``dma:limit_cover`` runs the same harness with
+``LIMIT_REACH=1``, which steers memory toward the scenario of the covers.
+Memory takes every AR at once, returns no R before 16 reads are outstanding
+and then answers OKAY only, and commands have rows of one beat and at most
+16 rows. The bursts are still issued and held back by the DMA, so
+``c_rd_full`` (16 outstanding reads at step 20) and ``c_ar_after_full``
+(the next AR after an R last at step 23) show the limit reached and released
+through the design, and 24 steps hold the full limit and the next burst.
+Both covers are reached at the same steps as with unrestricted memory.
+The assertions of the limit are
+checked by ``dma:limit`` with unrestricted memory.
 
 The walk tasks give one command to RD5 or WR3 (ID 9), with any 32-byte
 aligned base and stride and a window that ends inside 4 GiB. The harness

@@ -61,26 +61,26 @@ ids_cover: mode cover
 ids_cover: depth 10
 
 [engines]
-ready: abc bmc3
-read: abc bmc3
-read_legal: abc bmc3
-write: abc bmc3
-write_legal: abc bmc3
-route: abc bmc3
-drain: abc bmc3
-window: smtbmc yices
+ready: abc scorr; bmc3
+read: abc scorr; bmc3
+read_legal: abc scorr; bmc3
+write: abc scorr; bmc3
+write_legal: abc scorr; bmc3
+route: abc scorr; bmc3
+drain: abc scorr; bmc3
+window: smtbmc bitwuzla
 cover: smtbmc boolector
-limit: abc bmc3
+limit: abc scorr; bmc3
 limit_prove: abc pdr
 ids: abc pdr
-walk_rd: abc bmc3
-walk_wr: abc bmc3
-walk_wr_long: abc bmc3
+walk_rd: abc scorr; bmc3
+walk_wr: abc scorr; bmc3
+walk_wr_long: abc scorr; bmc3
 limit_cover: smtbmc boolector
 walk_cover: smtbmc boolector
 walk_wr_cover: smtbmc boolector
 walk_wr_long_cover: smtbmc boolector
-ids_cover: smtbmc boolector
+ids_cover: smtbmc yices
 
 [script]
 ready: read_slang -D RTM_FV_CHECK_READY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f

@@ -506,14 +506,106 @@ The burst proofs still leave these gaps:
   tasks.
 * ``dma:ids`` takes one command a run, so two channels at once are checked
   by the simulation checker only.
+* ``dma:limit_cover`` reaches the limit with memory that returns nothing
+  before 16 reads are out, so no formal cover shows the limit reached while
+  R beats are returning.
 
-The times are the CPU seconds that SymbiYosys reports for ``make formal``
-on a machine whose load was three times its core count. The DMA proofs
-together take 1,622 s (27 CPU-minutes), 789 s of it in the burst harness and
-450 s in ``dma:limit_cover`` alone. That is well over the aim of 10
-CPU-minutes. The tasks of ``rtm_dma_fv.sv`` took 554 s in a run on the same
-machine at a load of half its core count and 833 s in this run, so part of
-the excess is the load.
+The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
+at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average
+was 6 to 13 during the run. The times are the process times that
+SymbiYosys reports in each task's log, so they include the children of the
+task, not the wall-clock seconds that the summary of ``make formal`` prints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - CPU time
+   * - ``dma:limit_cover``
+     - smtbmc boolector
+     - 87 s
+   * - ``dma:route``
+     - abc scorr, bmc3
+     - 101 s
+   * - ``dma:window``
+     - smtbmc bitwuzla
+     - 55 s
+   * - ``dma:cover``
+     - smtbmc boolector
+     - 120 s
+   * - ``dma:write``
+     - abc scorr, bmc3
+     - 68 s
+   * - ``dma:walk_wr_long``
+     - abc scorr, bmc3
+     - 58 s
+   * - ``dma:read``
+     - abc scorr, bmc3
+     - 47 s
+   * - ``dma:limit``
+     - abc scorr, bmc3
+     - 56 s
+   * - ``dma:read_legal``
+     - abc scorr, bmc3
+     - 39 s
+   * - ``dma:walk_wr_long_cover``
+     - smtbmc boolector
+     - 58 s
+   * - ``dma:write_legal``
+     - abc scorr, bmc3
+     - 45 s
+   * - ``dma:walk_wr``
+     - abc scorr, bmc3
+     - 44 s
+   * - ``dma:walk_rd``
+     - abc scorr, bmc3
+     - 39 s
+   * - ``dma:ready``
+     - abc scorr, bmc3
+     - 52 s
+   * - ``dma:drain``
+     - abc scorr, bmc3
+     - 42 s
+   * - ``dma:ids_cover``
+     - smtbmc yices
+     - 16 s
+   * - ``dma:ids``
+     - abc pdr
+     - 17 s
+   * - ``dma:walk_cover``
+     - smtbmc boolector
+     - 8 s
+   * - ``dma:walk_wr_cover``
+     - smtbmc boolector
+     - 10 s
+
+The DMA proofs together take 962 s (16 CPU-minutes), which is over the
+aim of 10 CPU-minutes. The largest tasks are ``dma:cover``, ``dma:route``
+and ``dma:limit_cover``.
+
+The bounded tasks run ABC's ``scorr`` ahead of ``bmc3``. It merges the
+registers that are equivalent in every state reachable from reset. With it,
+``dma:route`` reached step 14 after 19 s of BMC instead of 43 s and
+``dma:write`` step 19 after 36 s instead of 66 s, although the machine was
+less loaded for the runs with ``scorr``. The tasks that are built at bit
+level (``memory_map`` and ``techmap`` in the script) write their
+counterexample with Yosys ``sim`` (``vcd_sim on``). The replay through
+smtbmc cannot find the harness arrays that ``memory_map`` has already split,
+so a failing task would otherwise end in an error without a trace or the
+name of the failed assertion. A copy of the burst harness with the limit
+assertion cut to 15 reads failed ``dma:limit`` at step 20 with a trace in
+this flow.
+
+The solvers were compared task by task on the same machine. Yices took
+longer than boolector to reach the same steps of ``dma:cover`` and
+``dma:limit_cover``, and both runs were stopped. On ``dma:window`` bitwuzla
+took 52 s and yices 95 s at the same load, and boolector had not closed the
+induction step after three minutes. Yices halved the time of
+``dma:ids_cover`` and matched boolector on ``dma:walk_wr_long_cover``.
+Bitwuzla on ``dma:cover`` had not reached all eight covers within 200 s of
+wall time and was stopped. A run of ``dma:ready`` and ``dma:drain`` as one task at 20 steps
+took 125 s, more than the two apart, so tasks are not merged.
 
 Gate-level check
 ----------------

@@ -59,6 +59,7 @@ walk_wr_long_cover: mode cover
 walk_wr_long_cover: depth 21
 ids_cover: mode cover
 ids_cover: depth 10
+bit: vcd_sim on
 
 [engines]
 ready: abc scorr; bmc3

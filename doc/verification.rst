@@ -512,7 +512,9 @@ The burst proofs still leave these gaps:
 
 The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
 at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average
-was 6 to 13 during the run. The times are the process times that
+was 6 to 13 during the runs. ``dma:ready``, ``dma:drain``,
+``dma:write_legal`` and ``dma:walk_wr`` were timed again with plain
+``bmc3`` in a second run. The times are the process times that
 SymbiYosys reports in each task's log, so they include the children of the
 task, not the wall-clock seconds that the summary of ``make formal`` prints.
 
@@ -553,20 +555,20 @@ task, not the wall-clock seconds that the summary of ``make formal`` prints.
      - smtbmc boolector
      - 58 s
    * - ``dma:write_legal``
-     - abc scorr, bmc3
-     - 45 s
-   * - ``dma:walk_wr``
-     - abc scorr, bmc3
+     - abc bmc3
      - 44 s
+   * - ``dma:walk_wr``
+     - abc bmc3
+     - 45 s
    * - ``dma:walk_rd``
      - abc scorr, bmc3
      - 39 s
    * - ``dma:ready``
-     - abc scorr, bmc3
-     - 52 s
+     - abc bmc3
+     - 37 s
    * - ``dma:drain``
-     - abc scorr, bmc3
-     - 42 s
+     - abc bmc3
+     - 33 s
    * - ``dma:ids_cover``
      - smtbmc yices
      - 16 s
@@ -580,15 +582,18 @@ task, not the wall-clock seconds that the summary of ``make formal`` prints.
      - smtbmc boolector
      - 10 s
 
-The DMA proofs together take 962 s (16 CPU-minutes), which is over the
+The DMA proofs together take 938 s (16 CPU-minutes), which is over the
 aim of 10 CPU-minutes. The largest tasks are ``dma:cover``, ``dma:route``
 and ``dma:limit_cover``.
 
-The bounded tasks run ABC's ``scorr`` ahead of ``bmc3``. It merges the
-registers that are equivalent in every state reachable from reset. With it,
-``dma:route`` reached step 14 after 19 s of BMC instead of 43 s and
+The larger bounded tasks run ABC's ``scorr`` ahead of ``bmc3``. It merges
+the registers that are equivalent in every state reachable from reset. With
+it, ``dma:route`` reached step 14 after 19 s of BMC instead of 43 s and
 ``dma:write`` step 19 after 36 s instead of 66 s, although the machine was
-less loaded for the runs with ``scorr``. The tasks that are built at bit
+less loaded for the runs with ``scorr``. On ``dma:ready`` and ``dma:drain``
+it cost more than it saved (52 s and 42 s against 37 s and 33 s), and on
+``dma:write_legal`` and ``dma:walk_wr`` it made no difference, so these
+four run plain ``bmc3``. The tasks that are built at bit
 level (``memory_map`` and ``techmap`` in the script) write their
 counterexample with Yosys ``sim`` (``vcd_sim on``). The replay through
 smtbmc cannot find the harness arrays that ``memory_map`` has already split,

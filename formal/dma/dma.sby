@@ -62,20 +62,20 @@ ids_cover: depth 10
 bit: vcd_sim on
 
 [engines]
-ready: abc scorr; bmc3
+ready: abc bmc3
 read: abc scorr; bmc3
 read_legal: abc scorr; bmc3
 write: abc scorr; bmc3
-write_legal: abc scorr; bmc3
+write_legal: abc bmc3
 route: abc scorr; bmc3
-drain: abc scorr; bmc3
+drain: abc bmc3
 window: smtbmc bitwuzla
 cover: smtbmc boolector
 limit: abc scorr; bmc3
 limit_prove: abc pdr
 ids: abc pdr
 walk_rd: abc scorr; bmc3
-walk_wr: abc scorr; bmc3
+walk_wr: abc bmc3
 walk_wr_long: abc scorr; bmc3
 limit_cover: smtbmc boolector
 walk_cover: smtbmc boolector

@@ -474,8 +474,10 @@ free AR and AW ready the BMC about doubled its time with each step from step
 8 on and spent 176 s on step 10 alone, before any third row. PDR did not
 finish the limit within 10 minutes of wall time on the loaded machine (with
 an earlier form of the harness that also checked the burst lengths), nor the
-read walk, so ``dma:limit_prove`` stays in the file but not in ``make
-formal``, and the limit is bounded.
+read walk. With ``scorr`` ahead of it, PDR on the present limit harness
+still timed out on both assertions in every pass and had reached frame 17
+when it was stopped after 10 minutes. ``dma:limit_prove`` therefore stays in
+the file but not in ``make formal``, and the limit is bounded.
 
 In ``dma:ids``, one command goes to any of the ten channels, with up to two
 rows of 64 bytes and no response from memory, and every AR and AW must carry

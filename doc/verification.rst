@@ -514,9 +514,7 @@ The burst proofs still leave these gaps:
 
 The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
 at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average
-was 6 to 13 during the runs. ``dma:ready``, ``dma:drain``,
-``dma:write_legal`` and ``dma:walk_wr`` were timed again with plain
-``bmc3`` in a second run. The times are the process times that
+was 9 to 11 during the run. The times are the process times that
 SymbiYosys reports in each task's log, so they include the children of the
 task, not the wall-clock seconds that the summary of ``make formal`` prints.
 
@@ -528,63 +526,63 @@ task, not the wall-clock seconds that the summary of ``make formal`` prints.
      - CPU time
    * - ``dma:limit_cover``
      - smtbmc boolector
-     - 87 s
+     - 71 s
    * - ``dma:route``
      - abc scorr, bmc3
-     - 101 s
+     - 93 s
    * - ``dma:window``
      - smtbmc bitwuzla
      - 55 s
    * - ``dma:cover``
      - smtbmc boolector
-     - 120 s
+     - 110 s
    * - ``dma:write``
      - abc scorr, bmc3
-     - 68 s
+     - 65 s
    * - ``dma:walk_wr_long``
      - abc scorr, bmc3
-     - 58 s
+     - 64 s
    * - ``dma:read``
      - abc scorr, bmc3
-     - 47 s
+     - 48 s
    * - ``dma:limit``
      - abc scorr, bmc3
-     - 56 s
+     - 49 s
    * - ``dma:read_legal``
      - abc scorr, bmc3
-     - 39 s
+     - 38 s
    * - ``dma:walk_wr_long_cover``
      - smtbmc boolector
-     - 58 s
+     - 44 s
    * - ``dma:write_legal``
      - abc bmc3
-     - 44 s
+     - 39 s
    * - ``dma:walk_wr``
      - abc bmc3
-     - 45 s
+     - 36 s
    * - ``dma:walk_rd``
      - abc scorr, bmc3
-     - 39 s
+     - 37 s
    * - ``dma:ready``
      - abc bmc3
-     - 37 s
+     - 33 s
    * - ``dma:drain``
      - abc bmc3
-     - 33 s
+     - 31 s
    * - ``dma:ids_cover``
      - smtbmc yices
-     - 16 s
+     - 12 s
    * - ``dma:ids``
      - abc pdr
-     - 17 s
+     - 13 s
    * - ``dma:walk_cover``
      - smtbmc boolector
      - 8 s
    * - ``dma:walk_wr_cover``
      - smtbmc boolector
-     - 10 s
+     - 7 s
 
-The DMA proofs together take 938 s (16 CPU-minutes), which is over the
+The DMA proofs together take 853 s (14 CPU-minutes), which is over the
 aim of 10 CPU-minutes. The largest tasks are ``dma:cover``, ``dma:route``
 and ``dma:limit_cover``.
 
@@ -593,16 +591,16 @@ the registers that are equivalent in every state reachable from reset. With
 it, ``dma:route`` reached step 14 after 19 s of BMC instead of 43 s and
 ``dma:write`` step 19 after 36 s instead of 66 s, although the machine was
 less loaded for the runs with ``scorr``. On ``dma:ready`` and ``dma:drain``
-it cost more than it saved (52 s and 42 s against 37 s and 33 s), and on
-``dma:write_legal`` and ``dma:walk_wr`` it made no difference, so these
-four run plain ``bmc3``. The tasks that are built at bit
-level (``memory_map`` and ``techmap`` in the script) write their
-counterexample with Yosys ``sim`` (``vcd_sim on``). The replay through
-smtbmc cannot find the harness arrays that ``memory_map`` has already split,
-so a failing task would otherwise end in an error without a trace or the
-name of the failed assertion. A copy of the burst harness with the limit
-assertion cut to 15 reads failed ``dma:limit`` at step 20 with a trace in
-this flow.
+it cost more than it saved in two runs at a load of 6 to 13 (52 s and 42 s
+with it, 37 s and 33 s without), and on ``dma:write_legal`` and
+``dma:walk_wr`` it made no difference, so these four run plain ``bmc3``. The
+tasks that are built at bit level (``memory_map`` and ``techmap`` in the
+script) write their counterexample with Yosys ``sim`` (``vcd_sim on``). The
+replay through smtbmc cannot find the harness arrays that ``memory_map`` has
+already split, so a failing task would otherwise end in an error without a
+trace or the name of the failed assertion. A copy of the burst harness with
+the limit assertion cut to 15 reads failed ``dma:limit`` at step 20 with a
+trace in this flow.
 
 The solvers were compared task by task on the same machine. Yices took
 longer than boolector to reach the same steps of ``dma:cover`` and
@@ -611,8 +609,9 @@ took 52 s and yices 95 s at the same load, and boolector had not closed the
 induction step after three minutes. Yices halved the time of
 ``dma:ids_cover`` and matched boolector on ``dma:walk_wr_long_cover``.
 Bitwuzla on ``dma:cover`` had not reached all eight covers within 200 s of
-wall time and was stopped. A run of ``dma:ready`` and ``dma:drain`` as one task at 20 steps
-took 125 s, more than the two apart, so tasks are not merged.
+wall time and was stopped. A run of ``dma:ready`` and ``dma:drain`` as one
+task at 20 steps took 125 s, more than the two apart, so tasks are not
+merged.
 
 Gate-level check
 ----------------

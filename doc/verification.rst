@@ -290,30 +290,51 @@ concurrent checkers that the simulations bind (``rtl/sva.f``).
      - every AW burst of a write channel lies inside the window of its
        command (base, row bytes, rows, stride), and every scratchpad write
        lies inside it and below ``SPAD_KIB``
-     - unbounded (k-induction, smtbmc yices, 4 steps), rows of up to
-       128 bytes, ``SPAD_KIB=32``, 149 s
+     - unbounded (k-induction, 4 steps), rows of up to 128 bytes,
+       ``SPAD_KIB=32``
    * - ``dma:route``
      - every read beat reaches the stream of its ID, in arrival order, none
        is lost without an abort or an error response, and stray beats reach
        no stream
-     - bounded, 16 steps (abc bmc3), 124 s
+     - bounded, 16 steps, read channels only
    * - ``dma:drain``
      - after an abort, ``drained`` follows at most 4 cycles after memory
        has answered every request
-     - bounded, 16 steps (abc bmc3), 30 s
+     - bounded, 16 steps
    * - ``dma:ready``
      - RREADY and BREADY high out of reset, no W before its AW, and from the
        second cycle of reset no valid or ready toward memory, the streams or
        the scratchpad, and no channel busy after it
-     - bounded, 20 steps (abc bmc3), 36 s
+     - bounded, 20 steps
    * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
      - outstanding burst limits, with stray responses and without
-     - bounded, 20 steps (abc bmc3), 32 to 68 s each
+     - bounded, 20 steps, read or write channels only
    * - ``dma:cover``
      - full read and write limits, a stray beat, a scratchpad read and
        write, a whole read job on its stream, and ``drained`` after an abort
        with reads and writes in flight
-     - reached within 16 steps (smtbmc boolector), 144 s
+     - reached within 16 steps
+   * - ``dma:limit``
+     - at most 16 read bursts outstanding at the AXI port, counted by the
+       harness from the AR handshakes and the R last beats, and no ARVALID
+       while 16 are outstanding unless an R last is taken in the same cycle
+     - bounded, 24 steps
+   * - ``dma:walk_rd``, ``walk_wr``, ``walk_wr_long``
+     - every AR of RD5 and every AW of WR3 is the next burst of the walk of
+       its command, with the address and length that the harness computes
+       from the command fields, inside one 4 KiB page, and every W beat of
+       WR3 carries the byte strobes of its place in the row
+     - bounded, 16, 14 and 21 steps
+   * - ``dma:ids``
+     - every AR and AW of a command carries its channel number as ID, for
+       each of the ten channels
+     - unbounded (PDR)
+   * - ``dma:limit_cover``, ``walk_cover``, ``walk_wr_cover``,
+       ``walk_wr_long_cover``, ``ids_cover``
+     - 16 reads outstanding and the next AR after an R last, a 16-beat burst
+       in the last row and the last burst of a command of the most rows that
+       each walk task allows, and a burst of each of the ten IDs
+     - reached within 24, 16, 14, 21 and 10 steps
    * - ``spad:prove``, ``spad:cover``
      - a bank arbiter grants one requester at a time and every requester
        within 10 cycles, and the longest wait is reached
@@ -383,28 +404,233 @@ The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
 and 1 and write channels 0 and 1, in either target, with two rows at most,
 FIFOs of 16 beats (the least the channel credit counters allow) and two
-bursts outstanding in each direction. Memory answers in order within an ID
-and in any order across IDs, with any delay, error responses and stray IDs. The scratchpad accepts with
-any delay and answers a read after exactly its read latency. Read beats carry
-their channel and arrival number in byte 0, so the streams can be checked
-without a data model. The window and route properties are also bound as
-concurrent checkers in every simulation (``rtm_dma_path_sva``). In
-simulation, the scratchpad bound is the port's 512 KiB, because the DMA
-does not know ``SPAD_KIB``.
+bursts outstanding in each direction. The read tasks and ``dma:route`` give
+commands to the read channels only, and the write tasks to the write
+channels only. Memory answers in order within an ID and in any order across
+IDs, with any delay, error responses and stray IDs. The scratchpad accepts
+with any delay and answers a read after exactly its read latency. Read beats
+carry their channel and arrival number in byte 0, so the streams can be
+checked without a data model. The window and route properties are also bound
+as concurrent checkers in every simulation (``rtm_dma_path_sva``). In
+simulation, the scratchpad bound is the port's 512 KiB, because the DMA does
+not know ``SPAD_KIB``.
 
-The bounded tasks run with rows of up to 64 bytes, so a burst has at most 2
-beats and a job at most 4 beats. A read FIFO never holds more than one job,
-because a channel takes its next command only after its stream has taken
-the last beat of the one before. The cover ``c_full_job`` delivers the last
-beat of a whole job on read channel 0, whose stream leaves through a register
-slice, at step 11. Every bounded depth therefore covers the longest burst of
-the harness and a full FIFO. No DMA proof reaches a burst
-of 16 beats, the longest the DMA issues, because ``dma:window`` has rows of
-up to 128 bytes (4 beats). With rows of up to 1,024 bytes its induction step
-did not finish in 9 minutes, and with three rows not in 17 minutes, so no
-proof reaches a third row either. The 16-beat limit, the page rule and the
-address of the third and later rows are checked by the simulation checkers
-only.
+The bounded tasks of this harness run with rows of up to 64 bytes, so a
+burst has at most 2 beats and a job at most 4 beats. A read FIFO never holds
+more than one job, because a channel takes its next command only after its
+stream has taken the last beat of the one before. The cover ``c_full_job``
+delivers the last beat of a whole job on read channel 0, whose stream leaves
+through a register slice, at step 11. Every bounded depth therefore covers
+the longest burst of the harness and a full FIFO.
+
+The burst harness (``formal/dma/rtm_dma_burst_fv.sv``) sees the DMA through
+its ports only. It counts bursts and walks commands in its own registers,
+from the command fields and the AXI handshakes, and never reads a signal
+inside the DMA. The scratchpad is never addressed.
+
+In ``dma:limit``, commands go to read channels 0 and 5 with the default
+limit of 16 read bursts and FIFOs of 16 beats. Two channels are needed,
+because one channel alone is held at 16 bursts by its own FIFO. Rows have up
+to 64 bytes and start on 512-byte boundaries, so every burst of a command is
+one whole row. Memory takes AR at any time and returns R for any ID with a
+burst outstanding, in any order across IDs, with RLAST on the last beat of
+the oldest burst of the ID, any response code and any delay, and an abort
+can come at any time. A channel gets a new command only when it is idle and
+memory owes it nothing, and no command follows an abort or an error
+response.
+
+The cover task ``dma:limit_cover`` runs the same harness with
+``LIMIT_REACH=1``, which steers memory toward the scenario of the covers.
+Memory takes every AR at once, returns no R before 16 reads are outstanding
+and then answers OKAY only, and commands have rows of one beat and at most
+16 rows. The bursts are still issued and held back by the DMA, so
+``c_rd_full`` (16 outstanding reads at step 20) and ``c_ar_after_full``
+(the next AR after an R last at step 23) show the limit reached and released
+through the design, and 24 steps hold the full limit and the next burst.
+Both covers are reached at the same steps as with unrestricted memory.
+The assertions of the limit are
+checked by ``dma:limit`` with unrestricted memory.
+
+The walk tasks give one command to RD5 or WR3 (ID 9), with any 32-byte
+aligned base and stride and a window that ends inside 4 GiB. The harness
+walks the command as the interface specification defines it: row y starts at
+``base + y * stride``, and each burst is 16 beats long or shorter where the
+row ends or the next 4 KiB page begins. Every AR or AW must be the next
+burst of that walk, and on WR3 every W beat must set all byte strobes except
+above the row's end on its last beat. Memory takes every AR, AW and W at
+once, the stream of WR3 offers a beat in every cycle that the command still
+owes one, and no response returns. The read FIFO of ``dma:walk_rd`` holds 64
+beats (the default), so a command of three rows of 15 to 17 beats (480 to
+544 bytes) issues every burst without an answer, and no write walk has more
+than the 16 bursts that may wait for a response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Commands
+     - Depth and reason
+   * - ``dma:walk_rd``
+     - RD5, 1 to 3 rows of 480 to 544 bytes
+     - 16 steps. The last burst of a three-row command and a 16-beat burst
+       in its third row are reached at step 6, so a command given in the
+       first 10 steps is walked to its end.
+   * - ``dma:walk_wr``
+     - WR3, 1 to 3 rows of 1 to 64 bytes
+     - 14 steps. The last burst of a three-row command is reached at step
+       6.
+   * - ``dma:walk_wr_long``
+     - WR3, one row of 480 to 512 bytes
+     - 21 steps. An AW waits until its whole burst is in the FIFO, so the
+       16-beat burst of a 512-byte row leaves at step 19, after
+       16 stream beats.
+
+A write walk of three rows of 16 beats needs 48 stream beats, about 55
+steps. The BMC of WR3 with such rows needed 30 s or more for each step after
+the first AW and had spent 109 s by step 22, so three long write rows are
+left to simulation. The walks also run with memory at full rate only. With
+free AR and AW ready the BMC about doubled its time with each step from step
+8 on and spent 176 s on step 10 alone, before any third row. PDR did not
+finish the limit within 10 minutes of wall time on the loaded machine (with
+an earlier form of the harness that also checked the burst lengths), nor the
+read walk. With ``scorr`` ahead of it, PDR on the present limit harness
+still timed out on both assertions in every pass and had reached frame 17
+when it was stopped after 10 minutes. ``dma:limit_prove`` therefore stays in
+the file but not in ``make formal``, and the limit is bounded.
+
+In ``dma:ids``, one command goes to any of the ten channels, with up to two
+rows of 64 bytes and no response from memory, and every AR and AW must carry
+the command's channel number as its ID. The cover task reaches a burst of
+each ID within 10 steps.
+
+The burst checker (``rtm_dma_burst_sva``) repeats these properties for all
+ten channels in ``make test-dma``, where memory stalls at random and
+answers with errors and stray IDs. It walks every command that a channel
+accepts and compares each AR and AW with the next burst, checks the page
+rule and the ID ranges of AR and AW, requires a channel to have issued its
+whole walk before ``ch_busy`` falls (unless an abort or an error response
+came since the last ``clear``), checks the byte strobes of every W beat
+before an abort or an error response, and holds ARVALID low while 16 reads
+are outstanding. It is not bound in the top-level tests.
+
+The burst proofs still leave these gaps:
+
+* The limit is proved to 24 steps only, on RD0 and RD5, with rows of up to
+  64 bytes. Its memory ends a burst after as many beats as a row has, which
+  the walk tasks and the simulation checker confirm but the limit task does
+  not.
+* The formal walks cover RD5 and WR3 at full memory rate, and the write walk
+  reaches three rows only when they are short. Stalls, the other channels
+  and three rows of 16-beat writes are checked in simulation only.
+* A formal walk ends without responses, so ``ch_busy`` after the last
+  response and the scratchpad addresses of a walk are not covered by these
+  tasks.
+* ``dma:ids`` takes one command a run, so two channels at once are checked
+  by the simulation checker only.
+* ``dma:limit_cover`` reaches the limit with memory that returns nothing
+  before 16 reads are out, so no formal cover shows the limit reached while
+  R beats are returning.
+
+The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
+at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average
+was 9 to 11 during the run. The times are the process times that
+SymbiYosys reports in each task's log, so they include the children of the
+task, not the wall-clock seconds that the summary of ``make formal`` prints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - CPU time
+   * - ``dma:limit_cover``
+     - smtbmc boolector
+     - 71 s
+   * - ``dma:route``
+     - abc scorr, bmc3
+     - 93 s
+   * - ``dma:window``
+     - smtbmc bitwuzla
+     - 55 s
+   * - ``dma:cover``
+     - smtbmc boolector
+     - 110 s
+   * - ``dma:write``
+     - abc scorr, bmc3
+     - 65 s
+   * - ``dma:walk_wr_long``
+     - abc scorr, bmc3
+     - 64 s
+   * - ``dma:read``
+     - abc scorr, bmc3
+     - 48 s
+   * - ``dma:limit``
+     - abc scorr, bmc3
+     - 49 s
+   * - ``dma:read_legal``
+     - abc scorr, bmc3
+     - 38 s
+   * - ``dma:walk_wr_long_cover``
+     - smtbmc boolector
+     - 44 s
+   * - ``dma:write_legal``
+     - abc bmc3
+     - 39 s
+   * - ``dma:walk_wr``
+     - abc bmc3
+     - 36 s
+   * - ``dma:walk_rd``
+     - abc scorr, bmc3
+     - 37 s
+   * - ``dma:ready``
+     - abc bmc3
+     - 33 s
+   * - ``dma:drain``
+     - abc bmc3
+     - 31 s
+   * - ``dma:ids_cover``
+     - smtbmc yices
+     - 12 s
+   * - ``dma:ids``
+     - abc pdr
+     - 13 s
+   * - ``dma:walk_cover``
+     - smtbmc boolector
+     - 8 s
+   * - ``dma:walk_wr_cover``
+     - smtbmc boolector
+     - 7 s
+
+The DMA proofs together take 853 s (14 CPU-minutes), which is over the
+aim of 10 CPU-minutes. The largest tasks are ``dma:cover``, ``dma:route``
+and ``dma:limit_cover``.
+
+The larger bounded tasks run ABC's ``scorr`` ahead of ``bmc3``. It merges
+the registers that are equivalent in every state reachable from reset. With
+it, ``dma:route`` reached step 14 after 19 s of BMC instead of 43 s and
+``dma:write`` step 19 after 36 s instead of 66 s, although the machine was
+less loaded for the runs with ``scorr``. On ``dma:ready`` and ``dma:drain``
+it cost more than it saved in two runs at a load of 6 to 13 (52 s and 42 s
+with it, 37 s and 33 s without), and on ``dma:write_legal`` and
+``dma:walk_wr`` it made no difference, so these four run plain ``bmc3``. The
+tasks that are built at bit level (``memory_map`` and ``techmap`` in the
+script) write their counterexample with Yosys ``sim`` (``vcd_sim on``). The
+replay through smtbmc cannot find the harness arrays that ``memory_map`` has
+already split, so a failing task would otherwise end in an error without a
+trace or the name of the failed assertion. A copy of the burst harness with
+the limit assertion cut to 15 reads failed ``dma:limit`` at step 20 with a
+trace in this flow.
+
+The solvers were compared task by task on the same machine. Yices took
+longer than boolector to reach the same steps of ``dma:cover`` and
+``dma:limit_cover``, and both runs were stopped. On ``dma:window`` bitwuzla
+took 52 s and yices 95 s at the same load, and boolector had not closed the
+induction step after three minutes. Yices halved the time of
+``dma:ids_cover`` and matched boolector on ``dma:walk_wr_long_cover``.
+Bitwuzla on ``dma:cover`` had not reached all eight covers within 200 s of
+wall time and was stopped. A run of ``dma:ready`` and ``dma:drain`` as one
+task at 20 steps took 125 s, more than the two apart, so tasks are not
+merged.
 
 Stage hand-off
 ~~~~~~~~~~~~~~
@@ -474,8 +700,6 @@ proof that passes, a time-out or any other error fails the task.
        before ``out_data_reg``
      - the flop list check stops the run and names ``next_data_reg``
 
-The times are the CPU seconds that SymbiYosys reports for ``make formal``
-on a shared machine. The DMA proofs together take 670 s (11 CPU-minutes).
 
 Gate-level check
 ----------------

@@ -32,6 +32,11 @@ module rtm_iter_stage_order_sva #(
   reg in_all;
   reg out_done;
 
+  // Keep the head word a signal of its own, so that the assertion samples
+  // one word. Verilator folds a plain wire into the property and then copies
+  // the whole queue every time step.
+  wire [31:0] head_word /* verilator public_flat_rd */ = queue[head];
+
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       head     <= 0;
@@ -64,7 +69,7 @@ module rtm_iter_stage_order_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || restart) out_xfer |-> held > 0);
   a_centre_order :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-      out_xfer |-> out_centre == queue[head]);
+      out_xfer |-> out_centre == head_word);
 
   // Check the frame has left a bounded number of flush enables after its end
   a_flushed :

@@ -37,6 +37,11 @@ module rtm_iter_chain_sva #(
       reg hand_all;
       reg out_done;
 
+      // Keep the head word a signal of its own, so that the assertion samples
+      // one word. Verilator folds a plain wire into the property and then
+      // copies the whole queue every time step.
+      wire [31:0] head_word /* verilator public_flat_rd */ = queue[head];
+
       always @(posedge clk) begin
         if (!rst_n || restart) begin
           head     <= 0;
@@ -66,7 +71,7 @@ module rtm_iter_chain_sva #(
       assert property (@(posedge clk) disable iff (!rst_n || restart) out_xfer |-> held > 0);
       a_hand_centre :
       assert property (@(posedge clk) disable iff (!rst_n || restart)
-          out_xfer |-> out_centre == queue[head]);
+          out_xfer |-> out_centre == head_word);
       a_hand_once :
       assert property (@(posedge clk) disable iff (!rst_n || restart) hand_xfer |-> !hand_all);
       a_out_once :

@@ -232,7 +232,12 @@ module rtm_dma_path_sva #(
       wire spad_push = spad_ret_reg && !halt;
       wire fire = m_rd_valid[c] && m_rd_ready[c];
       wire queued = head != tail;
-      wire [DATA_W-1:0] expected = queue_reg[head%QUEUE_DEPTH] & mask;
+
+      // Keep the expected beat a signal of its own, so that the assertion
+      // samples one beat. Verilator folds a plain wire into the property and
+      // then copies the whole queue every time step.
+      wire [DATA_W-1:0] expected /* verilator public_flat_rd */ =
+          queue_reg[head%QUEUE_DEPTH] & mask;
 
       // Clear the bytes past the row on the last beat of a row
       always @(*) begin

@@ -30,6 +30,11 @@ module rtm_fifo_sva #(
   integer model_held;
   integer wait_cycles;
 
+  // Keep the head word a signal of its own, so that the assertion samples
+  // one word. Verilator folds a plain wire into the property and then copies
+  // the whole model every time step.
+  wire [DATA_W-1:0] model_head_word /* verilator public_flat_rd */ = model_mem[model_head];
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       model_head  <= 0;
@@ -63,7 +68,7 @@ module rtm_fifo_sva #(
   // Check words leave in push order
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      pop |-> m_data == model_mem[model_head]);
+      pop |-> m_data == model_head_word);
 
 endmodule
 

@@ -266,7 +266,11 @@ Formal proofs
 -------------
 
 Properties are written as immediate assertions for Yosys and again as
-concurrent checkers that the simulations bind (``rtl/sva.f``).
+concurrent checkers that the simulations bind (``rtl/sva.f``). Verilator
+copies every signal that a concurrent assertion samples at each time step, so
+a checker that compares with one word of its model queue reads that word
+through a net of its own, marked ``public_flat_rd`` to keep Verilator from
+folding it into the property and copying the whole queue.
 
 .. list-table::
    :header-rows: 1

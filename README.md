@@ -122,23 +122,15 @@ stalls on every channel.
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 waived | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 36 of 36 tasks passed, unbounded or to the depth that the verification chapter gives for each | `make formal` (in CI) |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (714 of 714), branches 99.8 % (930 of 932), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
+| Formal proofs and covers | every task passes | 50 of 50 tasks passed, unbounded or to the depth that the verification chapter gives for each, two of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone (`.ci/run`) | half an hour | 34 min 21 s of wall time on 8 cores shared with a layout run, 146 CPU-minutes (test-top 58, mutants 47, formal 21), 19 of 19 targets passed | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +46.0 ps setup, +32.6 ps hold (met), table below, with the earlier port constraints. The same netlists timed again with the current `constraints.sdc`: +46.0 ps setup, +2.6 ps hold (met, at an input of `rtm_dma`) | `make synth`, `make synth-sta SYNTH_UNIT=top` |
-| Layout of `rtm_seq` alone at the layout size, ASAP7, 1667 ps, slow (WC) and fast (BC) corners, second attempt | every net routed, no router DRC violation, no negative slack at either corner | 25,895 cells, 8,358.0 um2 of core at 42.2 %, WC setup +136.1 ps and hold +38.4 ps, BC setup +734.7 ps and hold +25.6 ps, 0 DRC violations, 0 unrouted nets, 1 h 24 min of flow time, 8.2 GB (passed) | `make pnr PNR_TOP=rtm_seq`, `make pnr-report` |
-| Layout of `rtm_csr`, third attempt | the same | 21,595 cells and 13 macros, 9,883.1 um2 at 42.8 %, WC setup +270.7 ps and hold +37.9 ps, BC setup +595.5 ps and hold +7.3 ps, 0 DRC violations, 0 unrouted nets, 1 h 31 min of flow time, 7.6 GB (passed) | `make pnr PNR_TOP=rtm_csr`, `make pnr-report` |
-| Layout of `rtm_pyr` at its reduced layout size (`LEVELS=2`), first attempt | the same | 29,466 cells and 3 macros, 11,810.2 um2 at 41.2 %, WC setup +292.7 ps and hold +42.6 ps, BC setup +827.1 ps and hold +7.6 ps, 0 DRC violations, 0 unrouted nets, 1 h 40 min of flow time, 9.2 GB (passed) | `make pnr PNR_TOP=rtm_pyr`, `make pnr-report` |
-| Layout of the solver stage `rtm_iter_stage` as a hard block (up to M5, 30 % utilization), second attempt, with the registered gradient record | the same | 28,395 cells and 2 macros at 30.9 %, WC setup +212.2 ps and hold +38.0 ps, BC setup +804.4 ps and hold -23.4 ps (total -515.6 ps, at the address pins of the line macros), 0 DRC violations, 0 unrouted nets, 1 h 6 min of flow time, 9.9 GB (failed, BC hold) | `make pnr PNR_TOP=rtm_iter`, `make pnr-report` |
-| Layout of `rtm_prop`, first attempt, made with the earlier port constraints (minimum delays from the ideal clock edge) | the same | 1,987 cells, 531.7 um2 at 47.9 %, 0 DRC violations, 0 unrouted nets (passed). Timed again with the current `constraints.sdc` on its extracted parasitics: WC setup +513.0 ps, WC hold +89.2 ps, BC setup +679.8 ps, BC hold +28.0 ps (passed) | `make pnr PNR_TOP=rtm_prop`, `make pnr-sta PNR_TOP=rtm_prop` |
-| Layout of `rtm_post`, first attempt, made with the earlier port constraints | the same | 31,145 cells and 2 macros, 10,504.6 um2 at 43.7 %, 0 DRC violations, 0 unrouted nets (passed). Timed again with the current `constraints.sdc`: WC setup +122.6 ps, WC hold +75.2 ps, BC setup +727.0 ps, BC hold +9.8 ps (passed) | `make pnr PNR_TOP=rtm_post`, `make pnr-sta PNR_TOP=rtm_post` |
-| `rtm_iter` with the eight stage blocks, second attempt, stopped in detailed routing (not a layout result) | | After global routing: 131,331 um2 of design area at 45 %, worst WC setup slack +144.3 ps, no setup or hold violation (the flow's global-route report). Detailed routing: 2,774 violations after the first iteration, 15.3 GB. | `make pnr PNR_TOP=rtm_iter` |
-| `rtm_spad` and `rtm_grad`, second attempts, stopped after global routing for lack of machine time (not a layout result) | | `rtm_spad`: WC setup +97.5 ps (reset to `s_wr_ready`), BC hold +5.0 ps at the macro data pins. `rtm_grad`: WC setup +37.1 ps (18 end points under 100 ps, the coefficient register `p0_reg` into the multipliers), BC hold +12.3 ps. Both with global-route parasitics. | `make pnr-sta PNR_STA_ODB=5_1_grt.odb` |
-| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 143 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
-| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, 4,356 cycles of the job in 4 s of simulation, on the netlist of the current RTL (passed). The eight unit libraries took 1,092 s with a warm C++ compile cache in an earlier build. | `make gls-test` |
-| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist of the current RTL (passed) | `make gls-test GLS_TEST=spad_fit` |
-| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 599,538 cells in the linked hierarchy from the current RTL, in 198 s of wall time with the synthesis cache of the earlier netlist (600,385 cells and macros, 85,480 flops before the stage change; a complete synthesis took 1,260 s on a loaded 8-core machine) | `make gls-netlist` |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 17 min 26 s of wall time on 6 cores next to a layout run, 97 CPU-minutes (formal 32, test-top 27, mutants 17, unit tests and the rest 21), 19 of 19 targets passed, so about 50 minutes on 2 cores | `.ci/run` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +106.2 ps setup (warp cache row into the credits of read channel 1, 41 cells deep), +2.6 ps hold (met), table below | `make synth` |
+| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 211 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
+| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,407 s of the target, with a cold C++ compile cache. | `make gls-test` |
+| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist made before the gradient unit was pipelined deeper (passed), not run since | `make gls-test GLS_TEST=spad_fit` |
+| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 605,626 cells in the linked hierarchy from the current RTL, in 348 s of wall time with the synthesis cache of the full-size run | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -147,45 +139,34 @@ default build):
 
 | Unit | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|
-| csr | 18,150 | 3,588 | 13 fakeregfile_32x46 | +645.4 | +52.3 |
-| seq | 24,476 | 3,767 | none | +164.4 | +73.8 |
-| dma | 68,321 | 12,418 | 40 fakeregfile_64x64 | +231.0 | +32.6 |
-| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +711.8 | +100.2 |
-| pyr | 51,215 | 6,480 | 15 fakeregfile_128x64 | +286.9 | +69.1 |
-| warp | 73,441 | 5,509 | 260 fakeregfile_128x64 | +240.6 | +73.8 |
-| grad | 45,273 | 3,870 | 16 fakeregfile_128x64 | +48.2 | +98.9 |
-| iter (32 stages) | 927,529 | 110,009 | 512 fakeregfile_128x64 | +105.2 | +94.7 |
-| prop | 1,455 | 290 | none | +941.0 | +104.2 |
-| post | 27,120 | 3,949 | 8 fakeregfile_128x64 | +46.0 | +94.7 |
-| glue and ports | 4,001 | 545 | none | +913.2 (outputs +369.7) | +113.4 (outputs +67.8) |
-| whole top | 1,292,445 | 153,147 | 928 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +46.0 | +32.6 |
+| csr | 17,985 | 3,600 | 13 fakeregfile_32x46 | +758.4 | +22.5 |
+| seq | 24,299 | 3,767 | none | +333.7 | +73.8 |
+| dma | 68,452 | 12,418 | 40 fakeregfile_64x64 | +106.2 | +2.6 |
+| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +685.1 | +100.2 |
+| pyr | 50,766 | 6,480 | 15 fakeregfile_128x64 | +246.5 | +69.1 |
+| warp | 73,336 | 5,509 | 260 fakeregfile_128x64 | +140.9 | +73.8 |
+| grad | 50,375 | 6,133 | 16 fakeregfile_128x64 | +287.1 | +99.4 |
+| iter (32 stages) | 934,223 | 116,057 | 512 fakeregfile_128x64 | +119.0 | +99.6 |
+| prop | 1,453 | 290 | none | +941.0 | +104.2 |
+| post | 26,942 | 3,949 | 8 fakeregfile_128x64 | +160.7 | +94.7 |
+| glue and ports | 4,001 | 545 | none | +911.3 (outputs +559.3) | +113.4 (outputs +57.8) |
+| whole top | 1,303,296 | 161,470 | 928 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +106.2 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. These are estimates before placement,
-with ideal clocks and no wires, and each kept module was buffered alone before
-the linked top was repaired again. The timing run took about 14 minutes on a
-shared 8-core machine, with every module but the changed ones taken from the
-synthesis cache. A complete mapping of every module took about 25 minutes in
-an earlier run.
+with ideal clocks and no wires. The run took 37 minutes of wall time and
+6.1 GB on a shared 8-core machine, with every module but the gradient unit
+taken from the synthesis cache.
 
-These figures were measured before the solver stage took its gradient record
-into a register of its own (191 more flops a stage, so about 6,100 more in the
-32 stages), and the whole top has not been timed again since. The netlists of
-the changed modules were mapped again, but the timing run was stopped for lack
-of memory next to the layout runs.
-
-The pyramid now holds the four rows of a column in one RAM word, so it has
-51,215 cells and 6,480 flops instead of 170,490 and 28,990, and its kernel
-products are split over two register stages. The read channel 0 of the DMA
-takes its ready through a register slice. The two paths that led the slack
-list before, the kernel coefficient into the level-1 vertical filter (+83.4
-ps) and the pyramid's row-width logic into the credits of read channel 0
-(+89.3 ps), now have +286.9 ps and +231.0 ps at their worst. The list is now
-led by the confidence of the post stage (+46.0 ps, 39 cells deep) and the
-reciprocal of the gradient unit (+48.2 ps, 37 cells deep), which did not
-change. Their slack was +173.5 ps and +94.5 ps in the previous full run,
-although their RTL is the same, so these estimates move by tens of
-picoseconds between runs.
+The gradient unit registers each filter coefficient next to its multiplier,
+splits every multiply over three stages and gives the seed lookup, the Newton
+step and the correction of the reciprocal their own stages (20 instead of
+15). Alone at full size (`make synth SYNTH_TOP=rtm_grad`) its worst setup
+slack went from +101.4 ps to +364.7 ps, and its 20 worst paths are 25 to 29
+cells deep instead of 36 to 40, for 58 % more flops and 12 % more area. The
+worst paths of the top are now the credits of the DMA read channels (+106.2
+ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37
+cells deep). These estimates move by tens of picoseconds between runs.
 
 The accuracy table of the full-size run:
 
@@ -204,6 +185,46 @@ The word lengths were fixed by the study in the datapath chapter
 (`make wordlength`), and `make coefficients` derives the default filter
 coefficients and checks the register reset values against them.
 
+## Layout
+
+`make pnr` lays the design out unit by unit at the layout size (8 solver
+stages, 240-pixel lines, `SPAD_KIB=32`), on ASAP7 at 1667 ps with the slow
+(WC) and fast (BC) corners, and `make pnr-report` reads the results. A run
+passes when every net is routed, the router reports no DRC violation and no
+slack is negative at either corner. `syn/README.md` describes the flow, the
+hard blocks and the reduced sizes. Slack is in ps.
+
+| Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
+|---|---|---|---|---|---|---|---|---|
+| `rtm_iter_stage`, hard block of `rtm_iter` | third | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 1 h 51 min on 4 cores, 9.9 GB | passed |
+| `rtm_seq` | second | 25,895, 0 | 8,358.0 um2, 42.2 % | +136.1, +38.4 | +734.7, +25.6 | 0, 0 | 1 h 24 min, 8.2 GB | passed |
+| `rtm_csr` | third | 21,595, 13 | 9,883.1 um2, 42.8 % | +270.7, +37.9 | +595.5, +7.3 | 0, 0 | 1 h 31 min, 7.6 GB | passed |
+| `rtm_pyr` (`LEVELS=2`) | first | 29,466, 3 | 11,810.2 um2, 41.2 % | +292.7, +42.6 | +827.1, +7.6 | 0, 0 | 1 h 40 min, 9.2 GB | passed |
+| `rtm_prop` | first | 1,987, 0 | 531.7 um2, 47.9 % | +513.0, +89.2 | +679.8, +28.0 | 0, 0 | 13 min | passed |
+| `rtm_post` | first | 31,145, 2 | 10,504.6 um2, 43.7 % | +122.6, +75.2 | +727.0, +9.8 | 0, 0 | 54 min | passed |
+| `rtm_spad` | third | 14,703 before the flow, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +54.7, +29.3 after global routing | | 8,829 after the first routing iteration, 7,024 at 40 % of the second | stopped in detailed routing after about 2 h on 4 cores, 12.4 GB | not finished |
+| `rtm_grad` | third, with the deeper pipeline | 51,386 before the flow, 16 | 20,346.4 um2, 40.8 % | +319.7, +5.8 after global routing | +819.2, -0.0 (one macro data pin) estimated from placement | 8,997 after the first routing iteration | stopped in detailed routing for the end of the session, about 1 h 40 min on 4 cores | not finished |
+| `rtm_dma_rd_chan` and `rtm_dma_wr_chan`, hard blocks of `rtm_dma` | second | 7,300 and 5,444 before the flow, 4 each | 31.4 % each | | | | global routing failed: the router stopped with GRT-0183 (heap underflow in its 3D maze routing) on the read block, and with overflow on 571 edges of M2 to M5 on the write block | failed |
+| `rtm_iter` (eight stage blocks) | second | | 131,331 um2 of cells and blocks, 45 % | +144.3 after global routing | | 2,774 after the first routing iteration | stopped in detailed routing at 15.3 GB | not finished |
+| `rtm_warp` (`LINE_W=32`) | first | 43,215 before the flow, 16 | | | | | stopped by the out-of-memory killer at 13.0 GB in detailed routing | not finished |
+
+The global-routing figures of `rtm_grad` are those of the flow's report at
+WC and of `make pnr-sta PNR_STA_ODB=5_1_grt.odb` at BC. Before its deeper
+pipeline, the same point of its second attempt had +37.1 ps of WC setup.
+The slack of `rtm_prop` and `rtm_post` was measured with `make pnr-sta` on
+their extracted parasitics, because they were laid out with the earlier port
+constraints (minimum delays from the ideal clock edge). The `rtm_iter_stage`
+row is the run with its hold repaired to 40 ps above zero, on 4 cores next to
+another layout. The `rtm_iter` row is its second attempt, made with the stage
+block of the second stage attempt, whose BC hold failed, and `rtm_iter` has
+not been laid out with the passing block. The `rtm_spad` run was stopped
+to leave memory to the `rtm_grad` run and the CI run, while its detailed
+routing still converged slowly, and its global routing had needed 30
+congestion iterations around the four RAM macros. The runs of this
+session were made with the flow steps of `make pnr` on 4 cores each, two at
+a time, and the finished one was read with `make pnr-report`. No figure of
+the layout exists for the whole top.
+
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not built yet or a
@@ -211,19 +232,28 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Every unit has had at least one layout attempt, but not every unit passes, and six attempts did not finish. Passed: `rtm_seq` (second attempt), `rtm_csr` (third), `rtm_pyr` at `LEVELS=2` (first), and `rtm_prop` and `rtm_post`, whose first attempts were made with the earlier port constraints and pass when timed with the current ones (`make pnr-sta`). The solver stage misses BC hold after two attempts: -1.6 ps in the first (earlier port constraints, gradient record from the shared delay buffer) and -23.4 ps in the second (hard-block build up to M5, registered gradient record), at the address and data pins of its line macros, whose hold slack fell by up to 29 ps between global and detailed routing. The stage's `config.mk` now repairs its hold to 40 ps above zero, and a third attempt with that setting was stopped before detailed routing for lack of memory. `rtm_iter` (its own logic with the eight stage blocks of the second attempt, placed by `iter_macros.tcl` in a 660 x 450 um die) passed global routing in its second attempt with WC setup at +144.3 ps and no setup or hold violation in the flow's report, but its detailed routing ended the first iteration with 2,774 violations, held 15.3 GB and was stopped at 3,601 violations early in the second iteration, for lack of time (its first attempt stopped in the flow's synthesis on the stage parameters). `rtm_spad` and `rtm_grad` stopped after global routing in their second attempts for lack of machine time, with no negative slack at that point (see Measured results); the first attempt of `rtm_spad` failed in clock tree synthesis at the hold-buffer limit under the earlier port constraints, and the first attempt of `rtm_grad` was stopped by a machine restart in detailed routing. `rtm_warp` (at `LINE_W=32`, 43,215 cells before the flow) was stopped by the out-of-memory killer at 13.0 GB in detailed routing while two other layouts ran, and `rtm_dma` (read and write channel blocks and the parent) reached global routing of the read channel block only. No figure of the layout exists for the whole top. |
-| Timing margin | The worst setup paths of the whole top before placement are in the confidence of the post stage (+46.0 ps, 39 cells deep) and the reciprocal of the gradient unit (+48.2 ps, 37 cells deep), `make synth`. They pass, but without wires, and may fail after layout. |
-| Gate-level top-level test | `gls-test` passes, but it simulates a translation of the netlist in which every cell is replaced by the logic function of its liberty entry, because Verilator 5.052 did not finish a build with the cells as instances of their platform Verilog models (stopped at 8.2 GB after 61 minutes). The platform Verilog models are therefore used by `gls-xstart` only. The translated netlist is two-state and starts from random values, so X inside the cells is not seen, and no timing is taken from the netlist. A build of the whole translated netlist took more than 6 GB, so seven units and the solver stage are built as Verilator libraries and joined through their wrappers, which Verilator settles by iteration (`UNOPTFLAT`). Only `gls_one_job` (seed 1, and seed 2 on the netlist before the stage change) and `spad_fit` have run on the netlist, and `make gls` runs `gls_one_job` alone. |
-| Coverage points not hit | Two branches of `rtl/seq` stay unhit: the saturation arms of the 32-bit cycle counters (`rtm_seq_report.v`, `rtm_seq_timer.v`), which a test reaches only after 2^32 cycles. They are not excluded. The channel-0 bin of the error cover point is also hit by descriptor errors, which report channel 0. |
-| CI time on two cores | `.ci/run` used 146 CPU-minutes in its last run, on a machine shared with a layout run, so a 2-core machine needs well over an hour, inside the 120-minute limit but over the half-hour aim. Most of it is the top-level builds and runs with coverage, the C++ compile of the mutants' testbenches and the DMA proofs. |
-| Sequencer window proof | `seq:windows` proves the channel commands of `rtm_seq_pass` and the stripe windows of `rtm_seq_window` against the memory layout formulas, with the layout given by those formulas. `rtm_seq_layout` itself is checked against the same formulas only in simulation (`rtm_seq_window_sva`, bound in `test-seq` and the top-level runs). |
-| Stage hand-off proof | `iter_chain` is bounded (64 to 80 steps, one whole frame at 4 x 2, 4 x 3 and 8 x 2 pixels) and drives the common enable high after reset, because a BMC with free stalls took about 7 minutes to reach 48 steps, short of the 57 that a whole 4 x 2 frame needs, and PDR did not converge in 10 minutes. The stages write their registers only while the enable is high, which was read in `rtm_iter_stage.v` and not proved, and the single-stage proofs (`iter_stage`) keep free stalls. |
-| Mutant M21 | It is still waived. The miter of M11 and M24 covers `rtm_iter` only, and no miter of `rtm_grad` was written. |
-| Counterexamples of abc engines | When `abc bmc3` or `abc pdr` fails on a harness read with `read_slang` (`iter_chain`), `yosys-witness` stops with an internal assertion while it converts the trace. The run still ends as a failure, but without a trace, so you rerun the task with `smtbmc` to see one. |
-| DMA proofs | The DMA proofs take 11 CPU-minutes together (`make formal`), over the 10-minute aim. The bounded ones (`dma:route` and `dma:drain` at 16 steps, `dma:ready` and the limits at 20) use rows of up to 64 bytes, and `dma:window` (unbounded) rows of up to 128 bytes and two rows, so no proof reaches a 16-beat burst or a third row. Commands go to read and write channels 0 and 1 only. The route proof allows extra beats after an abort, which only the simulation checker rejects. In simulation the scratchpad write bound is the port's 512 KiB, not `SPAD_KIB`. |
-| Deadline margin branch | The testbench accepts either outcome at a deadline check whose rule sum lies within the 4 cycles by which T can differ from the port. No check of any run has fallen inside that margin yet, so that branch of the check has never been exercised. |
-| Clamped jobs in random runs | Each default random run must have a job with clamped warp samples. Where the random mix has none, up to four lift jobs are added at the end of the run until one clamps, so the check depends on these added jobs for some seeds (`random_2` needed one). |
-| Checks of the read channel 0 slice | The bound checker of the DMA counts the beats held in the slice of read channel 0 from a FIFO pop output of the read channel that only the checker uses, and it names channel 0 itself. The rate of the slice is checked against 0.9 beats a clock (`MIN_RATE` of `test-dma`), although it measures 1.000. No formal property covers the slice on its own. |
-| Pyramid column bypass | The same-column bypass of the packed pyramid rows is used only by levels one transfer wide, so it is exercised by the small unit cases (`small_8x8`, `tiny_5x3`) and by the mutant M49 run, not by the larger cases. A mutant that moves a digit between the low and high kernel parts of `rtm_pyr_mul.v` would be equivalent at the level and could not be proved so by eqy on that module alone. |
-| Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and it ignores timing. |
+| `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop` and `rtm_post`. Not passed: `rtm_grad` (third attempt stopped in detailed routing, +319.7 ps WC setup after global routing), `rtm_spad` (third attempt stopped in detailed routing at 7,024 violations, congested around its RAM macros), the `rtm_dma` channel blocks (second attempts failed in global routing), `rtm_iter` (not laid out again with the passing stage block, because it needs about 16 GB alone for several hours) and `rtm_warp` (not run again, 13 GB or more), each with its best figures in the layout table. |
+| Release | No version is stated, because `make pnr` has not passed for every unit. |
+| Timing margin | The worst setup paths of the whole top before placement are the credits of the DMA read channels (+106.2 ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold is +2.6 ps at an input of `rtm_dma`, all without wires (`make synth`). |
+| Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
+| Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
+| Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
+| Error cover point | Its channel-0 bin is also hit by descriptor errors, which report channel 0. |
+| CI time on two cores | The last `.ci/run` used 97 CPU-minutes, so a 2-core machine needs about 50 minutes, over the half-hour aim but well inside the 120-minute limit. |
+| Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
+| Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
+| Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
+| DMA proof time | The DMA proofs take 14 CPU-minutes together in `make formal`, over the aim of 10. |
+| DMA read limit | The 16-burst read limit is proved to 24 steps only (`dma:limit`, RD0 and RD5, rows up to 64 bytes), because PDR (`dma:limit_prove`) did not finish in 10 minutes, and `dma:limit_cover` reaches the limit only with memory that holds R back. |
+| DMA walks | The formal walks cover RD5 and WR3 at full memory rate, and three rows of 16-beat writes (about 55 steps) are checked only by `rtm_dma_burst_sva` in `test-dma`, which the top-level tests do not bind. |
+| DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
+| Mutant M21 | It is waived, because no miter of `rtm_grad` was written and the miter of M11 and M24 covers `rtm_iter` only. |
+| Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
+| Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
+| Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
+| Read channel 0 slice | Its bound checker counts beats from a FIFO pop output that only the checker uses, its rate is checked against 0.9 beats a clock, and no formal property covers it. |
+| Pyramid column bypass | Only levels one transfer wide use it, so only the small unit cases (`small_8x8`, `tiny_5x3`) and the run of mutant M49 exercise it. |
+| Sampled checker words | The order, chain, path and FIFO checkers compare against a net marked `public_flat_rd`, which keeps Verilator from sampling whole arrays each step, and nothing checks that this cost stays low if the marker is lost. |
+| Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |
+| Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

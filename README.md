@@ -125,7 +125,7 @@ stalls on every channel.
 | Formal proofs and covers | every task passes | 50 of 50 tasks passed, unbounded or to the depth that the verification chapter gives for each, two of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 17 min 26 s of wall time on 6 cores next to a layout run, 97 CPU-minutes (formal 32, test-top 27, mutants 17, unit tests and the rest 21), 19 of 19 targets passed, so about 50 minutes on 2 cores | `.ci/run` |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 13 min 25 s of wall time on 8 cores, 101 CPU-minutes (formal 30, test-top 27, mutants 19, unit tests and the rest 25), 19 of 19 targets passed, so about 50 to 55 minutes on 2 cores. A run on 6 cores next to a layout took 17 min 26 s and 97 CPU-minutes. | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +106.2 ps setup (warp cache row into the credits of read channel 1, 41 cells deep), +2.6 ps hold (met), table below | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 211 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,407 s of the target, with a cold C++ compile cache. | `make gls-test` |
@@ -239,7 +239,7 @@ weakness found in review.
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
 | Error cover point | Its channel-0 bin is also hit by descriptor errors, which report channel 0. |
-| CI time on two cores | The last `.ci/run` used 97 CPU-minutes, so a 2-core machine needs about 50 minutes, over the half-hour aim but well inside the 120-minute limit. |
+| CI time on two cores | The last `.ci/run` used 101 CPU-minutes, so a 2-core machine needs about 50 to 55 minutes, over the half-hour aim but well inside the 120-minute limit. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

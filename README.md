@@ -220,9 +220,10 @@ block of the second stage attempt, whose BC hold failed, and `rtm_iter` has
 not been laid out with the passing block. The `rtm_spad` run was stopped
 to leave memory to the `rtm_grad` run and the CI run, while its detailed
 routing still converged slowly, and its global routing had needed 30
-congestion iterations around the four RAM macros. The runs of this
-session were made with the flow steps of `make pnr` on 4 cores each, two at
-a time, and the finished one was read with `make pnr-report`. No figure of
+congestion iterations around the four RAM macros. The third attempts of
+the stage, `rtm_spad` and `rtm_grad` and the second of the DMA blocks were
+made with the flow steps of `make pnr` on 2 to 4 cores each, two at a time,
+and the finished one was read with `make pnr-report`. No figure of
 the layout exists for the whole top.
 
 ## Known issues

@@ -106,6 +106,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RTM_MACRO_LIBS) $(RTM_BLOCK_BC_LIBS
 # a repaired path by a few picoseconds either way
 export HOLD_SLACK_MARGIN = 5
 
+# Repair the gradient unit's hold to 40 ps, as the solver stage's: its
+# global-routing estimate left a macro data pin at -0.0 ps at BC, and such
+# pins lost up to 29 ps between global and detailed routing in the stage
+ifeq ($(DESIGN_NAME),rtm_grad)
+  export HOLD_SLACK_MARGIN = 40
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
@@ -117,6 +124,15 @@ ifneq ($(filter rtm_iter rtm_dma,$(DESIGN_NAME)),)
   export MACRO_PLACE_HALO = 10 10
 else
   export MACRO_PLACE_HALO = 2 2
+endif
+
+# The RAM pins crowded the routing of the DMA channel blocks and of the
+# scratchpad, where the macro placer left macros between the logic and the
+# pins of others. Place them at the two core sides with their pins facing
+# the logic, and widen the halo on the pin side for the fan-out.
+ifneq ($(filter rtm_dma_rd_chan rtm_dma_wr_chan rtm_spad,$(DESIGN_NAME)),)
+  export MACRO_PLACE_HALO = 6 2
+  export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/edge_macros.tcl
 endif
 
 # The macro placer finds no balanced partition of eight equal blocks, so the

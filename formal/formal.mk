@@ -10,11 +10,11 @@ FORMAL_JOBS ?= 2
 FORMAL_RUNS := \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues \
-  pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:limit dma:read_legal \
+  pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
   iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 iter_chain:cover \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
-  dma:walk_cover spad:prove spad:cover \
+  dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
   csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg

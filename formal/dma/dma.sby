@@ -9,7 +9,7 @@ drain bit
 window
 cover
 limit bit burst
-limit_prove bit burst
+limit_prove burst
 walk_rd bit burst
 walk_wr bit burst
 walk_wr_long bit burst
@@ -42,6 +42,7 @@ cover: depth 16
 limit: mode bmc
 limit: depth 24
 limit_prove: mode prove
+limit_prove: depth 2
 ids: mode prove
 walk_rd: mode bmc
 walk_rd: depth 16
@@ -72,7 +73,7 @@ drain: abc bmc3
 window: smtbmc bitwuzla
 cover: smtbmc boolector
 limit: abc scorr; bmc3
-limit_prove: abc pdr
+limit_prove: smtbmc yices
 ids: abc pdr
 walk_rd: abc scorr; bmc3
 walk_wr: abc bmc3
@@ -94,7 +95,7 @@ drain: read_slang -D RTM_FV_CHECK_DRAIN -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f 
 window: read_slang -D RTM_FV_WINDOW -G SPAD_KIB=32 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
 cover: read_slang -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 limit: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
-limit_prove: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+limit_prove: read_slang -D RTM_FV_LIMIT -G RD_FIFO_DEPTH=64 -G LIMIT_MASK=63 -G MAX_ROW_BYTES=512 --top rtm_dma_burst_fv -f files.f
 walk_rd: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=544 --top rtm_dma_burst_fv -f files.f
 walk_wr: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 walk_wr_long: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=512 -G MAX_ROWS=1 --top rtm_dma_burst_fv -f files.f

@@ -43,6 +43,7 @@ module rtm_dma_burst_fv #(
   localparam integer BURST_BEATS = 16;
   localparam integer PAGE_BEATS = 4096 / RTM_BEAT_BYTES;
   localparam integer OUT_W = 5;
+  localparam integer AX_ID_LSB = 43;
   localparam [33:0] AXI_END = 34'h1_0000_0000;
 
   // Beats of a row
@@ -326,6 +327,58 @@ module rtm_dma_burst_fv #(
       c_ar_after_full : cover (full_seen_reg && rd_out_reg == MAX_RD_OUT - 1 && ar_fire);
     end
   end
+
+  // Tie the DMA's own burst counts to the port counts, which makes the limit
+  // inductive. The DMA counts a burst from arbitration, so the AR skid buffer
+  // holds bursts that memory has not taken yet, and it counts an R last one
+  // cycle late, from its registered R beat.
+  wire ar_out_valid = u_dma.u_ar.u_skid.out_valid_reg;
+  wire ar_skid_valid = u_dma.u_ar.u_skid.skid_valid_reg;
+  wire [3:0] ar_out_id = u_dma.u_ar.u_skid.out_data_reg[AX_ID_LSB+:4];
+  wire [3:0] ar_skid_id = u_dma.u_ar.u_skid.skid_data_reg[AX_ID_LSB+:4];
+  wire r_held = u_dma.u_resp.r_valid_reg;
+  wire [3:0] r_held_id = u_dma.u_resp.r_id_reg;
+  wire r_held_last = r_held && u_dma.u_resp.r_last_reg;
+  wire [OUT_W-1:0] dma_out = u_dma.u_resp.rd_out_reg;
+  wire [OUT_W:0] port_out = {1'b0, rd_out_reg} + {{OUT_W{1'b0}}, ar_out_valid} +
+      {{OUT_W{1'b0}}, ar_skid_valid} + {{OUT_W{1'b0}}, r_held_last};
+
+  // Sum the per-ID counts
+  reg [OUT_W+2:0] id_out_sum;
+  integer sum_id;
+  always @(*) begin
+    id_out_sum = {(OUT_W + 3) {1'b0}};
+    for (sum_id = 0; sum_id < NUM_RD; sum_id = sum_id + 1) begin
+      id_out_sum = id_out_sum + {3'd0, id_out_reg[sum_id]};
+    end
+  end
+
+  // Check the totals, the queued IDs and the held R beat
+  always @(*) begin
+    if (past_valid_reg) begin
+      a_dma_out_limit : assert (dma_out <= MAX_RD_OUT);
+      a_dma_out : assert ({1'b0, dma_out} == port_out);
+      a_id_out_sum : assert (id_out_sum == {3'd0, rd_out_reg});
+      a_ar_out_id : assert (!ar_out_valid || ar_out_id < NUM_RD);
+      a_ar_skid_id : assert (!ar_skid_valid || ar_skid_id < NUM_RD);
+      a_r_held : assert (!r_held || u_dma.u_resp.r_ok);
+    end
+  end
+
+  // Check the count of each ID
+  genvar k;
+  generate
+    for (k = 0; k < NUM_RD; k = k + 1) begin : g_id_out
+      wire [OUT_W:0] expected = {1'b0, id_out_reg[k]} +
+          {{OUT_W{1'b0}}, r_held_last && r_held_id == k};
+
+      always @(*) begin
+        if (past_valid_reg) begin
+          a_id_out : assert ({1'b0, u_dma.u_resp.rd_cnt_reg[k]} == expected);
+        end
+      end
+    end
+  endgenerate
 `endif
 
 `ifdef RTM_FV_WALK

@@ -318,11 +318,12 @@ folding it into the property and copying the whole queue.
        write, a whole read job on its stream, and ``drained`` after an abort
        with reads and writes in flight
      - reached within 16 steps
-   * - ``dma:limit``
+   * - ``dma:limit_prove``
      - at most 16 read bursts outstanding at the AXI port, counted by the
        harness from the AR handshakes and the R last beats, and no ARVALID
        while 16 are outstanding unless an R last is taken in the same cycle
-     - bounded, 24 steps
+     - unbounded (k-induction, smtbmc yices, 2 steps), six read channels,
+       FIFOs of 64 beats, rows of up to 512 bytes
    * - ``dma:walk_rd``, ``walk_wr``, ``walk_wr_long``
      - every AR of RD5 and every AW of WR3 is the next burst of the walk of
        its command, with the address and length that the harness computes
@@ -427,21 +428,71 @@ delivers the last beat of a whole job on read channel 0, whose stream leaves
 through a register slice, at step 11. Every bounded depth therefore covers
 the longest burst of the harness and a full FIFO.
 
-The burst harness (``formal/dma/rtm_dma_burst_fv.sv``) sees the DMA through
-its ports only. It counts bursts and walks commands in its own registers,
-from the command fields and the AXI handshakes, and never reads a signal
-inside the DMA. The scratchpad is never addressed.
+The burst harness (``formal/dma/rtm_dma_burst_fv.sv``) checks the DMA at
+its ports. It counts bursts and walks commands in its own registers, from
+the command fields and the AXI handshakes. Only the helper invariants of the
+limit proof read signals inside the DMA. The scratchpad is never addressed.
 
-In ``dma:limit``, commands go to read channels 0 and 5 with the default
-limit of 16 read bursts and FIFOs of 16 beats. Two channels are needed,
-because one channel alone is held at 16 bursts by its own FIFO. Rows have up
-to 64 bytes and start on 512-byte boundaries, so every burst of a command is
-one whole row. Memory takes AR at any time and returns R for any ID with a
-burst outstanding, in any order across IDs, with RLAST on the last beat of
-the oldest burst of the ID, any response code and any delay, and an abort
-can come at any time. A channel gets a new command only when it is idle and
-memory owes it nothing, and no command follows an abort or an error
+In ``dma:limit_prove``, commands go to any of the six read channels, with
+the default limit of 16 read bursts and the default FIFOs of 64 beats. Rows
+have up to 512 bytes and start on 512-byte boundaries, so every burst of a
+command is one whole row. Memory takes AR at any time and returns R for any
+ID with a burst outstanding, in any order across IDs, with RLAST on the last
+beat of the oldest burst of the ID, any response code and any delay, and an
+abort can come at any time. A channel gets a new command only when it is
+idle and memory owes it nothing, and no command follows an abort or an error
 response.
+
+The limit alone is not inductive, because the induction step may start the
+DMA's own burst counters at any value. The task therefore asserts the
+invariants below beside the limit, and each of them is proved with it, none
+assumed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Invariant
+   * - ``a_dma_out_limit``
+     - the DMA's count of read bursts (``rd_out_reg`` of ``rtm_dma_resp``) is
+       at most 16
+   * - ``a_dma_out``
+     - that count equals the harness count at the port, plus the bursts in
+       the AR skid buffer, plus one while the registered R beat is a last
+       beat
+   * - ``a_id_out``
+     - the DMA's count of each ID (``rd_cnt_reg``) equals the harness count
+       of the ID, plus one while the registered R beat is the last beat of a
+       burst of that ID
+   * - ``a_id_out_sum``
+     - the harness counts of the six IDs add up to its total
+   * - ``a_ar_out_id``, ``a_ar_skid_id``
+     - a burst in the AR skid buffer carries the ID of a read channel
+   * - ``a_r_held``
+     - the registered R beat matches an outstanding burst, so the DMA never
+       takes it for a stray
+
+The DMA counts a burst from its arbitration and an R last one cycle after
+the port, from its registered R beat, which is why the skid buffer and the
+registered beat appear in the sums. With these invariants the induction
+closes at 2 steps, in 9 s of CPU time in ``make formal``. Without them, a
+run by hand of the same task at 8 steps failed its induction step on
+``a_ar_held`` after 453 s. The credit counters of the channels need no
+invariant, because the DMA holds AR on its own burst count alone. The
+invariants name no signal of a read channel, so the task does not depend on
+which channels have a register slice. Like those of ``dma:window``, they are
+formal only, and the simulations check the limit itself with
+``rtm_dma_resp_sva`` and ``rtm_dma_burst_sva``.
+
+On a copy of the DMA whose AR arbitration admits a 17th burst (``<=``
+instead of ``<`` against ``MAX_RD_OUT``), the induction step of
+``dma:limit_prove`` failed on ``a_dma_out_limit``, in a run by hand. Its base
+case covers only 2 steps from reset, so such a failure comes without a trace
+from reset. The bounded task ``dma:limit`` stays in the file for that trace.
+It runs the same harness at bit level with ``abc bmc3`` to 24 steps, on read
+channels 0 and 5 with FIFOs of 16 beats and rows of up to 64 bytes. Two
+channels are needed there, because one channel alone is held at 16 bursts by
+its own FIFO. ``make formal`` runs ``dma:limit_prove`` in its place.
 
 The cover task ``dma:limit_cover`` runs the same harness with
 ``LIMIT_REACH=1``, which steers memory toward the scenario of the covers.
@@ -453,7 +504,7 @@ and then answers OKAY only, and commands have rows of one beat and at most
 through the design, and 24 steps hold the full limit and the next burst.
 Both covers are reached at the same steps as with unrestricted memory.
 The assertions of the limit are
-checked by ``dma:limit`` with unrestricted memory.
+proved by ``dma:limit_prove`` with unrestricted memory.
 
 The walk tasks give one command to RD5 or WR3 (ID 9), with any 32-byte
 aligned base and stride and a window that ends inside 4 GiB. The harness
@@ -495,12 +546,10 @@ the first AW and had spent 109 s by step 22, so three long write rows are
 left to simulation. The walks also run with memory at full rate only. With
 free AR and AW ready the BMC about doubled its time with each step from step
 8 on and spent 176 s on step 10 alone, before any third row. PDR did not
-finish the limit within 10 minutes of wall time on the loaded machine (with
-an earlier form of the harness that also checked the burst lengths), nor the
-read walk. With ``scorr`` ahead of it, PDR on the present limit harness
-still timed out on both assertions in every pass and had reached frame 17
-when it was stopped after 10 minutes. ``dma:limit_prove`` therefore stays in
-the file but not in ``make formal``, and the limit is bounded.
+finish the read walk within 10 minutes of wall time on the loaded machine.
+Before the helper invariants were added, PDR did not finish the limit
+either, on an earlier form of the harness or with ``scorr`` ahead of it, and
+the second run had reached frame 17 when it was stopped after 10 minutes.
 
 In ``dma:ids``, one command goes to any of the ten channels, with up to two
 rows of 64 bytes and no response from memory, and every AR and AW must carry
@@ -519,10 +568,11 @@ are outstanding. It is not bound in the top-level tests.
 
 The burst proofs still leave these gaps:
 
-* The limit is proved to 24 steps only, on RD0 and RD5, with rows of up to
-  64 bytes. Its memory ends a burst after as many beats as a row has, which
-  the walk tasks and the simulation checker confirm but the limit task does
-  not.
+* The memory of the limit proof answers only bursts that are outstanding,
+  so the limit under stray responses is proved only by ``dma:read``, at a
+  limit of two bursts and to 20 steps, and checked in simulation. That
+  memory also ends a burst after as many beats as a row has, which the walk
+  tasks and the simulation checker confirm but the limit proof does not.
 * The formal walks cover RD5 and WR3 at full memory rate, and the write walk
   reaches three rows only when they are short. Stalls, the other channels
   and three rows of 16-beat writes are checked in simulation only.
@@ -537,7 +587,7 @@ The burst proofs still leave these gaps:
 
 The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
 at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average
-was 9 to 11 during the run. The times are the process times that
+was 13 to 16 during the run. The times are the process times that
 SymbiYosys reports in each task's log, so they include the children of the
 task, not the wall-clock seconds that the summary of ``make formal`` prints.
 
@@ -547,67 +597,70 @@ task, not the wall-clock seconds that the summary of ``make formal`` prints.
    * - Task
      - Engine
      - CPU time
-   * - ``dma:limit_cover``
-     - smtbmc boolector
-     - 71 s
-   * - ``dma:route``
-     - abc scorr, bmc3
-     - 93 s
-   * - ``dma:window``
-     - smtbmc bitwuzla
-     - 55 s
    * - ``dma:cover``
      - smtbmc boolector
-     - 110 s
+     - 176 s
+   * - ``dma:route``
+     - abc scorr, bmc3
+     - 133 s
    * - ``dma:write``
      - abc scorr, bmc3
-     - 65 s
+     - 103 s
+   * - ``dma:limit_cover``
+     - smtbmc boolector
+     - 97 s
    * - ``dma:walk_wr_long``
      - abc scorr, bmc3
-     - 64 s
+     - 78 s
+   * - ``dma:window``
+     - smtbmc bitwuzla
+     - 74 s
    * - ``dma:read``
      - abc scorr, bmc3
-     - 48 s
-   * - ``dma:limit``
-     - abc scorr, bmc3
-     - 49 s
-   * - ``dma:read_legal``
-     - abc scorr, bmc3
-     - 38 s
+     - 70 s
    * - ``dma:walk_wr_long_cover``
      - smtbmc boolector
-     - 44 s
+     - 63 s
    * - ``dma:write_legal``
      - abc bmc3
-     - 39 s
-   * - ``dma:walk_wr``
-     - abc bmc3
-     - 36 s
+     - 47 s
+   * - ``dma:read_legal``
+     - abc scorr, bmc3
+     - 47 s
    * - ``dma:walk_rd``
      - abc scorr, bmc3
-     - 37 s
-   * - ``dma:ready``
-     - abc bmc3
-     - 33 s
+     - 44 s
    * - ``dma:drain``
      - abc bmc3
-     - 31 s
+     - 42 s
+   * - ``dma:ready``
+     - abc bmc3
+     - 40 s
+   * - ``dma:walk_wr``
+     - abc bmc3
+     - 38 s
    * - ``dma:ids_cover``
      - smtbmc yices
-     - 12 s
+     - 14 s
    * - ``dma:ids``
      - abc pdr
-     - 13 s
+     - 14 s
+   * - ``dma:walk_wr_cover``
+     - smtbmc boolector
+     - 11 s
+   * - ``dma:limit_prove``
+     - smtbmc yices
+     - 9 s
    * - ``dma:walk_cover``
      - smtbmc boolector
      - 8 s
-   * - ``dma:walk_wr_cover``
-     - smtbmc boolector
-     - 7 s
 
-The DMA proofs together take 853 s (14 CPU-minutes), which is over the
+The DMA proofs together take 1,108 s (18.5 CPU-minutes), which is over the
 aim of 10 CPU-minutes. The largest tasks are ``dma:cover``, ``dma:route``
-and ``dma:limit_cover``.
+and ``dma:write``. The run before, with ``dma:limit`` (49 s) in place of
+``dma:limit_prove``, took 853 s at a load average of 9 to 11. No other
+task ran faster in the present run, and the three largest took 43 % to
+60 % longer, so most of the difference is the load of the machine.
 
 The larger bounded tasks run ABC's ``scorr`` ahead of ``bmc3``. It merges
 the registers that are equivalent in every state reachable from reset. With

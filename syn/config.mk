@@ -130,9 +130,12 @@ endif
 # scratchpad, where the macro placer left macros between the logic and the
 # pins of others. Place them at the two core sides with their pins facing
 # the logic, and widen the halo on the pin side for the fan-out.
+# The ports then go on the top and bottom sides only, where no macro
+# stands between them and the logic.
 ifneq ($(filter rtm_dma_rd_chan rtm_dma_wr_chan rtm_spad,$(DESIGN_NAME)),)
   export MACRO_PLACE_HALO = 6 2
   export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/edge_macros.tcl
+  export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
 # The macro placer finds no balanced partition of eight equal blocks, so the

@@ -20,11 +20,6 @@ proc rtm_snap { value step } {
   return [expr { round($value / $step) * $step }]
 }
 
-# Instance names keep the escaped brackets of the netlist
-proc rtm_macro { name } {
-  return [string map {[ \\[ ] \\]} $name]
-}
-
 set names {}
 foreach inst [find_macros] {
   lappend names [$inst getName]
@@ -62,7 +57,7 @@ foreach side {0 1} {
       set orientation R0
     }
     puts "edge_macros.tcl: $name at ($x, $y) $orientation"
-    place_macro -macro_name [rtm_macro $name] -location [list $x $y] -orientation $orientation
+    place_macro -macro_name $name -location [list $x $y] -orientation $orientation
     set y [rtm_snap [expr { $y + $height + $halo_y + $snap_y / 2.0 }] $snap_y]
   }
 }

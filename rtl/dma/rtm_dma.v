@@ -203,17 +203,17 @@ module rtm_dma #(
   wire                      cmd_take = cmd_valid & (~cmd_target | (SPAD_EN != 0));
   wire                      aw_fire = m_axi_awvalid & m_axi_awready;
 
-  // RD0 feeds the pyramid and the warp unit, whose ready logic is deep, so its stream
-  // leaves through a register slice. This adds one cycle of latency to RD0.
+  // RD0 to RD2 feed the pyramid and the warp unit, whose ready logic is deep, so their streams
+  // leave through a register slice. This adds one cycle of latency to each of them.
   // The layout build places the channels as hard blocks laid out with their
-  // defaults, which take no parameters, and puts the slice of RD0 beside its block.
+  // defaults, which take no parameters, and puts the slices beside the blocks.
 `ifdef RTM_DMA_CHAN_BLOCK
   localparam integer BLOCK_SLICE = 1;
 `define RTM_DMA_RD_PARAMS
 `define RTM_DMA_WR_PARAMS
 `else
   localparam integer BLOCK_SLICE = 0;
-`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(RD_FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c == RTM_CH_RD0) ? 1 : 0))
+`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(RD_FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c <= RTM_CH_RD2) ? 1 : 0))
 `define RTM_DMA_WR_PARAMS #(.FIFO_DEPTH(WR_FIFO_DEPTH), .SPAD_EN(SPAD_EN))
 `endif
   genvar c;
@@ -224,6 +224,7 @@ module rtm_dma #(
       wire [DATA_W-1:0] chan_data;
       wire              chan_eol;
       wire              chan_eof;
+      wire              chan_busy;
 
       assign rd_start[c] = cmd_take && (cmd_channel == c) && !rd_busy[c];
 
@@ -262,12 +263,12 @@ module rtm_dma #(
           .m_eol       (chan_eol),
           .m_eof       (chan_eof),
           .pop         (rd_pop[c]),
-          .busy        (rd_busy[c]),
+          .busy        (chan_busy),
           .row_beats   (rd_row_beats[c*BEATS_W+:BEATS_W]),
           .frame_rows  (rd_rows[c*DIM_W+:DIM_W])
       );
 
-      if ((BLOCK_SLICE != 0) && (c == RTM_CH_RD0)) begin : g_out_reg
+      if ((BLOCK_SLICE != 0) && (c <= RTM_CH_RD2)) begin : g_out_reg
         rtm_dma_skid #(
             .DATA_W(DATA_W + 2)
         ) u_out (
@@ -280,12 +281,17 @@ module rtm_dma #(
             .m_ready(m_rd_ready[c]),
             .m_data ({m_rd_data[c*DATA_W+:DATA_W], m_rd_eol[c], m_rd_eof[c]})
         );
+
+        // The block goes idle once its last beat enters the slice, so keep the channel busy
+        // until the consumer takes that beat, as the channel with its own slice does.
+        assign rd_busy[c] = chan_busy | m_rd_valid[c];
       end else begin : g_out_wire
         assign m_rd_valid[c]                = chan_valid;
         assign chan_ready                   = m_rd_ready[c];
         assign m_rd_data[c*DATA_W+:DATA_W]  = chan_data;
         assign m_rd_eol[c]                  = chan_eol;
         assign m_rd_eof[c]                  = chan_eof;
+        assign rd_busy[c]                   = chan_busy;
       end
     end
 

@@ -86,7 +86,7 @@ module rtm_dma_sva #(
     input wire [WR_OUT_W-1:0] wr_out,
     input wire [         5:0] rd_push,
     input wire [         5:0] rd_push_ready,
-    // Only the channel with the register slice is checked
+    // Only the channels with a register slice are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [         5:0] rd_pop,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -114,7 +114,7 @@ module rtm_dma_sva #(
   localparam integer SPAD_ADDR_W = 14;
   localparam integer SPAD_RD_LAT = 3;
   localparam integer SPAD_OUT_W = 3;
-  localparam integer SLICE_CH = 0;
+  localparam integer SLICES = 3;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -245,29 +245,39 @@ module rtm_dma_sva #(
   a_rd_valid_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (m_rd_valid & ~ch_busy[5:0]) == 6'd0);
 
-  // Count the beats held in the register slice of RD0
-  reg  [1:0] slice_held_reg;
-  wire       slice_pop = rd_pop[SLICE_CH];
-  wire       slice_delivered = m_rd_valid[SLICE_CH] & m_rd_ready[SLICE_CH];
+  // Slices of RD0 to RD2
+  genvar c;
+  generate
+    for (c = 0; c < SLICES; c = c + 1) begin : g_slice
+      reg  [1:0] held_reg;
+      wire       delivered = m_rd_valid[c] & m_rd_ready[c];
 
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      slice_held_reg <= 2'd0;
-    end else begin
-      slice_held_reg <= slice_held_reg + {1'b0, slice_pop} - {1'b0, slice_delivered};
+      // Count the beats held
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          held_reg <= 2'd0;
+        end else begin
+          held_reg <= held_reg + {1'b0, rd_pop[c]} - {1'b0, delivered};
+        end
+      end
+
+      // The slice holds at most two beats, shows valid exactly when it holds one and takes no
+      // beat from the FIFO while it is full
+      a_valid :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          m_rd_valid[c] == (held_reg != 2'd0));
+      a_depth :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) held_reg <= 2'd2);
+      a_full :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) held_reg == 2'd2 |-> !rd_pop[c]);
+
+      // A consumer that keeps ready high never finds the slice full, so the stream keeps one
+      // beat a clock
+      a_rate :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          m_rd_ready[c] |=> held_reg != 2'd2);
     end
-  end
-
-  // The slice holds at most two beats, shows valid exactly when it holds one and takes no
-  // beat from the FIFO while it is full
-  a_rd0_slice_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      m_rd_valid[SLICE_CH] == (slice_held_reg != 2'd0));
-  a_rd0_slice_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) slice_held_reg <= 2'd2);
-  a_rd0_slice_full :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      slice_held_reg == 2'd2 |-> !slice_pop);
+  endgenerate
 
   // Sequencer obligations on commands
   a_cmd_channel :
@@ -319,7 +329,6 @@ module rtm_dma_sva #(
   endgenerate
 
   // Stream checkers on every read and write stream
-  genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_spad_rd
       wire fire = m_spad_rd_valid[c] && m_spad_rd_ready[c];

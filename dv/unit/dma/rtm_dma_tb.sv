@@ -12,6 +12,8 @@ module rtm_dma_tb #(
   localparam int ROUNDS = 8;
   localparam real MIN_RATE = 0.9;
   localparam real MIN_LONG_RATE = 0.25;
+  localparam int SLICED_LAST = 2;
+  localparam longint SLICE_LATENCY = 1;
   localparam int LONG_LATENCY = 200;
   localparam longint RD_LAG = 1;
   localparam longint WR_LAG = 2;
@@ -949,13 +951,38 @@ module rtm_dma_tb #(
     end_case();
   endtask
 
-  // One read and one write channel against a memory with no stalls
+  // Run one read channel alone against a memory with no stalls, and return its stream beats,
+  // their span and the cycles from its first R beat to its first stream beat
+  task automatic stream_alone(int c, output longint beats, output longint span,
+                              output longint latency);
+    rtm_dma_desc rd = new;
+    rd.channel = c;
+    rd.row_bytes = 4096;
+    rd.rows = 16;
+    rd.stride = 4096;
+    rd.base = alloc(rd.rows * rd.stride);
+    mem.first_r_id[c] = -1;
+    cmd_q.push_back(rd);
+    wait_channels(NUM_CH'(1) << c, CASE_CYCLES);
+    beats = consumer[c].beats;
+    span = consumer[c].eof_cycle - consumer[c].first_cycle + 1;
+    latency = consumer[c].first_cycle - mem.first_r_id[c];
+    $display("  RD%0d alone: %0d beats in %0d cycles (%0.3f beats/clock), first beat %0d after R",
+             c, beats, span, real'(beats) / real'(span), latency);
+    if (beats != longint'(rd.total_beats()))
+      fail($sformatf("RD%0d stream beat count does not match the transfer", c));
+  endtask
+
+  // One read and one write channel against a memory with no stalls, then each sliced stream
+  // alone and RD3, which has no slice, for the latency that the slice adds
   task automatic case_throughput();
     rtm_dma_desc rd;
     rtm_dma_desc wr;
     real rate_r;
     real rate_w;
-    real rate_stream;
+    longint beats;
+    longint span;
+    longint latency[NUM_RD];
     begin_case("throughput");
     set_traffic(0, 1, 100);
     cfg_attr = 16'h0303;
@@ -978,20 +1005,37 @@ module rtm_dma_tb #(
     wait_channels(10'b00_0100_0001, CASE_CYCLES);
     rate_r = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
     rate_w = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
-    rate_stream = real'(consumer[0].beats) /
-        real'(consumer[0].eof_cycle - consumer[0].first_cycle + 1);
+    beats  = consumer[0].beats;
+    span   = consumer[0].eof_cycle - consumer[0].first_cycle + 1;
     $display("  R %0d beats at %0.3f beats/clock, W %0d beats at %0.3f beats/clock", mem.r_beats,
              rate_r, mem.w_fires, rate_w);
-    $display("  RD0 stream %0d beats at %0.3f beats/clock", consumer[0].beats, rate_stream);
+    $display("  RD0 stream %0d beats in %0d cycles (%0.3f beats/clock)", beats, span,
+             real'(beats) / real'(span));
     if (mem.r_beats != longint'(rd.total_beats()) || mem.w_fires != longint'(wr.total_beats()))
       fail("beat counts do not match the transfers");
-    if (consumer[0].beats != longint'(rd.total_beats()))
+    if (beats != longint'(rd.total_beats()))
       fail("RD0 stream beat count does not match the transfer");
     if (rate_r < MIN_RATE) fail($sformatf("R rate %0.3f below %0.2f", rate_r, MIN_RATE));
-    if (rate_stream < MIN_RATE)
-      fail($sformatf("RD0 stream rate %0.3f below %0.2f", rate_stream, MIN_RATE));
+    if (beats != span) fail("RD0 stream below one beat a clock");
     if (rate_w < MIN_RATE) fail($sformatf("W rate %0.3f below %0.2f", rate_w, MIN_RATE));
     mem.check_writes(1);
+
+    // Sliced streams alone, then RD3
+    for (int c = 0; c <= SLICED_LAST; c++) begin
+      stream_alone(c, beats, span, latency[c]);
+      if (beats != span) fail($sformatf("RD%0d stream below one beat a clock", c));
+    end
+    stream_alone(3, beats, span, latency[3]);
+    for (int c = 0; c <= SLICED_LAST; c++) begin
+      if (latency[c] != latency[3] + SLICE_LATENCY)
+        fail($sformatf(
+             "RD%0d first beat %0d cycles after R, RD3 %0d, expected %0d more",
+             c,
+             latency[c],
+             latency[3],
+             SLICE_LATENCY
+             ));
+    end
     check_counters();
     end_case();
   endtask

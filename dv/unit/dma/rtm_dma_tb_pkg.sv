@@ -218,6 +218,7 @@ package rtm_dma_tb_pkg;
     longint aw_fires;
     longint w_fires;
     longint first_r;
+    longint first_r_id[NUM_CH];
     longint r_beats_id[NUM_CH];
     longint r_beats_at_error[NUM_CH];
     longint last_r;
@@ -328,6 +329,7 @@ package rtm_dma_tb_pkg;
       w_fires = 0;
       first_r = -1;
       for (int c = 0; c < NUM_CH; c++) begin
+        first_r_id[c] = -1;
         r_beats_id[c] = 0;
         r_beats_at_error[c] = -1;
       end
@@ -609,7 +611,10 @@ package rtm_dma_tb_pkg;
             stray_now = 1;
           end else begin
             r_beats++;
-            if (r_cur.id < NUM_CH) r_beats_id[r_cur.id]++;
+            if (r_cur.id < NUM_CH) begin
+              if (first_r_id[r_cur.id] < 0) first_r_id[r_cur.id] = now;
+              r_beats_id[r_cur.id]++;
+            end
             if (first_r < 0) first_r = now;
             last_r = now;
           end

@@ -4,7 +4,12 @@ BUILD ?= build
 VERILATOR ?= verilator
 VL_JOBS ?= 2
 
-DMA_UNIT_DIR := $(BUILD)/unit-dma
+# DMA_UNIT_BLOCK=1 builds the layout build of rtm_dma, with the channels at their defaults and
+# the read slices in rtm_dma, into a folder of its own. It is not part of make ci. That build
+# ignores the FIFO depth parameters of rtm_dma, so their warning is turned off.
+DMA_UNIT_BLOCK ?= 0
+DMA_UNIT_DIR := $(BUILD)/unit-dma$(if $(filter 1,$(DMA_UNIT_BLOCK)),-block)
+DMA_UNIT_DEFINES := $(if $(filter 1,$(DMA_UNIT_BLOCK)),+define+RTM_DMA_CHAN_BLOCK -Wno-UNUSEDPARAM)
 DMA_UNIT_BIN := $(DMA_UNIT_DIR)/obj/Vrtm_dma_tb
 DMA_UNIT_SEED ?= 1
 # Comma list of case names to run, empty for every case
@@ -28,12 +33,12 @@ $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f 
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_dma_tb -Mdir $(DMA_UNIT_DIR)/obj -o Vrtm_dma_tb \
-	  +incdir+rtl $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
+	  +incdir+rtl $(DMA_UNIT_DEFINES) $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
 	  -CFLAGS -O0
 
 # Run the simulation and pass only on its own clean summary line
 test-dma: $(DMA_UNIT_BIN)
-	@echo "test-dma: running seed $(DMA_UNIT_SEED)"
+	@echo "test-dma: running seed $(DMA_UNIT_SEED)$(if $(DMA_UNIT_DEFINES), on the layout build)"
 	@rm -f $(DMA_UNIT_DIR)/test.status $(call coverage_path,$(DMA_UNIT_DIR)/test.dat,$(DMA_CASES)); \
 	( timeout 1800 $(DMA_UNIT_BIN) +SEED=$(DMA_UNIT_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(DMA_UNIT_SEED) $(call coverage_file,$(DMA_UNIT_DIR)/test.dat,$(DMA_CASES)) \

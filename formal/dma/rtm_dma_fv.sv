@@ -608,6 +608,29 @@ module rtm_dma_fv #(
         end
       end
     end
+
+    // Check the slices of the channels under proof. They fill the skid entry only behind a
+    // full output entry and only after a cycle of ready low, and the channel stays busy while
+    // its stream shows a beat.
+    for (c = 0; c < RD_CHANNELS; c = c + 1) begin : g_slice
+      if (c <= RTM_CH_RD2) begin : g_sliced
+        reg  ready_reg;
+        wire out_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.out_valid_reg;
+        wire skid_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.skid_valid_reg;
+
+        always @(posedge clk) begin
+          ready_reg <= m_rd_ready[c];
+        end
+
+        always @(*) begin
+          if (running) begin
+            a_slice_order : assert (!skid_valid || out_valid);
+            a_slice_rate : assert (!ready_reg || !skid_valid);
+            a_slice_busy : assert (!m_rd_valid[c] || ch_busy[c]);
+          end
+        end
+      end
+    end
   endgenerate
 `endif
 

@@ -5,7 +5,7 @@ DIRECTED_CASE_GEN := dv/tests/cases/directed_cases.py
 # Striped build: C = CHAIN_W - 2 * STAGES = 24 core columns a stripe
 TOP_VARIANTS += striped
 TOP_PARAMS_striped := -GSTAGES=8 -GLINE_W=960 -GCHAIN_W=40 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
-TOP_TESTS_striped := stripe_levels stripe_early_stop stripe_deadline stripe_abort_reset \
+TOP_TESTS_striped += stripe_levels stripe_early_stop stripe_deadline stripe_abort_reset \
   stripe_vs_unstriped stripe_spad
 
 TOP_TESTS_default += zero_gradient flow_off_image level_135_rows tri_early_stop_first_pass \

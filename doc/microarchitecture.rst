@@ -354,14 +354,21 @@ write channels round-robin and register them onto AR and AW.
 and ``rtm_dma_resp`` registers R and B, matches each response to an
 outstanding burst of its ID and holds the first error.
 
-The RD0 stream leaves its channel through a register slice of two entries
-(``rtm_dma_skid``), which keeps the rate of one beat a clock. The ready of the
-pyramid or the warp unit then reaches only the slice, and the FIFO and the
-credit count of the channel see the registered ready of the slice. The slice
-adds one cycle of latency to RD0. ``ch_busy[0]`` stays high until the
-consumer has taken the last beat, and ``clear`` empties the slice with the
-FIFO. The nominal pass lengths of the interface specification are unchanged,
-because the extra cycle is part of the pipeline fill of a pass.
+The streams of RD0, RD1 and RD2 leave their channels through a register
+slice of two entries (``rtm_dma_skid``), which keeps the rate of one beat a
+clock. The ready of the pyramid or the warp unit then reaches only the slice,
+and the FIFO and the credit count of the channel see the registered ready of
+the slice. Each slice adds one cycle of latency to its stream, and RD3 to RD5
+have none. ``ch_busy`` of a sliced channel stays high until the consumer has
+taken the last beat, and ``clear`` empties the slice with the FIFO. The
+nominal pass lengths of the interface specification are unchanged, because
+the extra cycle is part of the pipeline fill of a pass.
+
+In the layout build the read channels are hard blocks without a slice, and
+``rtm_dma`` places the three slices beside their blocks. A block goes idle
+as soon as its last beat enters the slice, so ``rtm_dma`` holds ``ch_busy``
+high while the slice still shows a beat. The streams and ``ch_busy`` then
+behave as in the other builds.
 
 Scratchpad port
 ---------------

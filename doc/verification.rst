@@ -299,7 +299,9 @@ folding it into the property and copying the whole queue.
    * - ``dma:route``
      - every read beat reaches the stream of its ID, in arrival order, none
        is lost without an abort or an error response, and stray beats reach
-       no stream
+       no stream. The register slices of RD0 and RD1 fill their second entry
+       only after a cycle with ready low, and a channel is busy while its
+       stream shows a beat.
      - bounded, 16 steps, read channels only
    * - ``dma:drain``
      - after an abort, ``drained`` follows at most 4 cycles after memory
@@ -424,8 +426,9 @@ burst has at most 2 beats and a job at most 4 beats. A read FIFO never holds
 more than one job, because a channel takes its next command only after its
 stream has taken the last beat of the one before. The cover ``c_full_job``
 delivers the last beat of a whole job on read channel 0, whose stream leaves
-through a register slice, at step 11. Every bounded depth therefore covers
-the longest burst of the harness and a full FIFO.
+through a register slice as that of channel 1 does, at step 11. Every
+bounded depth therefore covers the longest burst of the harness and a full
+FIFO.
 
 The burst harness (``formal/dma/rtm_dma_burst_fv.sv``) sees the DMA through
 its ports only. It counts bursts and walks commands in its own registers,
@@ -535,6 +538,21 @@ The burst proofs still leave these gaps:
   before 16 reads are out, so no formal cover shows the limit reached while
   R beats are returning.
 
+The DMA checker (``rtm_dma_sva``) counts the beats held in each register
+slice of RD0, RD1 and RD2. It checks that a slice holds at most two beats,
+shows valid exactly when it holds one, takes no beat while full, and is never
+full in the cycle after a cycle with ready high, so that a consumer that
+keeps ready high gets one beat a clock. The case ``throughput`` of
+``make test-dma`` runs each of these channels alone on memory without stalls
+and requires 2,048 stream beats in 2,048 cycles. Its first stream beat must
+follow its first R beat exactly one cycle later than on RD3, which has no
+slice.
+
+``make test-dma DMA_UNIT_BLOCK=1`` runs the same cases on the layout build
+of ``rtm_dma``, with the channels built from their source at their defaults
+and the slices of RD0 to RD2 placed in ``rtm_dma``, as the hard blocks of
+the layout have them. It is not part of ``make ci``.
+
 The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
 at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average
 was 9 to 11 during the run. The times are the process times that
@@ -605,9 +623,13 @@ task, not the wall-clock seconds that the summary of ``make formal`` prints.
      - smtbmc boolector
      - 7 s
 
-The DMA proofs together take 853 s (14 CPU-minutes), which is over the
-aim of 10 CPU-minutes. The largest tasks are ``dma:cover``, ``dma:route``
-and ``dma:limit_cover``.
+The DMA proofs together take 853 s (14 CPU-minutes), which is over the aim
+of 10 CPU-minutes. After the slices of RD1 and RD2 were added, a run of the
+same 19 tasks at a load average of 14 to 17 took 1,312 s of process time
+(``dma:cover`` 185 s, ``dma:route`` 124 s, ``dma:write`` 102 s). Every task
+took 1.3 to 2.1 times its time above, the tasks without read commands as
+well, so the effect of the slices cannot be told apart from the load. The
+largest tasks are ``dma:cover``, ``dma:route`` and ``dma:limit_cover``.
 
 The larger bounded tasks run ABC's ``scorr`` ahead of ``bmc3``. It merges
 the registers that are equivalent in every state reachable from reset. With

@@ -79,7 +79,8 @@ ifeq ($(DESIGN_NAME),rtm_iter)
 endif
 
 # Lay out one read and one write channel and place them ten times as hard
-# blocks. RD0 is built like the others, with its output slice in rtm_dma.
+# blocks. RD0 to RD2 are built like the others, with their output slices in
+# rtm_dma.
 # A check run (RTM_BLOCK_CHECK=1) synthesizes the parent before the blocks
 # exist, so it takes them as black boxes from their source instead.
 ifeq ($(DESIGN_NAME),rtm_dma)

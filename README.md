@@ -111,13 +111,15 @@ stalls on every channel.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,522 cycles of the three-frame job in 548 s of CPU time, about 9,000 cycles a CPU-second | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
-| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 456 cycles (SOLVE0, 19 x 20) | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
+| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 445 cycles (SOLVE0, 19 x 20, 450 before RD1 and RD2 had their slices) in the build without the scratchpad and 557 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
-| DMA rate, no memory stalls (R, W, RD0 through its register slice) | 1 beat a clock | 1.000, 1.000, 1.000 | `make test-dma` |
+| DMA rate, no memory stalls (R, W, and the streams of RD0, RD1 and RD2 through their register slices) | 1 beat a clock | 1.000, 1.000, and 2,048 beats in 2,048 cycles on each stream | `make test-dma` |
+| Latency of the register slices, first R beat to first stream beat, no memory stalls | | RD0, RD1 and RD2 5 cycles, RD3 (no slice) 4 cycles | `make test-dma` |
+| DMA unit test on the layout build of `rtm_dma` (channels at their defaults, slices beside them) | | 28 of 28 cases passed, with the cycle counts of the default build | `make test-dma DMA_UNIT_BLOCK=1` |
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
@@ -126,7 +128,7 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 13 min 25 s of wall time on 8 cores, 101 CPU-minutes (formal 30, test-top 27, mutants 19, unit tests and the rest 25), 19 of 19 targets passed, so about 50 to 55 minutes on 2 cores. A run on 6 cores next to a layout took 17 min 26 s and 97 CPU-minutes. | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +106.2 ps setup (warp cache row into the credits of read channel 1, 41 cells deep), +2.6 ps hold (met), table below | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +106.2 ps setup (warp cache row into the credits of read channel 1, 41 cells deep), +2.6 ps hold (met), table below, both measured before RD1 and RD2 had their register slices | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 211 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,407 s of the target, with a cold C++ compile cache. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist made before the gradient unit was pipelined deeper (passed), not run since | `make gls-test GLS_TEST=spad_fit` |
@@ -164,9 +166,18 @@ step and the correction of the reciprocal their own stages (20 instead of
 15). Alone at full size (`make synth SYNTH_TOP=rtm_grad`) its worst setup
 slack went from +101.4 ps to +364.7 ps, and its 20 worst paths are 25 to 29
 cells deep instead of 36 to 40, for 58 % more flops and 12 % more area. The
-worst paths of the top are now the credits of the DMA read channels (+106.2
+worst paths of the top were then the credits of the DMA read channels (+106.2
 ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37
 cells deep). These estimates move by tens of picoseconds between runs.
+
+The synthesis figures above were measured before RD1 and RD2, the read
+streams of the warp unit, were given register slices like that of RD0. The
+slices cut the worst path, from the line-cache rows of the warp unit through
+the ready of RD1 into its credit count, at the boundary of `rtm_dma`, at the
+cost of one cycle of latency on each stream. In the layout build the parent
+logic of `rtm_dma` grew from 10,470 to 14,009 cells and from 1,884 to 2,920
+flops (`make -f syn/syn.mk pnr-check PNR_TOP=rtm_dma`). The full-size
+synthesis has not been run again since.
 
 The accuracy table of the full-size run:
 
@@ -235,7 +246,7 @@ weakness found in review.
 |---|---|
 | `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop` and `rtm_post`. Not passed: `rtm_grad` (third attempt stopped in detailed routing, +319.7 ps WC setup after global routing), `rtm_spad` (third attempt stopped in detailed routing at 7,024 violations, congested around its RAM macros), the `rtm_dma` channel blocks (second attempts failed in global routing), `rtm_iter` (not laid out again with the passing stage block, because it needs about 16 GB alone for several hours) and `rtm_warp` (not run again, 13 GB or more), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Timing margin | The worst setup paths of the whole top before placement are the credits of the DMA read channels (+106.2 ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold is +2.6 ps at an input of `rtm_dma`, all without wires (`make synth`). |
+| Timing margin | The worst setup paths of the whole top before placement were the credits of the DMA read channels (+106.2 ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, all without wires (`make synth`). RD1 and RD2 have since been given register slices to cut the credit path at the boundary of `rtm_dma`, and `make synth` has not been run with them. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
@@ -244,7 +255,7 @@ weakness found in review.
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
-| DMA proof time | The DMA proofs take 14 CPU-minutes together in `make formal`, over the aim of 10. |
+| DMA proof time | The DMA proofs take 14 CPU-minutes together in `make formal`, over the aim of 10, and 22 CPU-minutes in a run on a more loaded machine after RD1 and RD2 got their slices. |
 | DMA read limit | The 16-burst read limit is proved to 24 steps only (`dma:limit`, RD0 and RD5, rows up to 64 bytes), because PDR (`dma:limit_prove`) did not finish in 10 minutes, and `dma:limit_cover` reaches the limit only with memory that holds R back. |
 | DMA walks | The formal walks cover RD5 and WR3 at full memory rate, and three rows of 16-beat writes (about 55 steps) are checked only by `rtm_dma_burst_sva` in `test-dma`, which the top-level tests do not bind. |
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
@@ -252,7 +263,7 @@ weakness found in review.
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
-| Read channel 0 slice | Its bound checker counts beats from a FIFO pop output that only the checker uses, its rate is checked against 0.9 beats a clock, and no formal property covers it. |
+| Read stream slices | The bound checker counts the beats of the slices of RD0, RD1 and RD2 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
 | Pyramid column bypass | Only levels one transfer wide use it, so only the small unit cases (`small_8x8`, `tiny_5x3`) and the run of mutant M49 exercise it. |
 | Sampled checker words | The order, chain, path and FIFO checkers compare against a net marked `public_flat_rd`, which keeps Verilator from sampling whole arrays each step, and nothing checks that this cost stays low if the marker is lost. |
 | Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |

@@ -9,6 +9,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -590,25 +591,56 @@ def prove(row, build, timeout, params=""):
     with open(config_path, "w") as handle:
         handle.write(config)
     try:
-        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config_path],
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=timeout, cwd=work)
-    except subprocess.TimeoutExpired:
-        return False, "time-out"
+        code, output = run_session(["eqy", "-f", "-d", os.path.join(work, "eqy"), config_path],
+                                   timeout, work)
     except FileNotFoundError:
         return None, "eqy not found"
     with open(os.path.join(work, "eqy.log"), "w") as handle:
-        handle.write(result.stdout)
+        handle.write(output)
+    if code is None:
+        return False, "time-out"
     verdicts = [v for v in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
                 if os.path.exists(os.path.join(work, "eqy", v))]
     verdict = verdicts[0] if verdicts else "MISSING"
-    if result.returncode == 0 and verdict == "PASS":
+    if code == 0 and verdict == "PASS":
         return True, "proved equivalent by eqy"
-    return False, "eqy status %s, exit %d" % (verdict, result.returncode)
+    return False, "eqy status %s, exit %d" % (verdict, code)
+
+
+def run_session(command, timeout, cwd):
+    """Run a command in its own session and stop all of it on a time-out."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               cwd=cwd, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=max(timeout, 1))
+    except subprocess.TimeoutExpired:
+        # Terminate sby first, which stops the engines it runs in process
+        # groups of their own, and kill what is left after 30 s
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
+
+
+def sby_tasks(config, name):
+    """Tasks of an sby file named name, or carrying name as a tag."""
+    found = []
+    in_tasks = False
+    for line in config.split("\n"):
+        words = line.split("#", 1)[0].split()
+        if line.startswith("["):
+            in_tasks = line.strip() == "[tasks]"
+        elif in_tasks and words and (words[0] == name or name in words[1:]):
+            found.append(words[0])
+    return found
 
 
 def prove_miter(row, build, timeout, task):
-    """Prove a mutant equivalent with a task of formal/equiv/equiv.sby: True or False."""
+    """Prove a mutant equivalent with the tasks of formal/equiv/equiv.sby: True or False."""
     work = os.path.join(build, row["id"])
     if os.path.exists(work):
         shutil.rmtree(work)
@@ -637,23 +669,31 @@ def prove_miter(row, build, timeout, task):
     config_path = os.path.join(work, "equiv.sby")
     with open(config_path, "w") as handle:
         handle.write(config)
-    try:
-        result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config_path, task],
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=timeout, cwd=ROOT)
-    except subprocess.TimeoutExpired:
-        return False, "time-out"
-    except FileNotFoundError:
-        return False, "sby not found"
-    with open(os.path.join(work, "sby.log"), "w") as handle:
-        handle.write(result.stdout)
-    status = "MISSING"
-    if os.path.exists(os.path.join(work, "sby", "status")):
-        with open(os.path.join(work, "sby", "status")) as handle:
-            status = (handle.read().split() or ["MISSING"])[0]
-    if result.returncode == 0 and status == "PASS":
-        return True, "proved equivalent by sby task %s" % task
-    return False, "sby status %s, exit %d" % (status, result.returncode)
+
+    # Run the task, or every task of the group, and require a pass of each
+    names = sby_tasks(config, task)
+    if not names:
+        return False, "no task %s in equiv.sby" % task
+    deadline = time.time() + timeout
+    for name in names:
+        folder = os.path.join(work, "sby" if names == [task] else "sby_" + name)
+        try:
+            code, output = run_session(["sby", "-f", "-d", folder, config_path, name],
+                                       deadline - time.time(), ROOT)
+        except FileNotFoundError:
+            return False, "sby not found"
+        with open(folder + ".log", "w") as handle:
+            handle.write(output)
+        if code is None:
+            return False, "time-out in sby task %s" % name
+        status = "MISSING"
+        if os.path.exists(os.path.join(folder, "status")):
+            with open(os.path.join(folder, "status")) as handle:
+                status = (handle.read().split() or ["MISSING"])[0]
+        print("mutants: %s sby task %s %s" % (row["id"], name, status), flush=True)
+        if code != 0 or status != "PASS":
+            return False, "sby task %s status %s, exit %d" % (name, status, code)
+    return True, "proved equivalent by sby tasks %s" % " ".join(names)
 
 
 def list_candidates(args):

@@ -403,6 +403,16 @@ folding it into the property and copying the whole queue.
        original from one reset on (see Mutants)
      - unbounded (k-induction, 1 step), ``STAGES=1``, ``CHAIN_W=8``, cover at
        24 steps run by hand
+   * - ``equiv.sby`` tasks ``m21_1`` to ``m21_10`` (``make mutants``),
+       ``grad_cover``
+     - the gradient unit with mutant M21 gives the same outputs as the
+       original from one reset on, for any inputs (see Mutants)
+     - unbounded (k-induction, 1 step, in ten cases), ``LINE_W=4``, cover at
+       50 steps run by hand
+   * - ``equiv:grad_bug``
+     - the gradient unit miter rejects a copy with a deliberate test bug (see
+       Mutants)
+     - bounded, 3 steps, expected to fail
 
 The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
@@ -836,10 +846,12 @@ A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,
 at the parameters the row gives (``eqy LINE_W=8`` elaborates the row's
 module with ``LINE_W`` set to 8). A row whose target is ``sby TASK=<task>``
-is proved instead with that task of ``formal/equiv/equiv.sby``, a SymbiYosys
-miter of the original unit and the mutated copy, which is renamed so that both
-can be elaborated together. A proof that fails or does not finish counts as a
-survivor.
+is proved instead with that task of ``formal/equiv/equiv.sby``, or with
+every task that carries ``<task>`` as a tag, one after the other. Each is a
+SymbiYosys miter of the original unit and the mutated copy, which is renamed so
+that both can be elaborated together. A proof that fails or does not finish
+counts as a survivor, and a proof that runs out of time is stopped together
+with the solvers it started.
 
 eqy cannot prove a mutant that drops a reset term, because it cuts both designs
 at every matched register and so loses the reset that hides the change. The
@@ -878,10 +890,124 @@ sequencer were extended, and the sequencer's record logic moved to
 hand from the edits that moved them. The draw now takes only lines whose
 text is unique in their file.
 
-M21 is waived, because its register is reloaded at every pass start before
-use. M11 and M24 drop the reset of the head counters and of the pass
+M11 and M24 drop the reset of the head counters and of the pass
 configuration registers of the solver chain, and the miter proves both
-equivalent (``sby TASK=m11``, ``sby TASK=m24``). M41 raises the saturation bound of the solver stage from greater-than to
-greater-or-equal, which gives the same value at the bound, and eqy proves it
-equivalent at ``LINE_W=8``. The mutants that are not killed, proved or waived are listed in ``MUTANT_KNOWN_SURVIVORS`` of
-the Makefile and in the README known issues.
+equivalent (``sby TASK=m11``, ``sby TASK=m24``). M21 raises the reset value
+of a pass setting of the gradient unit, and the gradient unit miter proves it
+equivalent (``sby TASK=m21``, below). No row is waived. M41 raises the
+saturation bound of the solver stage from greater-than to greater-or-equal,
+which gives the same value at the bound, and eqy proves it equivalent at
+``LINE_W=8``. The mutants that are not killed, proved or waived are listed in
+``MUTANT_KNOWN_SURVIVORS`` of the Makefile and in the README known issues.
+
+Gradient unit miter
+~~~~~~~~~~~~~~~~~~~
+
+M21 raises the reset value of ``p1_reg`` in ``rtm_grad`` from 0 to 1. The
+register is read only by the coefficient copies of the five multipliers of
+p1. The unit takes no pixel before the first ``pass_start`` after a reset or
+a clear, because ``s_luma_ready`` needs ``in_open_reg``, which only a SOLVE0
+or GRAD pass start sets, two cycles later. Every pass start loads ``p1_reg``
+from ``pcfg``, whatever its kind. Until then the multipliers form
+products from the reset value, but only in slots that hold no pixel, and no
+such slot enters the output FIFO. No input sequence makes the reset value
+visible, whether it keeps the pass boundary rule of the microarchitecture
+specification (section Pass configuration) or not. No unit case can
+therefore kill M21, and it is proved equivalent instead.
+
+The miter ``rtm_grad_equiv_fv`` drives the original unit and the mutated copy
+at ``LINE_W=4`` with the same inputs, and starts both from one state in reset.
+It makes no other assumption, so the proof holds for every input sequence,
+including those that break the pass boundary rule. From the second cycle on
+it compares ``s_luma_ready``, ``m_grad_valid``, ``m_grad_data``,
+``m_grad_eol`` and ``m_grad_eof`` in every cycle, the data also while valid
+is low. The invariant of the k-induction of depth 1 has four parts:
+
+* Every control register, the line buffer words and read registers, the
+  window columns ``prev1_reg`` and ``prev2_reg`` and the output FIFO are equal
+  in the two copies.
+* The pass settings (``tri_reg``, ``p0_reg``, ``p1_reg``, ``d1_reg``,
+  ``alpha2_reg``, ``width_reg`` and ``height_reg``) are equal from the first
+  pass start after a reset or clear on. Before it the unit is at rest: no
+  valid bit is set, the input is closed, the vertical scan is idle and the
+  FIFO is empty.
+* A datapath stage at depth d behind the pass settings is equal once d
+  cycles have passed since that pass start, counted from 0 in the cycle after
+  it. The temporal filter holds depths 1 to 6,
+  the vertical filter 7 to 14, the horizontal filter 15 to 21 and the
+  reciprocal 22 to 41.
+* A pixel reaches each stage at least one cycle after the stage became
+  equal, and the last stage of the reciprocal no earlier than 41 cycles after
+  the pass start. No stage stalls while the values formed from the old
+  settings move out, so every stage is equal from 41 cycles on.
+
+The harness marks the equal depths with one flag register each, which
+together form a thermometer code. Only the pass settings are loose, so the
+harness also fits other mutants that change the reset value of a pass
+setting, but only M21 has been run on it.
+
+One induction step over all states, with each stage tied while it held a
+pixel, did not finish within 15 minutes with bitwuzla, nor within 7 minutes
+with yices or boolector. The solver proves two copies of a multiplier equal
+only when it can substitute the operands of one copy by those of the other,
+and it cannot substitute an equality that holds under a condition. The step
+is therefore split into ten cases, one sby task each, by the flags of the
+state that the step leaves. A case assumes every flag outside its range
+constant, and no range holds the step into the partial products of a
+multiplier. The assumption is placed on a register that holds the flags of
+the cycle before, so it restricts the state that the step leaves and not the
+state that it reaches. Every state of the invariant has a thermometer code,
+which falls in exactly one case, so the ten tasks together prove the step
+from every state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Cycles since the pass start, in the state that the step leaves
+   * - ``m21_1``
+     - none, the unit is at rest
+   * - ``m21_2``
+     - 0
+   * - ``m21_3`` to ``m21_9``
+     - 1 to 8, 9 to 15, 16 to 20, 21 to 27, 28 to 31, 32 to 36 and 37 to 40
+   * - ``m21_10``
+     - 41 or more
+
+``sby TASK=m21`` in the table runs every task tagged ``m21``, and the mutant
+counts as proved only when each of them passes. In ``make mutants
+MUTANT_UNITS=grad MUTANT_JOBS=2`` the ten tasks took 186 s of process time
+together, as SymbiYosys reports it in their logs, and 249 s of wall time one
+after the other, on a machine of 8 cores with a load average of 11 to 13.
+Each task elaborates the two copies again, which takes most of its time.
+
+These runs show that the miter can fail and that it is not vacuous. Only the
+first is part of ``make formal``, and the other three were run by hand once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Copy of ``rtm_grad``
+     - Result
+   * - ``equiv:grad_bug``, bounded, 3 steps
+     - deliberate test bug: ``in_open_reg`` resets to 1
+     - ``a_luma_ready`` fails at step 1 with a counterexample trace, as the
+       task expects
+   * - bounded, 24 steps, all assertions
+     - mutant M30, which ``test-grad`` kills
+     - the tie of horizontal stage 2 fails at step 18
+   * - bounded, 50 steps, output assertions only
+     - mutant M30
+     - ``a_grad_data`` fails at step 47. The first record of the mutant
+       entered the FIFO in a reset cycle, so its data differ while valid is
+       low.
+   * - ``equiv:grad_cover``, 50 steps
+     - mutant M21
+     - ``c_loose`` (the settings of the copies differ) is reached at step 1
+       and ``c_record`` (a record leaves after that) at step 47
+
+The proof runs at ``LINE_W=4`` on the behavioural RAM arrays, so the macro
+tiling of the full-size build is not covered. The register lists, the stage
+depths and the case table of the harness follow the present pipeline and must
+be updated with it.

@@ -17,7 +17,7 @@ FORMAL_RUNS := \
   dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
-  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg
+  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug
 
 .PHONY: formal
 formal:

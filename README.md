@@ -121,8 +121,8 @@ stalls on every channel.
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 waived | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 50 of 50 tasks passed, unbounded or to the depth that the verification chapter gives for each, two of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. The two grad rows were last run alone (`make mutants MUTANT_UNITS=grad`), the other rows in the last full run. | `make mutants` (in CI) |
+| Formal proofs and covers | every task passes | 50 of 50 tasks passed in the last full run, unbounded or to the depth that the verification chapter gives for each, two of them on copies with a deliberate test bug that the proof must reject. The 51st task, `equiv:grad_bug`, was added since, on a third such copy, and passed alone (`make formal FORMAL_RUNS=equiv:grad_bug`). | `make formal` (in CI) |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 13 min 25 s of wall time on 8 cores, 101 CPU-minutes (formal 30, test-top 27, mutants 19, unit tests and the rest 25), 19 of 19 targets passed, so about 50 to 55 minutes on 2 cores. A run on 6 cores next to a layout took 17 min 26 s and 97 CPU-minutes. | `.ci/run` |
@@ -248,7 +248,6 @@ weakness found in review.
 | DMA read limit | The 16-burst read limit is proved to 24 steps only (`dma:limit`, RD0 and RD5, rows up to 64 bytes), because PDR (`dma:limit_prove`) did not finish in 10 minutes, and `dma:limit_cover` reaches the limit only with memory that holds R back. |
 | DMA walks | The formal walks cover RD5 and WR3 at full memory rate, and three rows of 16-beat writes (about 55 steps) are checked only by `rtm_dma_burst_sva` in `test-dma`, which the top-level tests do not bind. |
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
-| Mutant M21 | It is waived, because no miter of `rtm_grad` was written and the miter of M11 and M24 covers `rtm_iter` only. |
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |

@@ -354,11 +354,11 @@ write channels round-robin and register them onto AR and AW.
 and ``rtm_dma_resp`` registers R and B, matches each response to an
 outstanding burst of its ID and holds the first error.
 
-The streams of RD0, RD1 and RD2 leave their channels through a register
+The streams of RD0 to RD3 leave their channels through a register
 slice of two entries (``rtm_dma_skid``), which keeps the rate of one beat a
 clock. The ready of the pyramid or the warp unit then reaches only the slice,
 and the FIFO and the credit count of the channel see the registered ready of
-the slice. Each slice adds one cycle of latency to its stream, and RD3 to RD5
+the slice. Each slice adds one cycle of latency to its stream, and RD4 and RD5
 have none. ``ch_busy`` of a sliced channel stays high until the consumer has
 taken the last beat, and ``clear`` empties the slice with the FIFO. The
 nominal pass lengths of the interface specification are unchanged, because

@@ -599,13 +599,13 @@ The burst proofs still leave these gaps:
   R beats are returning.
 
 The DMA checker (``rtm_dma_sva``) counts the beats held in each register
-slice of RD0, RD1 and RD2. It checks that a slice holds at most two beats,
+slice of RD0 to RD3. It checks that a slice holds at most two beats,
 shows valid exactly when it holds one, takes no beat while full, and is never
 full in the cycle after a cycle with ready high, so that a consumer that
 keeps ready high gets one beat a clock. The case ``throughput`` of
 ``make test-dma`` runs each of these channels alone on memory without stalls
 and requires 2,048 stream beats in 2,048 cycles. Its first stream beat must
-follow its first R beat exactly one cycle later than on RD3, which has no
+follow its first R beat exactly one cycle later than on RD4, which has no
 slice.
 
 ``make test-dma DMA_UNIT_BLOCK=1`` runs the same cases on the layout build

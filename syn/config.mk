@@ -79,7 +79,7 @@ ifeq ($(DESIGN_NAME),rtm_iter)
 endif
 
 # Lay out one read and one write channel and place them ten times as hard
-# blocks. RD0 to RD2 are built like the others, with their output slices in
+# blocks. RD0 to RD3 are built like the others, with their output slices in
 # rtm_dma.
 # A check run (RTM_BLOCK_CHECK=1) synthesizes the parent before the blocks
 # exist, so it takes them as black boxes from their source instead.

@@ -613,7 +613,7 @@ module rtm_dma_fv #(
     // full output entry and only after a cycle of ready low, and the channel stays busy while
     // its stream shows a beat.
     for (c = 0; c < RD_CHANNELS; c = c + 1) begin : g_slice
-      if (c <= RTM_CH_RD2) begin : g_sliced
+      if (c <= RTM_CH_RD3) begin : g_sliced
         reg  ready_reg;
         wire out_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.out_valid_reg;
         wire skid_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.skid_valid_reg;

@@ -203,7 +203,7 @@ module rtm_dma #(
   wire                      cmd_take = cmd_valid & (~cmd_target | (SPAD_EN != 0));
   wire                      aw_fire = m_axi_awvalid & m_axi_awready;
 
-  // RD0 to RD2 feed the pyramid and the warp unit, whose ready logic is deep, so their streams
+  // RD0 to RD3 feed the pyramid and the warp unit, whose ready logic is deep, so their streams
   // leave through a register slice. This adds one cycle of latency to each of them.
   // The layout build places the channels as hard blocks laid out with their
   // defaults, which take no parameters, and puts the slices beside the blocks.
@@ -213,7 +213,7 @@ module rtm_dma #(
 `define RTM_DMA_WR_PARAMS
 `else
   localparam integer BLOCK_SLICE = 0;
-`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(RD_FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c <= RTM_CH_RD2) ? 1 : 0))
+`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(RD_FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c <= RTM_CH_RD3) ? 1 : 0))
 `define RTM_DMA_WR_PARAMS #(.FIFO_DEPTH(WR_FIFO_DEPTH), .SPAD_EN(SPAD_EN))
 `endif
   genvar c;
@@ -268,7 +268,7 @@ module rtm_dma #(
           .frame_rows  (rd_rows[c*DIM_W+:DIM_W])
       );
 
-      if ((BLOCK_SLICE != 0) && (c <= RTM_CH_RD2)) begin : g_out_reg
+      if ((BLOCK_SLICE != 0) && (c <= RTM_CH_RD3)) begin : g_out_reg
         rtm_dma_skid #(
             .DATA_W(DATA_W + 2)
         ) u_out (

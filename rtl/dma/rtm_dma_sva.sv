@@ -114,7 +114,7 @@ module rtm_dma_sva #(
   localparam integer SPAD_ADDR_W = 14;
   localparam integer SPAD_RD_LAT = 3;
   localparam integer SPAD_OUT_W = 3;
-  localparam integer SLICES = 3;
+  localparam integer SLICES = 4;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -245,7 +245,7 @@ module rtm_dma_sva #(
   a_rd_valid_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (m_rd_valid & ~ch_busy[5:0]) == 6'd0);
 
-  // Slices of RD0 to RD2
+  // Slices of RD0 to RD3
   genvar c;
   generate
     for (c = 0; c < SLICES; c = c + 1) begin : g_slice

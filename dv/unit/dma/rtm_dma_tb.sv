@@ -12,7 +12,8 @@ module rtm_dma_tb #(
   localparam int ROUNDS = 8;
   localparam real MIN_RATE = 0.9;
   localparam real MIN_LONG_RATE = 0.25;
-  localparam int SLICED_LAST = 2;
+  localparam int SLICED_LAST = 3;
+  localparam int UNSLICED = 4;
   localparam longint SLICE_LATENCY = 1;
   localparam int LONG_LATENCY = 200;
   localparam longint RD_LAG = 1;
@@ -974,7 +975,7 @@ module rtm_dma_tb #(
   endtask
 
   // One read and one write channel against a memory with no stalls, then each sliced stream
-  // alone and RD3, which has no slice, for the latency that the slice adds
+  // alone and RD4, which has no slice, for the latency that the slice adds
   task automatic case_throughput();
     rtm_dma_desc rd;
     rtm_dma_desc wr;
@@ -1020,19 +1021,20 @@ module rtm_dma_tb #(
     if (rate_w < MIN_RATE) fail($sformatf("W rate %0.3f below %0.2f", rate_w, MIN_RATE));
     mem.check_writes(1);
 
-    // Sliced streams alone, then RD3
+    // Sliced streams alone, then RD4
     for (int c = 0; c <= SLICED_LAST; c++) begin
       stream_alone(c, beats, span, latency[c]);
       if (beats != span) fail($sformatf("RD%0d stream below one beat a clock", c));
     end
-    stream_alone(3, beats, span, latency[3]);
+    stream_alone(UNSLICED, beats, span, latency[UNSLICED]);
     for (int c = 0; c <= SLICED_LAST; c++) begin
-      if (latency[c] != latency[3] + SLICE_LATENCY)
+      if (latency[c] != latency[UNSLICED] + SLICE_LATENCY)
         fail($sformatf(
-             "RD%0d first beat %0d cycles after R, RD3 %0d, expected %0d more",
+             "RD%0d first beat %0d cycles after R, RD%0d %0d, expected %0d more",
              c,
              latency[c],
-             latency[3],
+             UNSLICED,
+             latency[UNSLICED],
              SLICE_LATENCY
              ));
     end

@@ -88,7 +88,7 @@ Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repai
 | Solver stage | `rtm_iter_stage` | Whole, then written out as an abstract (LEF and one Liberty model per corner) |
 | Solver | `rtm_iter` | Its own logic (head, shared gradient delay, accumulator) with the eight stages placed as hard blocks (`BLOCKS`) |
 | DMA channels | `rtm_dma_rd_chan`, `rtm_dma_wr_chan` | Whole, then written out as abstracts like the solver stage |
-| DMA | `rtm_dma` | Its own logic (address, write data and response paths, the output slices of RD0 to RD2) with the six read and four write channels placed as hard blocks |
+| DMA | `rtm_dma` | Its own logic (address, write data and response paths, the output slices of RD0 to RD3) with the six read and four write channels placed as hard blocks |
 | Warp | `rtm_warp` | Whole, with 32-pixel lines |
 | Pyramid | `rtm_pyr` | Whole, with its first two levels (`LEVELS=2`) |
 | Other units | `rtm_prop`, `rtm_csr`, `rtm_seq`, `rtm_post`, `rtm_spad`, `rtm_grad` | Whole, each alone |
@@ -97,13 +97,13 @@ A run of about 30,000 cells routes in an hour, and at the layout size three unit
 
 | Unit | Choice | Reason | Cells, flops and macros of each run |
 |---|---|---|---|
-| `rtm_dma` | Read and write channel as hard blocks | The ten channels hold most of the cells, in their address walkers and FIFO control, and none of it depends on a size parameter | Read channel block 7,045 cells, 1,176 flops and 4 `fakeregfile_64x64`. Write channel block 5,189 cells, 901 flops and 4 `fakeregfile_64x64`. Parent 14,009 cells, 2,920 flops and the 10 blocks, with the slices of RD0, RD1 and RD2 (10,470 cells and 1,884 flops with the slice of RD0 alone). |
+| `rtm_dma` | Read and write channel as hard blocks | The ten channels hold most of the cells, in their address walkers and FIFO control, and none of it depends on a size parameter | Read channel block 7,045 cells, 1,176 flops and 4 `fakeregfile_64x64`. Write channel block 5,189 cells, 901 flops and 4 `fakeregfile_64x64`. Parent 14,009 cells, 2,920 flops and the 10 blocks, with the slices of RD0, RD1 and RD2 (the slice of RD3 came later and is not in this count; 10,470 cells and 1,884 flops with the slice of RD0 alone). |
 | `rtm_warp` | 32-pixel lines (`LINE_W=32`) | At 240 pixels the four line banks of the upsampler (3,840 bits each) are flops and a large part of the unit. The two samplers and the output FIFO do not shrink with the line. | 43,215 cells, 6,491 flops and 16 `fakeregfile_128x64` |
 | `rtm_pyr` | Two of the four levels (`LEVELS=2`) at 240-pixel lines | The 30 filter multipliers and the level logic do not shrink with the line, and a narrower line moves the column RAMs of the first two levels from macros into flops. The levels differ in width and lanes, so none can be a shared block. | 28,290 cells, 3,526 flops and 3 `fakeregfile_128x64` |
 
 `rtm_warp` stays above 30,000 cells at any line width, because its two samplers hold about half of its cells at 32 pixels. The samplers could be one hard block only if they took the same parameters, and today they differ in `NEGATE` and `TAG_W`. The pyramid run omits levels three and four, which are built like level two with narrower lines.
 
-Every hard block has its own folder beside `config.mk` (`rtm_iter_stage`, `rtm_dma_rd_chan`, `rtm_dma_wr_chan`), whose `config.mk` includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. The parent reads each block from its timing model rather than from its source, and it instantiates the block without parameter overrides, because the model has no parameters (`RTM_ITER_STAGE_BLOCK`, `RTM_DMA_CHAN_BLOCK`). The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path, which are also those of `rtm_dma`. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0, RD1 and RD2 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. In the simulation and synthesis builds `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and the block is built with `LINE_W` 240, the `CHAIN_W` of its instances, from `VERILOG_TOP_PARAMS`. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The DMA channels follow the same steps. Every block is routed up to M5 only, with its power grid (`pdn_block.tcl`) brought out as M5 pins, so that the parent routes over the blocks on M6 and M7 and lands its M6 stripes on the blocks' M5 grid (`pdn_blocks.tcl`, which connects the RAM macros on M4 and M5). The blocks are laid out at 30 % utilization to make up for the two layers they give up. `rtm_iter` and `rtm_dma` keep a 10 um halo around their macros for the routing channels. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `iter_macros.tcl` places them in a fixed 660 x 450 um die, as a loop of two rows of four (stage 4 above stage 3), with the three gradient delay macros of each stage beside it in the band between the rows.
+Every hard block has its own folder beside `config.mk` (`rtm_iter_stage`, `rtm_dma_rd_chan`, `rtm_dma_wr_chan`), whose `config.mk` includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. The parent reads each block from its timing model rather than from its source, and it instantiates the block without parameter overrides, because the model has no parameters (`RTM_ITER_STAGE_BLOCK`, `RTM_DMA_CHAN_BLOCK`). The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path, which are also those of `rtm_dma`. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0 to RD3 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. In the simulation and synthesis builds `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and the block is built with `LINE_W` 240, the `CHAIN_W` of its instances, from `VERILOG_TOP_PARAMS`. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The DMA channels follow the same steps. Every block is routed up to M5 only, with its power grid (`pdn_block.tcl`) brought out as M5 pins, so that the parent routes over the blocks on M6 and M7 and lands its M6 stripes on the blocks' M5 grid (`pdn_blocks.tcl`, which connects the RAM macros on M4 and M5). The blocks are laid out at 30 % utilization to make up for the two layers they give up. `rtm_iter` and `rtm_dma` keep a 10 um halo around their macros for the routing channels. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `iter_macros.tcl` places them in a fixed 660 x 450 um die, as a loop of two rows of four (stage 4 above stage 3), with the three gradient delay macros of each stage beside it in the band between the rows.
 
 The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 

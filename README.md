@@ -117,8 +117,8 @@ stalls on every channel.
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
-| DMA rate, no memory stalls (R, W, and the streams of RD0, RD1 and RD2 through their register slices) | 1 beat a clock | 1.000, 1.000, and 2,048 beats in 2,048 cycles on each stream | `make test-dma` |
-| Latency of the register slices, first R beat to first stream beat, no memory stalls | | RD0, RD1 and RD2 5 cycles, RD3 (no slice) 4 cycles | `make test-dma` |
+| DMA rate, no memory stalls (R, W, and the streams of RD0 to RD3 through their register slices) | 1 beat a clock | 1.000, 1.000, and 2,048 beats in 2,048 cycles on each stream | `make test-dma` |
+| Latency of the register slices, first R beat to first stream beat, no memory stalls | | RD0 to RD3 5 cycles, RD4 (no slice) 4 cycles | `make test-dma` |
 | DMA unit test on the layout build of `rtm_dma` (channels at their defaults, slices beside them) | | 28 of 28 cases passed, with the cycle counts of the default build | `make test-dma DMA_UNIT_BLOCK=1` |
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
@@ -128,7 +128,7 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 13 min 25 s of wall time on 8 cores, 101 CPU-minutes (formal 30, test-top 27, mutants 19, unit tests and the rest 25), 19 of 19 targets passed, so about 50 to 55 minutes on 2 cores. A run on 6 cores next to a layout took 17 min 26 s and 97 CPU-minutes. | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +106.2 ps setup (warp cache row into the credits of read channel 1, 41 cells deep), +2.6 ps hold (met), table below, both measured before RD1 and RD2 had their register slices | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +119.0 ps setup (correction of the solver stage, 37 cells deep), +2.6 ps hold (met), table below | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 211 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,407 s of the target, with a cold C++ compile cache. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist made before the gradient unit was pipelined deeper (passed), not run since | `make gls-test GLS_TEST=spad_fit` |
@@ -143,41 +143,53 @@ default build):
 |---|---|---|---|---|---|
 | csr | 17,985 | 3,600 | 13 fakeregfile_32x46 | +758.4 | +22.5 |
 | seq | 24,299 | 3,767 | none | +333.7 | +73.8 |
-| dma | 68,452 | 12,418 | 40 fakeregfile_64x64 | +106.2 | +2.6 |
-| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +685.1 | +100.2 |
-| pyr | 50,766 | 6,480 | 15 fakeregfile_128x64 | +246.5 | +69.1 |
-| warp | 73,336 | 5,509 | 260 fakeregfile_128x64 | +140.9 | +73.8 |
+| dma | 75,203 | 13,972 | 40 fakeregfile_64x64 | +263.7 | +2.6 |
+| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +714.5 | +100.2 |
+| pyr | 51,840 | 6,480 | 15 fakeregfile_128x64 | +374.2 | +69.1 |
+| warp | 73,590 | 5,509 | 260 fakeregfile_128x64 | +249.0 | +73.8 |
 | grad | 50,375 | 6,133 | 16 fakeregfile_128x64 | +287.1 | +99.4 |
 | iter (32 stages) | 934,223 | 116,057 | 512 fakeregfile_128x64 | +119.0 | +99.6 |
 | prop | 1,453 | 290 | none | +941.0 | +104.2 |
 | post | 26,942 | 3,949 | 8 fakeregfile_128x64 | +160.7 | +94.7 |
 | glue and ports | 4,001 | 545 | none | +911.3 (outputs +559.3) | +113.4 (outputs +57.8) |
-| whole top | 1,303,296 | 161,470 | 928 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +106.2 | +2.6 |
+| whole top | 1,311,375 | 163,024 | 928 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +119.0 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. These are estimates before placement,
-with ideal clocks and no wires. The run took 37 minutes of wall time and
-6.1 GB on a shared 8-core machine, with every module but the gradient unit
-taken from the synthesis cache.
+with ideal clocks and no wires, and they move by tens of picoseconds between
+runs of the same RTL. The run took 30 minutes of wall time and 6.1 GB on a
+shared 8-core machine, with every module but `rtm_dma` taken from the
+synthesis cache.
 
-The gradient unit registers each filter coefficient next to its multiplier,
-splits every multiply over three stages and gives the seed lookup, the Newton
-step and the correction of the reciprocal their own stages (20 instead of
-15). Alone at full size (`make synth SYNTH_TOP=rtm_grad`) its worst setup
-slack went from +101.4 ps to +364.7 ps, and its 20 worst paths are 25 to 29
-cells deep instead of 36 to 40, for 58 % more flops and 12 % more area. The
-worst paths of the top were then the credits of the DMA read channels (+106.2
-ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37
-cells deep). These estimates move by tens of picoseconds between runs.
+The read streams of the warp unit (RD1 and RD2 for the frames, RD3 for the
+coarse flow) now leave `rtm_dma` through register slices like that of RD0,
+at one cycle of latency each. Before them, the worst path of the top ran
+from the warp unit's state through the ready of one of these channels into
+its credit count: +106.2 ps (RD1, 41 cells) in the run of the previous RTL
+and +170.1 ps (RD3, from the upsampler row `u_warp/u_up.y_reg`, 39 cells)
+in a second run of the same RTL. With the slices, the worst path ending in
+`rtm_dma` is internal to it (+263.7 ps, from the credits of RD3 into the
+arbitration). The slices add 6,268 cells and 1,554 flops to `rtm_dma` at
+full size, against the second run of the previous RTL.
 
-The synthesis figures above were measured before RD1 and RD2, the read
-streams of the warp unit, were given register slices like that of RD0. The
-slices cut the worst path, from the line-cache rows of the warp unit through
-the ready of RD1 into its credit count, at the boundary of `rtm_dma`, at the
-cost of one cycle of latency on each stream. In the layout build the parent
-logic of `rtm_dma` grew from 10,470 to 14,009 cells and from 1,884 to 2,920
-flops (`make -f syn/syn.mk pnr-check PNR_TOP=rtm_dma`). The full-size
-synthesis has not been run again since.
+Paths that cross a unit boundary, among the 20 worst setup paths of each
+path group (`make synth`, `setup_paths.txt`), with the cells of the path on
+each side of the boundary:
+
+| From | To | Worst slack (ps) | Cells in the launching unit | Cells in the capturing unit |
+|---|---|---|---|---|
+| `u_warp` (output FIFO read select) | `u_grad` (temporal difference `t1_diff_reg`) | +312.0 | 11 | 19 |
+| `u_dma` (credits of RD3) | `g_spad.u_spad` (bank write data) | +714.5 | 5 | 16 |
+| `u_seq` (pass configuration) | top (`u_du_unpack`) | +911.3 | 1 | 17 |
+| `u_iter` | `u_prop` | +941.0 | 7 | 1 to 3 |
+| `u_post` (median output FIFO count) | `u_prop` | +1,042.1 | 3 | 7 to 8 |
+
+Only the first crosses deep on both sides. The warp unit's output data
+leaves through the read multiplexer of its output FIFO, and the gradient
+unit subtracts it before its first register, so the path holds 30 cells and
+each side is past the quarter period that the layout of each unit assumes.
+It is listed in the known issues. The table covers only the paths that
+reached the 20 worst of a group, not every port of every unit.
 
 The accuracy table of the full-size run:
 
@@ -262,7 +274,7 @@ weakness found in review.
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
-| Read stream slices | The bound checker counts the beats of the slices of RD0, RD1 and RD2 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
+| Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
 | Pyramid column bypass | Only levels one transfer wide use it, so only the small unit cases (`small_8x8`, `tiny_5x3`) and the run of mutant M49 exercise it. |
 | Sampled checker words | The order, chain, path and FIFO checkers compare against a net marked `public_flat_rd`, which keeps Verilator from sampling whole arrays each step, and nothing checks that this cost stays low if the marker is lost. |
 | Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |

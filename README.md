@@ -225,29 +225,38 @@ hard blocks and the reduced sizes. Slack is in ps.
 | `rtm_pyr` (`LEVELS=2`) | first | 29,466, 3 | 11,810.2 um2, 41.2 % | +292.7, +42.6 | +827.1, +7.6 | 0, 0 | 1 h 40 min, 9.2 GB | passed |
 | `rtm_prop` | first | 1,987, 0 | 531.7 um2, 47.9 % | +513.0, +89.2 | +679.8, +28.0 | 0, 0 | 13 min | passed |
 | `rtm_post` | first | 31,145, 2 | 10,504.6 um2, 43.7 % | +122.6, +75.2 | +727.0, +9.8 | 0, 0 | 54 min | passed |
+| `rtm_grad`, with the deeper pipeline | fourth | 52,451, 4 | 20,346.4 um2, 41.0 % | +349.6, +72.2 | +835.1, +27.2 | 0, 0 | 2 h 33 min on 5 cores, 15.5 GB | passed |
+| `rtm_dma_rd_chan`, hard block of `rtm_dma` | third, macros at the core sides | 9,344, 4 | 6,365.6 um2, 32.7 % | +438.5, +40.2 | +694.8, +5.7 | 0, 0 | 1 h 4 min on 2 cores, 4.4 GB | passed |
+| `rtm_dma_wr_chan`, hard block of `rtm_dma` | third, macros at the core sides | 7,718, 4 | 5,573.4 um2, 33.3 % | +409.9, +50.5 | +758.7, +1.1 | 0, 0 | 53 min on 2 cores, 3.6 GB | passed |
+| `rtm_spad` | fourth, macros at the core sides, run to global routing only | 20,269 after global routing, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +34.6, +5.1 after global routing | | no overflow after one congestion iteration | 14 min on 2 cores to global routing, 1.1 GB | not finished |
 | `rtm_spad` | third | 14,703 before the flow, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +54.7, +29.3 after global routing | | 8,829 after the first routing iteration, 7,024 at 40 % of the second | stopped in detailed routing after about 2 h on 4 cores, 12.4 GB | not finished |
 | `rtm_grad` | third, with the deeper pipeline | 51,386 before the flow, 16 | 20,346.4 um2, 40.8 % | +319.7, +5.8 after global routing | +819.2, -0.0 (one macro data pin) estimated from placement | 8,997 after the first routing iteration, 6,575 at 40 % of the second | stopped in detailed routing for lack of time, after 1 h 24 min on 4 cores | not finished |
 | `rtm_dma_rd_chan` and `rtm_dma_wr_chan`, hard blocks of `rtm_dma` | second | 7,300 and 5,444 before the flow, 4 each | 31.4 % each | | | | global routing failed: the router stopped with GRT-0183 (heap underflow in its 3D maze routing) on the read block, and with overflow on 571 edges of M2 to M5 on the write block | failed |
 | `rtm_iter` (eight stage blocks) | second | | 131,331 um2 of cells and blocks, 45 % | +144.3 after global routing | | 2,774 after the first routing iteration | stopped in detailed routing at 15.3 GB | not finished |
 | `rtm_warp` (`LINE_W=32`) | first | 43,215 before the flow, 16 | | | | | stopped by the out-of-memory killer at 13.0 GB in detailed routing | not finished |
 
-The global-routing figures of `rtm_grad` are those of the flow's report at
-WC and of `make pnr-sta PNR_STA_ODB=5_1_grt.odb` at BC. Before its deeper
-pipeline, the same point of its second attempt had +37.1 ps of WC setup.
-The slack of `rtm_prop` and `rtm_post` was measured with `make pnr-sta` on
-their extracted parasitics, because they were laid out with the earlier port
-constraints (minimum delays from the ideal clock edge). The `rtm_iter_stage`
-row is the run with its hold repaired to 40 ps above zero, on 4 cores next to
-another layout. The `rtm_iter` row is its second attempt, made with the stage
-block of the second stage attempt, whose BC hold failed, and `rtm_iter` has
-not been laid out with the passing block. The `rtm_spad` run was stopped
-to leave memory to the `rtm_grad` run and the CI run, while its detailed
-routing still converged slowly, and its global routing had needed 30
-congestion iterations around the four RAM macros. The third attempts of
-the stage, `rtm_spad` and `rtm_grad` and the second of the DMA blocks were
-made with the flow steps of `make pnr` on 2 to 4 cores each, two at a time,
-and the finished one was read with `make pnr-report`. No figure of
-the layout exists for the whole top.
+The fourth attempt of `rtm_grad` repaired hold to 40 ps above zero, as the
+solver stage does, and its detailed routing ended with no violation after five
+iterations (9,010, 645, 227, 6 and 0 violations). The third attempts of the DMA channel blocks and the fourth of
+`rtm_spad` placed their RAM macros with `edge_macros.tcl` and kept their ports
+on the top and bottom sides, as `syn/README.md` describes. The `rtm_spad` run
+was taken to global routing only, to check the placement, because its
+detailed routing needed 12.4 GB in the third attempt and did not fit beside
+the `rtm_grad` run. These four runs were made with the flow steps of
+`make pnr` on 2 to 5 cores each, several at a time, and read with
+`make pnr-report`. The parent `rtm_dma` with the ten channel blocks was
+started after the blocks had passed (see the known issues for how far it
+got). `rtm_iter` and `rtm_warp` were not run in this round: `rtm_iter` needs
+its stage block laid out again first (about 1 h 50 min) and then about 16 GB
+alone for several hours, and `rtm_warp` 13 GB or more, which the other runs
+left no room for. Their rows are their last attempts. The global-routing
+figures of the third `rtm_grad` attempt are those of the flow's report at WC
+and of `make pnr-sta PNR_STA_ODB=5_1_grt.odb` at BC. The slack of `rtm_prop`
+and `rtm_post` was measured with `make pnr-sta` on their extracted
+parasitics, because they were laid out with the earlier port constraints
+(minimum delays from the ideal clock edge). The `rtm_iter` row was made with
+the stage block of the second stage attempt, whose BC hold failed. No figure
+of the layout exists for the whole top.
 
 ## Known issues
 
@@ -258,7 +267,8 @@ weakness found in review.
 |---|---|
 | `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop` and `rtm_post`. Not passed: `rtm_grad` (third attempt stopped in detailed routing, +319.7 ps WC setup after global routing), `rtm_spad` (third attempt stopped in detailed routing at 7,024 violations, congested around its RAM macros), the `rtm_dma` channel blocks (second attempts failed in global routing), `rtm_iter` (not laid out again with the passing stage block, because it needs about 16 GB alone for several hours) and `rtm_warp` (not run again, 13 GB or more), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Timing margin | The worst setup paths of the whole top before placement were the credits of the DMA read channels (+106.2 ps, 41 cells deep) and the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, all without wires (`make synth`). RD1 and RD2 have since been given register slices to cut the credit path at the boundary of `rtm_dma`, and `make synth` has not been run with them. |
+| Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
+| Warp to gradient boundary | The path from the read select of the warp unit's output FIFO into the temporal difference of the gradient unit crosses the boundary with 11 cells on the warp side and 19 on the gradient side (+312.0 ps before placement, `make synth`), so each side is past the quarter period that the per-unit layouts assume. A register on the warp unit's output or the gradient unit's input would cut it, and neither has been made. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
@@ -278,5 +288,6 @@ weakness found in review.
 | Pyramid column bypass | Only levels one transfer wide use it, so only the small unit cases (`small_8x8`, `tiny_5x3`) and the run of mutant M49 exercise it. |
 | Sampled checker words | The order, chain, path and FIFO checkers compare against a net marked `public_flat_rd`, which keeps Verilator from sampling whole arrays each step, and nothing checks that this cost stays low if the marker is lost. |
 | Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |
+| Gradient unit miter | The proof of M21 runs at `LINE_W=4` on the behavioural RAM arrays, and its register lists, stage depths and case table follow the present gradient pipeline, so they must be edited with every change of it. |
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -105,7 +105,7 @@ A run of about 30,000 cells routes in an hour, and at the layout size three unit
 
 Every hard block has its own folder beside `config.mk` (`rtm_iter_stage`, `rtm_dma_rd_chan`, `rtm_dma_wr_chan`), whose `config.mk` includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. The parent reads each block from its timing model rather than from its source, and it instantiates the block without parameter overrides, because the model has no parameters (`RTM_ITER_STAGE_BLOCK`, `RTM_DMA_CHAN_BLOCK`). The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path, which are also those of `rtm_dma`. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0 to RD3 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. In the simulation and synthesis builds `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and the block is built with `LINE_W` 240, the `CHAIN_W` of its instances, from `VERILOG_TOP_PARAMS`. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The DMA channels follow the same steps. Every block is routed up to M5 only, with its power grid (`pdn_block.tcl`) brought out as M5 pins, so that the parent routes over the blocks on M6 and M7 and lands its M6 stripes on the blocks' M5 grid (`pdn_blocks.tcl`, which connects the RAM macros on M4 and M5). The blocks are laid out at 30 % utilization to make up for the two layers they give up. `rtm_iter` and `rtm_dma` keep a 10 um halo around their macros for the routing channels. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `iter_macros.tcl` places them in a fixed 660 x 450 um die, as a loop of two rows of four (stage 4 above stage 3), with the three gradient delay macros of each stage beside it in the band between the rows.
 
-The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
+The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The gradient unit is repaired to 40 ps as well, because its global routing left a macro data pin at -0.0 ps at the fast corner with the 5 ps setting. In the DMA channel blocks and the scratchpad the macro placer had left RAM macros between the logic and the pins of other macros, and the blocks overflowed in global routing around them. `edge_macros.tcl` places their macros instead, half in a column at the left side of the core, mirrored so that their pins (all on one edge of every platform RAM) face the logic, and half at the right side, with a 6 um halo on the pin side. Their ports go on the top and bottom sides only (`PLACE_PINS_ARGS`), where no macro stands between a port and the logic. With that placement both channel blocks routed without overflow, and the scratchpad's global routing needed one congestion iteration instead of 30. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 
 | Target | What it does |
 |---|---|

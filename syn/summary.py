@@ -96,7 +96,7 @@ def read_paths(path):
             if pin[0] not in instances:
                 instances.append(pin[0])
         # Logic depth counts the cells between the launch and the capture
-        inner = [i for i in instances if i not in (start, end.rsplit("/", 1)[0])]
+        inner = [i for i in instances if i not in (start, end, end.rsplit("/", 1)[0])]
         paths.append(
             {
                 "group": group_match.group(1),

@@ -94,3 +94,69 @@ puts $summary "total_negative_slack_ps [format %.1f $tns]"
 puts $summary "worst_hold_slack_ps [format %.1f $hold]"
 close $summary
 puts "sta: $unit worst setup slack [format %.1f $wns] ps, hold [format %.1f $hold] ps"
+
+# Report the worst path through every input bus of each unit, found through
+# the bus's leaf loads inside the unit (unit_pins.tcl), as this netlist is flat
+if {[dict size $unit_of] > 0} {
+  set start [clock seconds]
+  set bus_count 0
+  set report [open $out_dir/boundary_paths.txt.part w]
+  puts $report "# instance bus slack_ps startpoint endpoint launch_cells capture_cells start_instance"
+  puts $report "# instance bus unconstrained loads"
+  foreach line [read_list $out_dir/unit_pins.txt] {
+    lassign $line instance bus loads
+    incr bus_count
+    set path_end ""
+    if {[llength $loads] > 0} {
+      set pins [get_pins $loads]
+      if {[llength $pins] != [llength $loads]} {
+        set missing [expr {[llength $loads] - [llength $pins]}]
+        error "sta: $missing loads of $instance/$bus are missing after the repair"
+      }
+      set path_end [lindex [find_timing_paths -through $pins -path_delay max -sort_by_slack] 0]
+    }
+    if {$path_end eq ""} {
+      puts $report "$instance $bus unconstrained [llength $loads]"
+      continue
+    }
+
+    # Count the cells by their output pins before and after the first load of
+    # the bus, without the launching and capturing elements
+    set side launch
+    set cells [dict create launch 0 capture 0]
+    foreach point [lrange [get_property $path_end points] 1 end] {
+      set pin [get_property $point pin]
+      if {$side eq "launch" && [lsearch -exact $loads [get_full_name $pin]] >= 0} {
+        set side capture
+      }
+      if {[get_property $pin direction] eq "output" && ![get_property $pin is_port]} {
+        dict incr cells $side
+      }
+    }
+    if {$side eq "launch"} {
+      error "sta: the worst path through $instance/$bus passes no load of the bus"
+    }
+
+    # Name the ends as report_checks does, and the unit of the start
+    set fields [list $instance $bus [format %.1f [get_property $path_end slack]]]
+    foreach pin [list [get_property $path_end startpoint] [get_property $path_end endpoint]] {
+      set name [string map {\\ ""} [get_full_name $pin]]
+      lappend fields [expr {[get_property $pin is_port] ? $name : [regsub {/[^/]+$} $name ""]}]
+    }
+    lappend fields [dict get $cells launch] [dict get $cells capture]
+    set start_instance [lindex [split [lindex $fields 3] "/"] 0]
+    if {[get_property [get_property $path_end startpoint] is_port]} {
+      lappend fields port
+    } elseif {[dict exists $unit_of $start_instance]} {
+      lappend fields $start_instance
+    } else {
+      lappend fields top
+    }
+    puts $report [join $fields " "]
+  }
+
+  # Rename the report only once it is complete
+  close $report
+  file rename -force $out_dir/boundary_paths.txt.part $out_dir/boundary_paths.txt
+  puts "sta: $unit worst paths through $bus_count unit input buses in [expr {[clock seconds] - $start}] s"
+}

@@ -92,7 +92,8 @@ endef
 
 # Time one synthesized top
 define sta_one
-	@rm -f $(SYNTH_DIR)/$(2)/timing.txt $(SYNTH_DIR)/$(2)/setup_paths.txt
+	@rm -f $(SYNTH_DIR)/$(2)/timing.txt $(SYNTH_DIR)/$(2)/setup_paths.txt \
+	  $(SYNTH_DIR)/$(2)/unit_pins.txt $(SYNTH_DIR)/$(2)/boundary_paths.txt
 	@if [ -f $(SYNTH_DIR)/$(2)/stat.json ] && [ -f $(SYNTH_DIR)/$(2)/leaves.txt ]; then \
 	  echo "synth: buffering $$(wc -l < $(SYNTH_DIR)/$(2)/leaves.txt) modules alone, $(SYNTH_JOBS) at a time"; \
 	  rm -f $(SYNTH_DIR)/$(2)/modules/*.buffered.v; \
@@ -101,6 +102,13 @@ define sta_one
 	      && grep "^sta:" $(SYNTH_DIR)/$(2)/modules/{}.sta.log \
 	      || echo "synth: {} buffering FAILED, see $(SYNTH_DIR)/$(2)/modules/{}.sta.log"' \
 	    < $(SYNTH_DIR)/$(2)/leaves.txt || true; \
+	fi
+	@if [ -f $(SYNTH_DIR)/$(2)/stat.json ] && [ -s $(SYNTH_DIR)/$(2)/instances.txt ]; then \
+	  echo "synth: listing the loads behind the unit inputs of $(1)"; \
+	  $(SYNTH_ENV) RTM_TOP=$(1) RTM_UNIT=$(2) RTM_OUT=$(SYNTH_DIR)/$(2) \
+	    openroad -no_init -no_splash -exit syn/unit_pins.tcl > $(SYNTH_DIR)/$(2)/unit_pins.log 2>&1 \
+	    && grep "^sta:" $(SYNTH_DIR)/$(2)/unit_pins.log \
+	    || echo "synth: $(1) unit input loads FAILED, see $(SYNTH_DIR)/$(2)/unit_pins.log"; \
 	fi
 	@if [ -f $(SYNTH_DIR)/$(2)/stat.json ]; then \
 	  echo "synth: timing $(1)"; \

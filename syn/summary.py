@@ -10,6 +10,7 @@ from pathlib import Path
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
 FLOP_PREFIXES = ("DFF", "DHL", "DLL", "SDF")
 PATH_LIMIT = 20
+BOUNDARY_DEPTH = 8
 
 
 def strip_flop(name):
@@ -116,6 +117,68 @@ def read_instances(path):
     return [tuple(line.split()) for line in path.read_text().splitlines() if line.strip()]
 
 
+def read_boundaries(path):
+    """Parse the worst path through each unit input bus, written by sta.tcl."""
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        try:
+            if len(fields) == 4 and fields[2] == "unconstrained":
+                rows.append({"instance": fields[0], "bus": fields[1], "slack": None, "loads": int(fields[3])})
+                continue
+            if len(fields) != 8:
+                raise ValueError
+            instance, bus, slack, start, end, launch, capture, start_instance = fields
+            rows.append(
+                {
+                    "instance": instance,
+                    "bus": bus,
+                    "slack": float(slack),
+                    "start": strip_flop(start),
+                    "end": strip_flop(end),
+                    "launch": int(launch),
+                    "capture": int(capture),
+                    "start_instance": start_instance,
+                }
+            )
+        except ValueError:
+            raise ValueError(f"{path}:{number}: cannot parse '{line}'") from None
+    if not rows:
+        raise ValueError(f"{path} holds no bus")
+    return rows
+
+
+def deep_side(row):
+    sides = [side for side in ("launch", "capture") if row[side] > BOUNDARY_DEPTH]
+    return " and ".join(sides)
+
+
+def boundary_table(unit, top, rows):
+    """Tabulate the worst path through each unit input bus, worst slack first."""
+    table = [
+        f"Unit boundaries of {top} ({unit}), worst setup path through each input bus of a unit",
+        f"A side deeper than {BOUNDARY_DEPTH} cells is flagged in the last column.",
+        "",
+        "| Unit | Bus | Slack (ps) | Start point | End point | Launch cells | Capture cells | Start unit "
+        f"| Deeper than {BOUNDARY_DEPTH} |",
+        "|---|---|---|---|---|---|---|---|---|",
+    ]
+    timed = sorted((r for r in rows if r["slack"] is not None), key=lambda r: r["slack"])
+    for r in timed:
+        table.append(
+            f"| {r['instance']} | {r['bus']} | {r['slack']:.1f} | {r['start']} | {r['end']} | "
+            f"{r['launch']} | {r['capture']} | {r['start_instance']} | {deep_side(r)} |"
+        )
+    for r in rows:
+        if r["slack"] is None:
+            reason = "no load in the unit" if r["loads"] == 0 else f"{r['loads']} loads"
+            table.append(f"| {r['instance']} | {r['bus']} | unconstrained | {reason} | | | | | |")
+    table.append("")
+    return table
+
+
 def unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_paths):
     """Tabulate the cells and the worst slack of each kept instance of the top."""
 
@@ -197,6 +260,12 @@ def main():
             if not paths:
                 raise ValueError(f"{unit_dir / 'setup_paths.txt'} holds no path")
             hold_paths = read_paths(unit_dir / "hold_paths.txt") if instances else []
+            boundaries = []
+            if instances:
+                boundary_path = unit_dir / "boundary_paths.txt"
+                if not boundary_path.exists():
+                    raise FileNotFoundError(f"{boundary_path} is missing, see sta.log there")
+                boundaries = read_boundaries(boundary_path)
         except (OSError, ValueError, KeyError) as err:
             print(f"summary: {unit} FAILED: {err}")
             lines.append(f"{unit:6s} FAILED: {err}")
@@ -228,6 +297,13 @@ def main():
             )
         if instances:
             tables.extend(unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_paths))
+            tables.extend(boundary_table(unit, top, boundaries))
+            timed = [r for r in boundaries if r["slack"] is not None]
+            lines.append(
+                f"       unit boundaries: {len(timed)} input buses timed, "
+                f"{len(boundaries) - len(timed)} unconstrained, "
+                f"{sum(1 for r in timed if deep_side(r))} deeper than {BOUNDARY_DEPTH} cells on one side"
+            )
             lines.append("       worst path of each group:")
             for group in sorted({p["group"] for p in paths}):
                 p = min((q for q in paths if q["group"] == group), key=lambda q: q["slack"])

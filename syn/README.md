@@ -63,8 +63,10 @@ The reports of each top are written to `$(BUILD)/synth/<unit>/`:
 | `setup_paths.txt` | The 20 worst setup paths of each path group, in full |
 | `hold_paths.txt`, `drv.txt` | The worst hold path of each path group, and slew, capacitance and fanout violations |
 | `timing.txt` | Worst setup slack, total negative slack and worst hold slack |
+| `unit_pins.txt`, `unit_pins.log` | The leaf pins that each input bus of a unit drives inside the unit, for a top with kept instances |
+| `boundary_paths.txt` | The worst setup path through each input bus of a unit, for a top with kept instances (Unit boundaries below) |
 
-The summary lists, per unit, the standard cell and flop counts, the macros by type, the area, the worst setup and hold slack, the worst path of each group and the 20 worst setup paths with start point, end point, path group and logic depth. For a top with kept instances it adds a table of the cells, macros and worst setup and hold slack of each unit. Logic depth counts the cells between the launching and the capturing element. A unit counts as failed if its synthesis or timing could not run or if its setup slack is negative, and the summary ends with the passed and failed count.
+The summary lists, per unit, the standard cell and flop counts, the macros by type, the area, the worst setup and hold slack, the worst path of each group and the 20 worst setup paths with start point, end point, path group and logic depth. For a top with kept instances it adds a table of the cells, macros and worst setup and hold slack of each unit, and the table of unit boundaries described below. Logic depth counts the cells between the launching and the capturing element. A unit counts as failed if its synthesis or timing could not run or if its setup slack is negative, and the summary ends with the passed and failed count.
 
 ## Timing constraints
 
@@ -78,6 +80,30 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 | Output, minimum | -30 ps | Hold time of the receiving register (up to 10 ps) plus the same 20 ps skew budget |
 
 Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is left out of the timing (a false path from `rst_n` in `sta.tcl`), because its tree is built only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
+
+## Unit boundaries
+
+Every unit is laid out alone with a quarter period (416.75 ps) outside the block on each port, so a path between two units must fit that budget on both sides of the boundary. For a top with kept instances, the timing run therefore reports the worst setup path through every input bus of each kept instance of the top into `boundary_paths.txt`. Instances nested in a unit, such as the solver stages of `rtm_iter`, are not listed, and neither is the clock input.
+
+The timing netlist is linked flat, and a flat netlist has no unit ports left. Before the timing run, `unit_pins.tcl` therefore links the same module netlists with their hierarchy (`link_design -hier`) and lists the leaf cell pins that each bit of an input bus drives inside its unit (`unit_pins.txt`). After the repair of the top, the timing run takes the worst path through the pins of each bus with `find_timing_paths -through`. The timing run itself is not linked with its hierarchy, because the repair of a hierarchical design in OpenROAD adds unit ports for the buffers it places between units and removes unused ones, and because OpenROAD marks that mode as under development.
+
+Each line of the report holds these fields:
+
+| Field | Contents |
+|---|---|
+| Instance | Kept instance of the top (`u_dma`) |
+| Bus | Input port of the unit without its bit index (`m_rd_ready`) |
+| Slack | Setup slack of the worst path through any bit of the bus, in ps |
+| Start point, end point | As in `setup_paths.txt`, the register or macro instance, or the port of the top |
+| Launch cells | Cells of the path before the first leaf pin of the bus, without the launching element |
+| Capture cells | Cells of the path from that pin on, without the capturing element |
+| Start instance | Kept instance that holds the start point, `top` for a register of the top itself, `port` for an input of the top |
+
+A cell is counted once, by its output pin on the path. A buffer that the repair of the top places between two units lies before the pins of the capturing unit and is counted on the launching side. The capturing side holds every cell after the boundary, including those of a further unit that the path passes through, as in the paths that leave `rtm_dma` for the scratchpad and return. A bus with no constrained path through it is written as `unconstrained`, followed by the number of its leaf pins, so that an unused bus (no pin) can be told apart from one whose paths are false, such as the reset. If a listed pin is missing from the repaired netlist, the timing run stops before it writes the report.
+
+The summary lists the buses of every unit in one table sorted by slack, and it flags each bus whose launching or capturing side is more than 8 cells deep. The worst boundary paths of the reduced top below took about 35 ps a cell, so 8 cells together with the clock-to-output delay of the launching register (about 100 ps) already fill most of the quarter period. A flagged bus does not fail the top, but a missing boundary report or a line that cannot be parsed does.
+
+At the reduced size of `SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1"` (430,000 cells, 155 unit input buses), listing the pins took about 30 s and the report about 90 s of the 11 minutes of `make -f syn/syn.mk synth-sta SYNTH_UNIT=top`, and the timing run with the report stayed below 2.1 GB of memory. The report has not been run at full size.
 
 ## Layout
 

@@ -182,8 +182,9 @@ three-frame mode, and the directed tests below hit the rest.
      - refusal of SOLVE0 and PROP at every level (caps of 1)
    * - ``cover_deadline_zero``
      - no scratchpad
-     - refusal of ZERO at the coarsest level of a four-level and of a
-       two-level job (caps of 0)
+     - refusal of ZERO at the coarsest level of a four-level, a
+       three-level and a two-level job (caps of 0). A refusal of ZERO at
+       level 1 is left to the random runs.
 
 The deadline tests search the budget by bisection until each pass of the
 list is the refused one, with 800 cycles of latency on every burst. A

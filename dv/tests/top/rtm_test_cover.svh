@@ -215,9 +215,11 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
     // Levels 4 and 3 of a four-level job, then levels 2 and 1 of a smaller one.
     // A ZERO pass below the coarsest level is refused only when the pass
     // above it ran over its nominal length, which no budget can force, so
-    // ZERO is searched at the coarsest level of each job.
+    // ZERO is searched at the coarsest level of a four-, a three- and a
+    // two-level job.
     if (cap == 0) begin
       search(128, 96, 4, 4, 4);
+      search(128, 96, 3, 3, 3);
       search(64, 48, 2, 2, 2);
     end else begin
       search(128, 96, 4, 4, 3);

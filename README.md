@@ -111,7 +111,7 @@ stalls on every channel.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,522 cycles of the three-frame job in 548 s of CPU time, about 9,000 cycles a CPU-second | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
-| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 445 cycles (SOLVE0, 19 x 20, 450 before RD1 and RD2 had their slices) in the build without the scratchpad and 557 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
+| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 442 cycles (SOLVE0, 450 before the read streams of the warp unit had their slices) in the build without the scratchpad and 557 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
@@ -123,16 +123,16 @@ stalls on every channel.
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 proved equivalent by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. The two grad rows were last run alone (`make mutants MUTANT_UNITS=grad`), the other rows in the last full run. | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 50 of 50 tasks passed in the last full run, unbounded or to the depth that the verification chapter gives for each, two of them on copies with a deliberate test bug that the proof must reject. `dma:limit_prove` (unbounded) has since replaced `dma:limit` (24 steps), and `equiv:grad_bug` was added on a third such copy; only the DMA tasks and `equiv:grad_bug` were run again (all passed). | `make formal` (in CI) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit (196 s), none waived | `make mutants` (in CI) |
+| Formal proofs and covers | every task passes | 51 of 51 tasks passed, unbounded or to the depth that the verification chapter gives for each, three of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 13 min 25 s of wall time on 8 cores, 101 CPU-minutes (formal 30, test-top 27, mutants 19, unit tests and the rest 25), 19 of 19 targets passed, so about 50 to 55 minutes on 2 cores. A run on 6 cores next to a layout took 17 min 26 s and 97 CPU-minutes. | `.ci/run` |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 40 min 18 s of wall time on 8 cores, shared with two layouts, a full-size synthesis and the gate-level build, and 161 CPU-minutes (mutants 52, formal 42, test-top 36, unit tests and the rest 31). 18 of 19 targets passed. `coverage` failed because no run refused a ZERO pass at level 3, which the random runs had hit by chance before the read streams of the warp unit got their slices; `cover_deadline_zero` now searches that refusal, and in the same clone its rebuilt test and `make coverage` over the data of the run then passed (97 of 97 bins). The last run on an unshared machine, before these changes, took 13 min 25 s and 101 CPU-minutes. | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +119.0 ps setup (correction of the solver stage, 37 cells deep), +2.6 ps hold (met), table below | `make synth` |
-| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 211 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
-| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,407 s of the target, with a cold C++ compile cache. | `make gls-test` |
+| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
+| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist made before the gradient unit was pipelined deeper (passed), not run since | `make gls-test GLS_TEST=spad_fit` |
-| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 605,626 cells in the linked hierarchy from the current RTL, in 348 s of wall time with the synthesis cache of the full-size run | `make gls-netlist` |
+| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 610,745 cells in the linked hierarchy from the current RTL | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -265,15 +265,16 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop` and `rtm_post`. Not passed: `rtm_grad` (third attempt stopped in detailed routing, +319.7 ps WC setup after global routing), `rtm_spad` (third attempt stopped in detailed routing at 7,024 violations, congested around its RAM macros), the `rtm_dma` channel blocks (second attempts failed in global routing), `rtm_iter` (not laid out again with the passing stage block, because it needs about 16 GB alone for several hours) and `rtm_warp` (not run again, 13 GB or more), each with its best figures in the layout table. |
+| `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks, not finished when these results were written, PARENT_STATE), `rtm_spad` (fourth attempt taken to global routing only, without overflow and at +34.6 ps WC setup, its detailed routing not run for lack of memory beside the other runs; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
 | Warp to gradient boundary | The path from the read select of the warp unit's output FIFO into the temporal difference of the gradient unit crosses the boundary with 11 cells on the warp side and 19 on the gradient side (+312.0 ps before placement, `make synth`), so each side is past the quarter period that the per-unit layouts assume. A register on the warp unit's output or the gradient unit's input would cut it, and neither has been made. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
+| Deadline cover bin at level 1 | A refusal of a ZERO pass at level 1 is hit only by the random runs (`random_1`, `random_2`), which hit such bins by chance, as the bin at level 3 showed when the read stream slices moved the pass times. |
 | Error cover point | Its channel-0 bin is also hit by descriptor errors, which report channel 0. |
-| CI time on two cores | The last `.ci/run` used 101 CPU-minutes, so a 2-core machine needs about 50 to 55 minutes, over the half-hour aim but well inside the 120-minute limit. |
+| CI time on two cores | The last `.ci/run` used 161 CPU-minutes on a machine shared with layouts and synthesis, and the run before 101 CPU-minutes on an unshared one, so a 2-core machine needs about 55 to 85 minutes, over the half-hour aim and, at the upper figure, with less than 40 minutes of margin to the 120-minute limit. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

@@ -131,7 +131,7 @@ stalls on every channel.
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +119.0 ps setup (correction of the solver stage, 37 cells deep), +2.6 ps hold (met), table below | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
-| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 291 s of simulation, on the netlist made before the gradient unit was pipelined deeper (passed), not run since | `make gls-test GLS_TEST=spad_fit` |
+| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the current RTL (passed) | `make gls-test GLS_TEST=spad_fit` |
 | Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 610,745 cells in the linked hierarchy from the current RTL | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
@@ -168,28 +168,33 @@ from the warp unit's state through the ready of one of these channels into
 its credit count: +106.2 ps (RD1, 41 cells) in the run of the previous RTL
 and +170.1 ps (RD3, from the upsampler row `u_warp/u_up.y_reg`, 39 cells)
 in a second run of the same RTL. With the slices, the worst path ending in
-`rtm_dma` is internal to it (+263.7 ps, from the credits of RD3 into the
-arbitration). The slices add 6,268 cells and 1,554 flops to `rtm_dma` at
+`rtm_dma` (+263.7 ps) runs from the credits of RD3 through the arbiter of
+the scratchpad back into a write channel of `rtm_dma`. The slices add 6,268 cells and 1,554 flops to `rtm_dma` at
 full size, against the second run of the previous RTL.
 
-Paths that cross a unit boundary, among the 20 worst setup paths of each
-path group (`make synth`, `setup_paths.txt`), with the cells of the path on
-each side of the boundary:
+`make synth` also reports the worst setup path through every input bus of
+every unit of the top (155 buses, the "Unit boundaries" table of its
+summary), with the cells of the path before and after the boundary. The
+launching cells of a path that leaves a unit and comes back through another
+count on its launching side. The boundaries with more than 8 cells on both
+sides:
 
-| From | To | Worst slack (ps) | Cells in the launching unit | Cells in the capturing unit |
+| Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
-| `u_warp` (output FIFO read select) | `u_grad` (temporal difference `t1_diff_reg`) | +312.0 | 11 | 19 |
-| `u_dma` (credits of RD3) | `g_spad.u_spad` (bank write data) | +714.5 | 5 | 16 |
-| `u_seq` (pass configuration) | top (`u_du_unpack`) | +911.3 | 1 | 17 |
-| `u_iter` | `u_prop` | +941.0 | 7 | 1 to 3 |
-| `u_post` (median output FIFO count) | `u_prop` | +1,042.1 | 3 | 7 to 8 |
+| `u_dma` `m_spad_wr_ready` | +263.7 | credits of RD3 in `u_dma` | write channel count in `u_dma`, through the scratchpad arbiter | 18, 17 |
+| `u_dma` `m_spad_rd_ready` | +308.7 | credits of RD3 in `u_dma` | read channel walker in `u_dma`, through the scratchpad arbiter | 17, 14 |
+| `u_grad` `s_luma_data` | +312.0 | read select of the warp unit's output FIFO | temporal difference `t1_diff_reg` | 11, 19 |
+| `u_dma` `m_rd_ready` | +435.4 | row state of the warp unit (`read_row_reg`) | data register of the RD2 slice | 23, 9 |
+| `u_csr` `m_desc_ready` | +944.0 | job state of the sequencer | descriptor queue count | 9, 10 |
 
-Only the first crosses deep on both sides. The warp unit's output data
-leaves through the read multiplexer of its output FIFO, and the gradient
-unit subtracts it before its first register, so the path holds 30 cells and
-each side is past the quarter period that the layout of each unit assumes.
-It is listed in the known issues. The table covers only the paths that
-reached the 20 worst of a group, not every port of every unit.
+The ready of the warp unit now ends in the slices, whose data registers it
+enables (9 cells, mostly the buffering of 258 enables), instead of running
+into the credits. The request and ready of the scratchpad make a round trip
+from `rtm_dma` through the arbiter of `rtm_spad` and back, and the path from
+the warp unit into the gradient unit runs through a FIFO read multiplexer
+on one side and a subtraction on the other. These three are listed in the
+known issues. Every other boundary has 8 cells or fewer on at least one
+side.
 
 The accuracy table of the full-size run:
 
@@ -268,6 +273,8 @@ weakness found in review.
 | `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks, not finished when these results were written, PARENT_STATE), `rtm_spad` (fourth attempt taken to global routing only, without overflow and at +34.6 ps WC setup, its detailed routing not run for lack of memory beside the other runs; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
+| Scratchpad round trip | The requests of the DMA channels reach the arbiter of `rtm_spad` and its grants come back into the channels' counters in the same cycle, 17 to 18 cells on the DMA side and 14 to 17 after it (+263.7 ps before placement, `make synth`), so the path crosses two unit boundaries, which the per-unit layouts of `rtm_dma` and `rtm_spad` each time with a quarter period outside. |
+| Warp ready into the read slices | The ready of the warp unit reaches the data registers of the slices of RD1 to RD3 after 23 cells in the warp unit and 9 in `rtm_dma` (+435.4 ps, `make synth`). |
 | Warp to gradient boundary | The path from the read select of the warp unit's output FIFO into the temporal difference of the gradient unit crosses the boundary with 11 cells on the warp side and 19 on the gradient side (+312.0 ps before placement, `make synth`), so each side is past the quarter period that the per-unit layouts assume. A register on the warp unit's output or the gradient unit's input would cut it, and neither has been made. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |

@@ -237,6 +237,7 @@ hard blocks and the reduced sizes. Slack is in ps.
 | `rtm_spad` | third | 14,703 before the flow, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +54.7, +29.3 after global routing | | 8,829 after the first routing iteration, 7,024 at 40 % of the second | stopped in detailed routing after about 2 h on 4 cores, 12.4 GB | not finished |
 | `rtm_grad` | third, with the deeper pipeline | 51,386 before the flow, 16 | 20,346.4 um2, 40.8 % | +319.7, +5.8 after global routing | +819.2, -0.0 (one macro data pin) estimated from placement | 8,997 after the first routing iteration, 6,575 at 40 % of the second | stopped in detailed routing for lack of time, after 1 h 24 min on 4 cores | not finished |
 | `rtm_dma_rd_chan` and `rtm_dma_wr_chan`, hard blocks of `rtm_dma` | second | 7,300 and 5,444 before the flow, 4 each | 31.4 % each | | | | global routing failed: the router stopped with GRT-0183 (heap underflow in its 3D maze routing) on the read block, and with overflow on 571 edges of M2 to M5 on the write block | failed |
+| `rtm_dma` (ten channel blocks, slices of RD0 to RD3) | first with the passing blocks | | | | | | still in global routing when the round ended, after 25 min on 3 cores | not finished |
 | `rtm_iter` (eight stage blocks) | second | | 131,331 um2 of cells and blocks, 45 % | +144.3 after global routing | | 2,774 after the first routing iteration | stopped in detailed routing at 15.3 GB | not finished |
 | `rtm_warp` (`LINE_W=32`) | first | 43,215 before the flow, 16 | | | | | stopped by the out-of-memory killer at 13.0 GB in detailed routing | not finished |
 
@@ -250,8 +251,8 @@ detailed routing needed 12.4 GB in the third attempt and did not fit beside
 the `rtm_grad` run. These four runs were made with the flow steps of
 `make pnr` on 2 to 5 cores each, several at a time, and read with
 `make pnr-report`. The parent `rtm_dma` with the ten channel blocks was
-started after the blocks had passed (see the known issues for how far it
-got). `rtm_iter` and `rtm_warp` were not run in this round: `rtm_iter` needs
+started after the blocks had passed and had reached global routing when
+the round ended. `rtm_iter` and `rtm_warp` were not run in this round: `rtm_iter` needs
 its stage block laid out again first (about 1 h 50 min) and then about 16 GB
 alone for several hours, and `rtm_warp` 13 GB or more, which the other runs
 left no room for. Their rows are their last attempts. The global-routing
@@ -270,7 +271,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks, not finished when these results were written, PARENT_STATE), `rtm_spad` (fourth attempt taken to global routing only, without overflow and at +34.6 ps WC setup, its detailed routing not run for lack of memory beside the other runs; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
+| `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks and the slices of RD0 to RD3, started after the blocks had passed and still in global routing, at the pin access of its cells, when this round ended), `rtm_spad` (fourth attempt taken to global routing only, without overflow and at +34.6 ps WC setup, its detailed routing not run for lack of memory beside the other runs; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
 | Scratchpad round trip | The requests of the DMA channels reach the arbiter of `rtm_spad` and its grants come back into the channels' counters in the same cycle, 17 to 18 cells on the DMA side and 14 to 17 after it (+263.7 ps before placement, `make synth`), so the path crosses two unit boundaries, which the per-unit layouts of `rtm_dma` and `rtm_spad` each time with a quarter period outside. |

@@ -237,7 +237,7 @@ hard blocks and the reduced sizes. Slack is in ps.
 | `rtm_spad` | third | 14,703 before the flow, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +54.7, +29.3 after global routing | | 8,829 after the first routing iteration, 7,024 at 40 % of the second | stopped in detailed routing after about 2 h on 4 cores, 12.4 GB | not finished |
 | `rtm_grad` | third, with the deeper pipeline | 51,386 before the flow, 16 | 20,346.4 um2, 40.8 % | +319.7, +5.8 after global routing | +819.2, -0.0 (one macro data pin) estimated from placement | 8,997 after the first routing iteration, 6,575 at 40 % of the second | stopped in detailed routing for lack of time, after 1 h 24 min on 4 cores | not finished |
 | `rtm_dma_rd_chan` and `rtm_dma_wr_chan`, hard blocks of `rtm_dma` | second | 7,300 and 5,444 before the flow, 4 each | 31.4 % each | | | | global routing failed: the router stopped with GRT-0183 (heap underflow in its 3D maze routing) on the read block, and with overflow on 571 edges of M2 to M5 on the write block | failed |
-| `rtm_dma` (ten channel blocks, slices of RD0 to RD3) | first with the passing blocks | | | | | | still in global routing when the round ended, after 25 min on 3 cores | not finished |
+| `rtm_dma` (ten channel blocks, slices of RD0 to RD3) | first with the passing blocks | | | | | | still in global routing when the round ended, after 1 h on 3 cores | not finished |
 | `rtm_iter` (eight stage blocks) | second | | 131,331 um2 of cells and blocks, 45 % | +144.3 after global routing | | 2,774 after the first routing iteration | stopped in detailed routing at 15.3 GB | not finished |
 | `rtm_warp` (`LINE_W=32`) | first | 43,215 before the flow, 16 | | | | | stopped by the out-of-memory killer at 13.0 GB in detailed routing | not finished |
 

@@ -7,7 +7,8 @@
 localparam integer RTM_AXI_ADDR_W = 32;
 localparam integer RTM_AXI_DATA_W = 256;
 localparam integer RTM_AXI_STRB_W = 32;
-localparam integer RTM_AXI_ID_W = 4;
+localparam integer RTM_AXI_ID_W = 5;
+localparam integer RTM_AXI_ID_CTX_BIT = 4;
 localparam integer RTM_AXI_LEN_W = 8;
 localparam integer RTM_APB_ADDR_W = 12;
 localparam integer RTM_APB_DATA_W = 32;
@@ -103,6 +104,7 @@ localparam [2:0] RTM_PASS_FINAL = 3'd3;
 localparam [2:0] RTM_PASS_PROP = 3'd4;
 localparam [2:0] RTM_PASS_ZERO = 3'd5;
 localparam [2:0] RTM_PASS_GRAD = 3'd6;
+localparam [2:0] RTM_PASS_COPY = 3'd7;
 
 // Scratchpad port of the DMA. Addresses count 32-byte beats, and read data
 // returns a fixed number of cycles after the request handshake.
@@ -110,7 +112,8 @@ localparam integer RTM_SPAD_ADDR_W = 14;
 localparam integer RTM_SPAD_RD_LAT = 3;
 localparam integer RTM_SPAD_MAX_KIB = 512;
 
-// DMA channels and AXI IDs (ID equals channel number)
+// DMA channels and AXI IDs. The ID is the channel number with the context
+// of the pass in its top bit.
 localparam integer RTM_NUM_RD = 6;
 localparam integer RTM_NUM_WR = 4;
 localparam integer RTM_NUM_CH = 10;
@@ -198,6 +201,17 @@ localparam [11:0] RTM_REG_CQ_CYCLES = 12'h10C;
 localparam [11:0] RTM_REG_CQ_RD_BYTES = 12'h110;
 localparam [11:0] RTM_REG_CQ_WR_BYTES = 12'h114;
 localparam [11:0] RTM_REG_CQ_CLAMPED = 12'h118;
+localparam [11:0] RTM_REG_CQ_PREEMPTS = 12'h11C;
+localparam [11:0] RTM_REG_CQ_PREEMPT_CYCLES = 12'h120;
+
+// Context pages and global registers. Context c sees its page at offset
+// c * RTM_PAGE_STRIDE. The identification, build and global registers read
+// the same from both pages.
+localparam integer RTM_NUM_CTX = 2;
+localparam [11:0] RTM_PAGE_STRIDE = 12'h200;
+localparam [11:0] RTM_REG_SCHED = 12'h1C0;
+localparam [11:0] RTM_REG_GSTATUS = 12'h1C4;
+localparam [11:0] RTM_REG_GCMD = 12'h1C8;
 
 // ID register value ("RTMA")
 localparam [31:0] RTM_ID_VALUE = 32'h52544D41;
@@ -215,6 +229,24 @@ localparam integer RTM_STATUS_DRAINED = 2;
 localparam integer RTM_STATUS_ABORTING = 3;
 localparam integer RTM_STATUS_DQ_COUNT_LSB = 4;
 localparam integer RTM_STATUS_CQ_COUNT_LSB = 8;
+localparam integer RTM_STATUS_PREEMPTED = 12;
+
+// SCHED modes, taking effect at the next pass boundary
+localparam integer RTM_SCHED_MODE_LSB = 0;
+localparam [1:0] RTM_SCHED_EQUAL = 2'd0;
+localparam [1:0] RTM_SCHED_CTX0_HIGH = 2'd1;
+localparam [1:0] RTM_SCHED_CTX1_HIGH = 2'd2;
+
+// GSTATUS fields
+localparam integer RTM_GSTATUS_DRAINED = 0;
+localparam integer RTM_GSTATUS_RUNNING = 1;
+localparam integer RTM_GSTATUS_RUN_CTX = 2;
+localparam integer RTM_GSTATUS_PREEMPTED_LSB = 4;
+localparam integer RTM_GSTATUS_SAVED_LSB = 6;
+localparam integer RTM_GSTATUS_MODE_LSB = 8;
+
+// GCMD bits
+localparam integer RTM_GCMD_ABORT = 0;
 
 // STICKY bits (write 1 to clear)
 localparam integer RTM_STICKY_OVERFLOW = 0;
@@ -325,8 +357,20 @@ localparam integer RTM_CMPL_CYCLES_LSB = 96;
 localparam integer RTM_CMPL_RD_BYTES_LSB = 128;
 localparam integer RTM_CMPL_WR_BYTES_LSB = 160;
 localparam integer RTM_CMPL_CLAMPED_LSB = 192;
-localparam integer RTM_CMPL_W = 224;
+localparam integer RTM_CMPL_PREEMPTS_LSB = 224;
+localparam integer RTM_CMPL_PREEMPT_CYCLES_LSB = 256;
+localparam integer RTM_CMPL_W = 288;
 
 // Queue depths
 localparam integer RTM_DQ_DEPTH = 8;
 localparam integer RTM_CQ_DEPTH = 8;
+
+// Scratchpad image copies. SPILL and RESTORE move the block of G and du of
+// the level in progress on RD5 into WR0, and the du plane holding the flow of
+// the next coarser level on RD4 into WR1. The nominal length of a copy of B
+// beats is B + B / 2 + RTM_COPY_OVERHEAD cycles.
+localparam [3:0] RTM_COPY_BLOCK_RD = 4'd5;
+localparam [3:0] RTM_COPY_BLOCK_WR = 4'd6;
+localparam [3:0] RTM_COPY_FLOW_RD = 4'd4;
+localparam [3:0] RTM_COPY_FLOW_WR = 4'd7;
+localparam integer RTM_COPY_OVERHEAD = 512;

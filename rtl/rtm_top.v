@@ -25,7 +25,7 @@ module rtm_top #(
     output wire        s_apb_pslverr,
 
     // AXI4 manager, write address
-    output wire [  3:0] m_axi_awid,
+    output wire [  4:0] m_axi_awid,
     output wire [ 31:0] m_axi_awaddr,
     output wire [  7:0] m_axi_awlen,
     output wire [  2:0] m_axi_awsize,
@@ -43,12 +43,12 @@ module rtm_top #(
     output wire         m_axi_wvalid,
     input  wire         m_axi_wready,
     // write response
-    input  wire [  3:0] m_axi_bid,
+    input  wire [  4:0] m_axi_bid,
     input  wire [  1:0] m_axi_bresp,
     input  wire         m_axi_bvalid,
     output wire         m_axi_bready,
     // read address
-    output wire [  3:0] m_axi_arid,
+    output wire [  4:0] m_axi_arid,
     output wire [ 31:0] m_axi_araddr,
     output wire [  7:0] m_axi_arlen,
     output wire [  2:0] m_axi_arsize,
@@ -60,14 +60,14 @@ module rtm_top #(
     output wire         m_axi_arvalid,
     input  wire         m_axi_arready,
     // read data
-    input  wire [  3:0] m_axi_rid,
+    input  wire [  4:0] m_axi_rid,
     input  wire [255:0] m_axi_rdata,
     input  wire [  1:0] m_axi_rresp,
     input  wire         m_axi_rlast,
     input  wire         m_axi_rvalid,
     output wire         m_axi_rready,
 
-    output wire irq
+    output wire [1:0] irq
 );
 
   // Only the widths of the wiring are used here
@@ -263,8 +263,20 @@ module rtm_top #(
       .err_resp     (seq_err_resp),
       .err_addr     (seq_err_addr),
       .stray_pulse  (dma_stray),
-      .irq          (irq)
+      .irq          (csr_irq)
   );
+
+  // Context of the AXI IDs. Only context 0 runs jobs so far, and a response
+  // for context 1 is passed to the DMA as an ID with nothing outstanding.
+  wire [3:0] dma_awid;
+  wire [3:0] dma_arid;
+  wire [3:0] dma_bid = m_axi_bid[4] ? 4'hF : m_axi_bid[3:0];
+  wire [3:0] dma_rid = m_axi_rid[4] ? 4'hF : m_axi_rid[3:0];
+  wire csr_irq;
+
+  assign m_axi_awid = {1'b0, dma_awid};
+  assign m_axi_arid = {1'b0, dma_arid};
+  assign irq = {1'b0, csr_irq};
 
   rtm_seq #(
       .STAGES (STAGES),
@@ -357,7 +369,7 @@ module rtm_top #(
       .s_wr_data      (wr_data),
       .s_wr_eol       (wr_eol),
       .s_wr_eof       (wr_eof),
-      .m_axi_awid     (m_axi_awid),
+      .m_axi_awid     (dma_awid),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
       .m_axi_awsize   (m_axi_awsize),
@@ -373,11 +385,11 @@ module rtm_top #(
       .m_axi_wlast    (m_axi_wlast),
       .m_axi_wvalid   (m_axi_wvalid),
       .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
+      .m_axi_bid      (dma_bid),
       .m_axi_bresp    (m_axi_bresp),
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (m_axi_arid),
+      .m_axi_arid     (dma_arid),
       .m_axi_araddr   (m_axi_araddr),
       .m_axi_arlen    (m_axi_arlen),
       .m_axi_arsize   (m_axi_arsize),
@@ -388,7 +400,7 @@ module rtm_top #(
       .m_axi_arqos    (m_axi_arqos),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
-      .m_axi_rid      (m_axi_rid),
+      .m_axi_rid      (dma_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),

@@ -4,7 +4,7 @@ interface rtm_axi_if (
     input logic clk
 );
   // Write address
-  logic [  3:0] awid;
+  logic [  4:0] awid;
   logic [ 31:0] awaddr;
   logic [  7:0] awlen;
   logic [  2:0] awsize;
@@ -24,13 +24,13 @@ interface rtm_axi_if (
   logic         wready;
 
   // Write response
-  logic [  3:0] bid;
+  logic [  4:0] bid;
   logic [  1:0] bresp;
   logic         bvalid;
   logic         bready;
 
   // Read address
-  logic [  3:0] arid;
+  logic [  4:0] arid;
   logic [ 31:0] araddr;
   logic [  7:0] arlen;
   logic [  2:0] arsize;
@@ -43,7 +43,7 @@ interface rtm_axi_if (
   logic         arready;
 
   // Read data
-  logic [  3:0] rid;
+  logic [  4:0] rid;
   logic [255:0] rdata;
   logic [  1:0] rresp;
   logic         rlast;

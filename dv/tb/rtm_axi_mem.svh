@@ -2,7 +2,7 @@
 
 class rtm_axi_mem;
   typedef struct {
-    bit [3:0]    id;
+    bit [4:0]    id;
     bit [31:0]   addr;
     int unsigned len;
     int unsigned beat;
@@ -13,7 +13,7 @@ class rtm_axi_mem;
   } burst_t;
 
   typedef struct {
-    bit [3:0] id;
+    bit [4:0] id;
     bit [1:0] resp;
     longint   ready_at;
   } bresp_t;
@@ -57,9 +57,9 @@ class rtm_axi_mem;
   bit          in_reset = 0;
 
   // Outstanding work
-  burst_t      rd_q[16][$];
+  burst_t      rd_q[32][$];
   burst_t      aw_q[$];
-  bresp_t      b_q[16][$];
+  bresp_t      b_q[32][$];
 
   // Channel state
   bit          ar_ready_q = 0;
@@ -67,11 +67,11 @@ class rtm_axi_mem;
   bit          w_ready_q = 0;
   bit          r_active = 0;
   bit          r_stray = 0;
-  bit [3:0]    r_id;
+  bit [4:0]    r_id;
   int          r_last_id = -1;
   bit          b_active = 0;
   bit          b_stray = 0;
-  bit [3:0]    b_id;
+  bit [4:0]    b_id;
   int          stray_r_id = -1;
   int          stray_b_id = -1;
 
@@ -127,12 +127,12 @@ class rtm_axi_mem;
 
   // IDs with nothing outstanding may carry stray responses
   function bit read_idle(int id);
-    return rd_q[id].size() == 0 && !(vif.arvalid && vif.arid == id[3:0]);
+    return rd_q[id].size() == 0 && !(vif.arvalid && vif.arid == id[4:0]);
   endfunction
 
   function bit write_idle(int id);
-    foreach (aw_q[i]) if (aw_q[i].id == id[3:0]) return 0;
-    return b_q[id].size() == 0 && !(vif.awvalid && vif.awid == id[3:0]);
+    foreach (aw_q[i]) if (aw_q[i].id == id[4:0]) return 0;
+    return b_q[id].size() == 0 && !(vif.awvalid && vif.awid == id[4:0]);
   endfunction
 
   // Answer one later burst of a channel with an error response
@@ -148,7 +148,7 @@ class rtm_axi_mem;
   endfunction
 
   // Decide whether the burst just accepted carries the armed error
-  function bit take_error(bit [3:0] id, bit [31:0] addr);
+  function bit take_error(bit [4:0] id, bit [31:0] addr);
     if (err_id != int'(id)) return 0;
     if (err_skip != 0) begin
       err_skip--;
@@ -182,7 +182,7 @@ class rtm_axi_mem;
   endfunction
 
   // Check an address request against the interface rules
-  function void check_request(string kind, bit [3:0] id, bit [31:0] addr, bit [7:0] len,
+  function void check_request(string kind, bit [4:0] id, bit [31:0] addr, bit [7:0] len,
                               bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
                               bit [2:0] prot, bit [3:0] qos, bit write);
     string what = $sformatf("%s id %0d addr 0x%08h len %0d", kind, id, addr, len);

@@ -4,7 +4,7 @@ interface rtm_sys_if (
     input logic clk
 );
   logic         rst_n;
-  logic         irq;
+  logic [  1:0] irq;
   logic [ 63:0] cycle;
 
   // Descriptor and completion handshakes inside the top level

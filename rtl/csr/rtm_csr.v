@@ -34,7 +34,7 @@ module rtm_csr #(
     // Completion records from the sequencer
     input  wire         s_cmpl_valid,
     output wire         s_cmpl_ready,
-    input  wire [223:0] s_cmpl_data,
+    input  wire [287:0] s_cmpl_data,
 
     // Commands and status
     output wire        abort_cmd,
@@ -239,6 +239,8 @@ module rtm_csr #(
       RTM_REG_CQ_RD_BYTES:   rd_value = cq_head[RTM_CMPL_RD_BYTES_LSB+:32];
       RTM_REG_CQ_WR_BYTES:   rd_value = cq_head[RTM_CMPL_WR_BYTES_LSB+:32];
       RTM_REG_CQ_CLAMPED:    rd_value = cq_head[RTM_CMPL_CLAMPED_LSB+:32];
+      RTM_REG_CQ_PREEMPTS:   rd_value = cq_head[RTM_CMPL_PREEMPTS_LSB+:32];
+      RTM_REG_CQ_PREEMPT_CYCLES: rd_value = cq_head[RTM_CMPL_PREEMPT_CYCLES_LSB+:32];
       default: begin
         hit      = 1'b0;
         rd_value = 32'd0;

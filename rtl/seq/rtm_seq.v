@@ -18,7 +18,7 @@ module rtm_seq #(
     input  wire [582:0] s_desc_data,
     output wire         m_cmpl_valid,
     input  wire         m_cmpl_ready,
-    output wire [223:0] m_cmpl_data,
+    output wire [287:0] m_cmpl_data,
 
     // Commands and status
     input  wire        abort_cmd,

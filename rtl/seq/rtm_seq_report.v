@@ -24,7 +24,7 @@ module rtm_seq_report (
     input  wire [  3:0] early,
     input  wire [ 31:0] passes,
     output wire [ 31:0] cycles,
-    output wire [223:0] record,
+    output wire [287:0] record,
 
     // Counters and errors
     input  wire [31:0] warp_clamped,
@@ -140,7 +140,7 @@ module rtm_seq_report (
   assign status_word[RTM_CQS_DL_PASS_LSB+:8] = dl_pass;
   assign status_word[RTM_CQS_ERR_CODE_LSB+:8] = code;
 
-  assign record = {clamped_reg, wr_bytes_reg, rd_bytes_reg, cycles_reg, passes, status_word, tag};
+  assign record = {64'd0, clamped_reg, wr_bytes_reg, rd_bytes_reg, cycles_reg, passes, status_word, tag};
   assign cycles = cycles_reg;
   assign err_valid = err_valid_reg;
   assign err_code = err_code_reg;

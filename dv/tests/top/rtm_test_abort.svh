@@ -49,7 +49,7 @@ class rtm_test_abort extends rtm_test;
     env.expect_record(victim, RTM_OUT_ABORTED, RTM_ERR_NONE, 1000);
     env.apb.read_check(RTM_REG_IRQ_RAW, 32'd1 << RTM_IRQ_ABORTED, "IRQ_RAW.ABORTED",
                        32'd1 << RTM_IRQ_ABORTED);
-    rtm_report::check(env.sys.irq === 1'b1, "irq raised by the abort");
+    rtm_report::check(env.sys.irq === 2'b01, "irq of context 0 raised by the abort");
     env.apb.write(RTM_REG_IRQ_RAW, (32'd1 << RTM_IRQ_W) - 1);
     env.wait_cycles(200);
     env.read_status(status);

@@ -11,7 +11,7 @@ class rtm_test_queue extends rtm_test;
     env.apb.read(RTM_REG_IRQ_EN, enable);
     env.apb.read_check(RTM_REG_IRQ_RAW, {27'd0, raw}, {what, ": IRQ_RAW"});
     env.apb.read_check(RTM_REG_IRQ_STATUS, {27'd0, raw} & enable, {what, ": IRQ_STATUS"});
-    rtm_report::check(env.sys.irq === |({27'd0, raw} & enable), {what, ": irq pin"});
+    rtm_report::check(env.sys.irq === {1'b0, |({27'd0, raw} & enable)}, {what, ": irq pins"});
   endtask
 
   virtual task run();

@@ -95,7 +95,7 @@ class rtm_test_regs extends rtm_test;
       env.apb.read_check(regs[i].addr, regs[i].reset, $sformatf("%s reset value %s", regs[i].label,
                                                                  when));
     end
-    rtm_report::check(env.sys.irq === 1'b0, {"irq low ", when});
+    rtm_report::check(env.sys.irq === 2'b00, {"irq low ", when});
   endtask
 
   // Read-write registers keep exactly their implemented bits
@@ -168,7 +168,7 @@ class rtm_test_regs extends rtm_test;
       env.apb.write(addrs[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
     env.apb.read_check(RTM_REG_AXI_ATTR, 32'h0000_1234, "AXI_ATTR untouched by unmapped writes");
-    rtm_report::check(env.sys.irq === 1'b0, "irq low after unmapped accesses");
+    rtm_report::check(env.sys.irq === 2'b00, "irq low after unmapped accesses");
   endtask
 
   // CMD acts only when lane 0 is written

@@ -26,11 +26,11 @@ class rtm_test_stray extends rtm_test;
     wait_sent(2, "idle");
     env.apb.read_check(RTM_REG_STICKY, 32'd1 << RTM_STICKY_STRAY, "STICKY.STRAY set while idle");
     env.apb.read_check(RTM_REG_IRQ_RAW, 32'd1 << RTM_IRQ_STRAY, "IRQ_RAW.STRAY set while idle");
-    rtm_report::check(env.sys.irq === 1'b1, "irq raised by the stray responses");
+    rtm_report::check(env.sys.irq === 2'b01, "irq of context 0 raised by the stray responses");
     env.apb.write(RTM_REG_STICKY, 32'd1 << RTM_STICKY_STRAY);
     env.apb.write(RTM_REG_IRQ_RAW, 32'd1 << RTM_IRQ_STRAY);
     env.apb.read_check(RTM_REG_STICKY, 0, "STICKY.STRAY cleared");
-    rtm_report::check(env.sys.irq === 1'b0, "irq cleared");
+    rtm_report::check(env.sys.irq === 2'b00, "irq cleared");
 
     phase("stray responses during a job on idle IDs");
     job = preloaded_job("with strays", 64, 48, 1, 3);

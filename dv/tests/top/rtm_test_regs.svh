@@ -152,7 +152,7 @@ class rtm_test_regs extends rtm_test;
   // Unmapped offsets answer with PSLVERR and read as zero
   task check_unmapped();
     bit [11:0] addrs[$] = '{12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0AC,
-                            12'h0FC, 12'h11C, 12'h200, 12'h800, 12'hFFC};
+                            12'h0FC, 12'h124, 12'h1CC, 12'h800, 12'hFFC};
 
     // Add random offsets and addresses off the word grid
     repeat (12) begin

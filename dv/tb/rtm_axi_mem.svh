@@ -295,16 +295,16 @@ class rtm_axi_mem;
     b_fire  = b_active && vif.bready === 1'b1;
 
     // Check that pending requests hold still
-    if (ar_wait && (vif.arvalid !== 1'b1 || {vif.arid, vif.araddr, vif.arlen} !== ar_prev[43:0]))
+    if (ar_wait && (vif.arvalid !== 1'b1 || {vif.arid, vif.araddr, vif.arlen} !== ar_prev[44:0]))
       rtm_report::fail("ARVALID dropped or AR payload changed before ARREADY");
-    if (aw_wait && (vif.awvalid !== 1'b1 || {vif.awid, vif.awaddr, vif.awlen} !== aw_prev[43:0]))
+    if (aw_wait && (vif.awvalid !== 1'b1 || {vif.awid, vif.awaddr, vif.awlen} !== aw_prev[44:0]))
       rtm_report::fail("AWVALID dropped or AW payload changed before AWREADY");
     if (w_wait && (vif.wvalid !== 1'b1 || {vif.wdata, vif.wstrb, vif.wlast} !== w_prev))
       rtm_report::fail("WVALID dropped or W payload changed before WREADY");
     ar_wait = vif.arvalid === 1'b1 && !ar_fire;
-    ar_prev = {20'd0, vif.arid, vif.araddr, vif.arlen};
+    ar_prev = {19'd0, vif.arid, vif.araddr, vif.arlen};
     aw_wait = vif.awvalid === 1'b1 && !aw_fire;
-    aw_prev = {20'd0, vif.awid, vif.awaddr, vif.awlen};
+    aw_prev = {19'd0, vif.awid, vif.awaddr, vif.awlen};
     w_wait  = vif.wvalid === 1'b1 && !w_fire;
     w_prev  = {vif.wdata, vif.wstrb, vif.wlast};
 
@@ -412,13 +412,13 @@ class rtm_axi_mem;
       if (stray_r_id >= 0 && read_idle(stray_r_id)) begin
         r_active = 1;
         r_stray = 1;
-        r_id = 4'(stray_r_id);
+        r_id = 5'(stray_r_id);
         stray_r_id = -1;
       end else if (!stall()) begin
         int id = pick_read();
         if (id >= 0) begin
           r_active = 1;
-          r_id = 4'(id);
+          r_id = 5'(id);
           r_last_id = id;
         end
       end
@@ -429,13 +429,13 @@ class rtm_axi_mem;
       if (stray_b_id >= 0 && write_idle(stray_b_id)) begin
         b_active = 1;
         b_stray = 1;
-        b_id = 4'(stray_b_id);
+        b_id = 5'(stray_b_id);
         stray_b_id = -1;
       end else if (!stall()) begin
         int id = pick_bresp();
         if (id >= 0) begin
           b_active = 1;
-          b_id = 4'(id);
+          b_id = 5'(id);
         end
       end
     end

@@ -18,8 +18,8 @@ class rtm_pass_log;
   int        strays = 0;
 
   // Bursts outstanding per ID, so that stray responses stay out of the log
-  int        reads_open[16];
-  int        writes_open[16];
+  int        reads_open[32];
+  int        writes_open[32];
   longint    ar_since = -1;
   longint    aw_since = -1;
 

@@ -4,7 +4,7 @@ class rtm_test_directed extends rtm_test_record_base;
   typedef struct {
     longint    cycle;
     bit        write;
-    bit [3:0]  id;
+    bit [4:0]  id;
     bit [31:0] addr;
     int        beats;
   } request_t;
@@ -232,7 +232,7 @@ class rtm_test_directed extends rtm_test_record_base;
     while (!seen && env.sb.now < deadline) begin
       @(posedge env.sys.clk);
       seen = env.axi_vif.arvalid === 1'b1 && env.axi_vif.arready === 1'b1 &&
-          env.axi_vif.arid == 4'(id);
+          env.axi_vif.arid == 5'(id);
     end
     rtm_report::check(seen, $sformatf("%s: AR on ID %0d within %0d cycles", what, id, timeout));
   endtask

@@ -48,6 +48,16 @@
 #define RTM_REG_CQ_RD_BYTES 0x110u
 #define RTM_REG_CQ_WR_BYTES 0x114u
 #define RTM_REG_CQ_CLAMPED 0x118u
+#define RTM_REG_CQ_PREEMPTS 0x11Cu
+#define RTM_REG_CQ_PREEMPT_CYCLES 0x120u
+#define RTM_REG_SCHED 0x1C0u
+#define RTM_REG_GSTATUS 0x1C4u
+#define RTM_REG_GCMD 0x1C8u
+
+/* Context pages. The ID, BUILD and global registers read the same from both. */
+#define RTM_NUM_CTX 2
+#define RTM_PAGE_STRIDE 0x200u
+#define RTM_CTX_REG(ctx, reg) ((uint32_t)(ctx) * RTM_PAGE_STRIDE + (uint32_t)(reg))
 
 /* ID */
 #define RTM_ID_VALUE 0x52544D41u
@@ -95,6 +105,30 @@
 #define RTM_STATUS_DQ_COUNT_MASK 0x000000F0u
 #define RTM_STATUS_CQ_COUNT_SHIFT 8
 #define RTM_STATUS_CQ_COUNT_MASK 0x00000F00u
+#define RTM_STATUS_PREEMPTED_SHIFT 12
+#define RTM_STATUS_PREEMPTED_MASK 0x00001000u
+
+/* SCHED */
+#define RTM_SCHED_MODE_SHIFT 0
+#define RTM_SCHED_MODE_MASK 0x00000003u
+
+/* GSTATUS, bit c of PREEMPTED and SAVED for context c */
+#define RTM_GSTATUS_DRAINED_SHIFT 0
+#define RTM_GSTATUS_DRAINED_MASK 0x00000001u
+#define RTM_GSTATUS_RUNNING_SHIFT 1
+#define RTM_GSTATUS_RUNNING_MASK 0x00000002u
+#define RTM_GSTATUS_RUN_CTX_SHIFT 2
+#define RTM_GSTATUS_RUN_CTX_MASK 0x00000004u
+#define RTM_GSTATUS_PREEMPTED_SHIFT 4
+#define RTM_GSTATUS_PREEMPTED_MASK 0x00000030u
+#define RTM_GSTATUS_SAVED_SHIFT 6
+#define RTM_GSTATUS_SAVED_MASK 0x000000C0u
+#define RTM_GSTATUS_MODE_SHIFT 8
+#define RTM_GSTATUS_MODE_MASK 0x00000300u
+
+/* GCMD */
+#define RTM_GCMD_ABORT_SHIFT 0
+#define RTM_GCMD_ABORT_MASK 0x00000001u
 
 /* STICKY */
 #define RTM_STICKY_OVERFLOW_SHIFT 0
@@ -264,6 +298,19 @@
 #define RTM_MIN_LEVEL_DIM 4
 #define RTM_BEAT_BYTES 32u
 #define RTM_MAX_BURST 16
+#define RTM_CMPL_W 288
+
+/* AXI IDs: the context of the pass above the channel number */
+#define RTM_AXI_ID_W 5
+#define RTM_AXI_ID_CTX_BIT 4
+#define RTM_AXI_ID(ctx, ch) (((uint32_t)(ctx) << RTM_AXI_ID_CTX_BIT) | (uint32_t)(ch))
+
+/* Scheduling modes */
+enum rtm_sched_mode {
+  RTM_SCHED_EQUAL = 0,
+  RTM_SCHED_CTX0_HIGH = 1,
+  RTM_SCHED_CTX1_HIGH = 2
+};
 
 /* Completion outcomes */
 enum rtm_outcome {
@@ -294,10 +341,11 @@ enum rtm_pass_kind {
   RTM_PASS_FINAL = 3,
   RTM_PASS_PROP = 4,
   RTM_PASS_ZERO = 5,
-  RTM_PASS_GRAD = 6
+  RTM_PASS_GRAD = 6,
+  RTM_PASS_COPY = 7
 };
 
-/* DMA channels, equal to their AXI IDs */
+/* DMA channels, bits 3:0 of their AXI IDs */
 enum rtm_channel {
   RTM_CH_RD0 = 0,
   RTM_CH_RD1 = 1,
@@ -310,6 +358,13 @@ enum rtm_channel {
   RTM_CH_WR2 = 8,
   RTM_CH_WR3 = 9
 };
+
+/* Channels of SPILL and RESTORE */
+#define RTM_COPY_BLOCK_RD 5
+#define RTM_COPY_BLOCK_WR 6
+#define RTM_COPY_FLOW_RD 4
+#define RTM_COPY_FLOW_WR 7
+#define RTM_COPY_OVERHEAD 512u
 
 /* Level sizes */
 static inline uint32_t rtm_level_width(uint32_t width0, int level)
@@ -405,6 +460,32 @@ static inline uint32_t rtm_work_du2_offset(uint32_t width0, uint32_t height0, in
 static inline uint32_t rtm_work_bytes(uint32_t width0, uint32_t height0, int levels)
 {
   return rtm_work_grad_offset(width0, height0, levels + 1);
+}
+
+/* Scratchpad image segments of a level, in beats */
+static inline uint32_t rtm_image_block_beats(uint32_t width0, uint32_t height0, int level)
+{
+  uint32_t width = rtm_level_width(width0, level);
+  uint32_t height = rtm_level_height(height0, level);
+
+  return height * (rtm_grad_stride(width) + rtm_flow_stride(width)) / RTM_BEAT_BYTES;
+}
+
+static inline uint32_t rtm_image_flow_beats(uint32_t width0, uint32_t height0, int level)
+{
+  uint32_t width = rtm_level_width(width0, level);
+  uint32_t height = rtm_level_height(height0, level);
+
+  return height * rtm_flow_stride(width) / RTM_BEAT_BYTES;
+}
+
+/* Nominal cycles of a SPILL or RESTORE of an image */
+static inline uint32_t rtm_copy_cycles(uint32_t beats)
+{
+  if (beats == 0u) {
+    return 0u;
+  }
+  return beats + beats / 2u + RTM_COPY_OVERHEAD;
 }
 
 #endif

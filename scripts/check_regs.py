@@ -11,17 +11,21 @@ import sys
 import tempfile
 
 # Names of rtm_defs.vh that software sees under the same name
-EXACT_PREFIXES = ("RTM_REG_", "RTM_RST_", "RTM_OUT_", "RTM_PASS_", "RTM_CH_RD", "RTM_CH_WR")
+EXACT_PREFIXES = ("RTM_REG_", "RTM_RST_", "RTM_OUT_", "RTM_PASS_", "RTM_CH_RD", "RTM_CH_WR",
+                  "RTM_COPY_")
 EXACT_NAMES = (
     "RTM_ID_VALUE", "RTM_DQ_DEPTH", "RTM_CQ_DEPTH", "RTM_MAX_LEVELS", "RTM_MIN_LEVEL_DIM",
     "RTM_BEAT_BYTES", "RTM_MAX_BURST", "RTM_KERNEL_SUM", "RTM_IRQ_W", "RTM_FLOW_FRAC",
-    "RTM_DU_FRAC", "RTM_LUMA_FRAC", "RTM_GRAD_FRAC",
+    "RTM_DU_FRAC", "RTM_LUMA_FRAC", "RTM_GRAD_FRAC", "RTM_NUM_CTX", "RTM_PAGE_STRIDE",
+    "RTM_CMPL_W", "RTM_AXI_ID_W", "RTM_AXI_ID_CTX_BIT", "RTM_SCHED_EQUAL", "RTM_SCHED_CTX0_HIGH",
+    "RTM_SCHED_CTX1_HIGH",
 )
 
 # Names of rtm_defs.vh that give a bit or field position
 FIELD_PREFIXES = (
     "RTM_CMD_", "RTM_STATUS_", "RTM_STICKY_", "RTM_IRQ_", "RTM_ERR_", "RTM_FLAG_", "RTM_MODE_",
-    "RTM_ATTR_", "RTM_CQS_", "RTM_FLOW_U_", "RTM_FLOW_V_", "RTM_G_",
+    "RTM_ATTR_", "RTM_CQS_", "RTM_FLOW_U_", "RTM_FLOW_V_", "RTM_G_", "RTM_SCHED_MODE_",
+    "RTM_GSTATUS_", "RTM_GCMD_",
 )
 
 # Header field prefix to the register or memory word that holds it
@@ -35,6 +39,9 @@ FIELD_GROUPS = (
     ("RTM_BUILD_TRI", "BUILD_OPTIONS"),
     ("RTM_CMD_", "CMD"),
     ("RTM_STATUS_", "STATUS"),
+    ("RTM_SCHED_", "SCHED"),
+    ("RTM_GSTATUS_", "GSTATUS"),
+    ("RTM_GCMD_", "GCMD"),
     ("RTM_STICKY_", "STICKY"),
     ("RTM_IRQ_", "IRQ_RAW"),
     ("RTM_ERR_", "ERR_STATUS"),
@@ -76,7 +83,11 @@ DESC_FIELDS = (
 )
 
 # Completion record words in register order
-CMPL_WORDS = ("TAG", "STATUS", "PASSES", "CYCLES", "RD_BYTES", "WR_BYTES", "CLAMPED")
+CMPL_WORDS = ("TAG", "STATUS", "PASSES", "CYCLES", "RD_BYTES", "WR_BYTES", "CLAMPED", "PREEMPTS",
+              "PREEMPT_CYCLES")
+
+# Beat counts for the copy length helper
+COPY_BEATS = (0, 1, 2, 3, 1020, 4050, 13170, 15210, 16383)
 
 
 class Checker:
@@ -192,6 +203,11 @@ def python_layout(width0, height0, levels):
         result[f"work_du2_offset {level}"] = offset + height * (stride(width, 8) + stride(width, 4))
         offset += height * (stride(width, 8) + 2 * stride(width, 4))
     result["work_bytes"] = offset
+    for level in (3, 4):
+        width = size(width0, level)
+        height = size(height0, level)
+        result[f"image_block_beats {level}"] = height * (stride(width, 8) + stride(width, 4)) // 32
+        result[f"image_flow_beats {level}"] = height * stride(width, 4) // 32
     return result
 
 
@@ -209,6 +225,12 @@ def c_program(header, names, cases):
     lines = [f'#include "{header}"', "#include <stdio.h>", "", "int main(void)", "{"]
     for name in names:
         lines.append(f'  printf("value {name} %llu\\n", (unsigned long long)({name}));')
+    for name in names:
+        if name.startswith("RTM_REG_"):
+            lines.append(f'  printf("value page1 {name} %u\\n", RTM_CTX_REG(1, {name}));')
+    lines.append('  printf("value id RTM_CH_WR1 %u\\n", RTM_AXI_ID(1, RTM_CH_WR1));')
+    for beats in COPY_BEATS:
+        lines.append(f'  printf("value copy {beats} %u\\n", rtm_copy_cycles({beats}u));')
     for case, (width0, height0, levels) in enumerate(cases):
         args = f"{width0}u, {height0}u"
         for level in range(1, levels + 1):
@@ -220,6 +242,10 @@ def c_program(header, names, cases):
                      f"rtm_pyramid_bytes({args}, {levels}));")
         lines.append(f'  printf("layout {case} work_bytes %u\\n", '
                      f"rtm_work_bytes({args}, {levels}));")
+        for level in (3, 4):
+            for helper in ("image_block_beats", "image_flow_beats"):
+                lines.append(f'  printf("layout {case} {helper} {level} %u\\n", '
+                             f"rtm_{helper}({args}, {level}));")
     lines += ["  return 0;", "}", ""]
     return "\n".join(lines)
 
@@ -248,7 +274,7 @@ def run_header(header, names, cases, compiler, checker):
     for line in run.stdout.splitlines():
         words = line.split()
         if words[0] == "value":
-            values[words[1]] = int(words[2])
+            values[" ".join(words[1:-1])] = int(words[-1])
         else:
             layouts.setdefault(int(words[1]), {})[" ".join(words[2:-1])] = int(words[-1])
     return values, layouts
@@ -298,6 +324,8 @@ def main():
                 "RTM_GRAD_W", "RTM_RECIP_W", "RTM_DQ_DEPTH", "RTM_CQ_DEPTH", "RTM_IRQ_W",
                 "RTM_DESC_W", "RTM_APB_ADDR_W", "RTM_ERR_NONE", "RTM_OUT_DONE", "RTM_COEF_FRAC"]
     required += [f"RTM_CMPL_{word}_LSB" for word in CMPL_WORDS]
+    required += ["RTM_CMPL_W", "RTM_NUM_CTX", "RTM_PAGE_STRIDE", "RTM_SCHED_EQUAL",
+                 "RTM_COPY_OVERHEAD", "RTM_AXI_ID_CTX_BIT"]
     missing = [name for name in required if name not in defs]
     checker.check("RTL constants present", not missing, ", ".join(missing))
     if checker.failed:
@@ -431,6 +459,10 @@ def main():
         ("RTM_ATTR_ARPROT", ports.get("m_axi_arprot")),
         ("RTM_ATTR_AWCACHE", ports.get("m_axi_awcache")),
         ("RTM_ATTR_AWPROT", ports.get("m_axi_awprot")),
+        ("RTM_SCHED_MODE", defs["RTM_SCHED_EQUAL"]["width"]),
+        ("RTM_GSTATUS_MODE", defs["RTM_SCHED_EQUAL"]["width"]),
+        ("RTM_GSTATUS_PREEMPTED", defv("RTM_NUM_CTX")),
+        ("RTM_GSTATUS_SAVED", defv("RTM_NUM_CTX")),
     )
     for base, expected in expected_widths:
         checker.check(f"{base} width {expected}", expected is not None and
@@ -452,6 +484,9 @@ def main():
         offset = values.get(f"RTM_REG_CQ_{word}", -1) - values.get("RTM_REG_CQ_TAG", 0)
         checker.check(f"CQ_{word} holds record bits from {lsb}",
                       lsb is not None and offset * 8 == lsb, f"register offset {offset}")
+    record_end = values.get(f"RTM_REG_CQ_{CMPL_WORDS[-1]}", 0) + 4 - values.get("RTM_REG_CQ_TAG", 0)
+    checker.check(f"CQ registers cover the {defv('RTM_CMPL_W')}-bit record",
+                  record_end * 8 == defv("RTM_CMPL_W"), f"{record_end} bytes")
 
     # Compare derived constants
     checker.check("RTM_PREFILTER_SUM is one in Q2.14",
@@ -464,6 +499,28 @@ def main():
     checker.check("register offsets word aligned", all(o % 4 == 0 for o in offsets))
     checker.check("register offsets inside the APB window",
                   all(o < 1 << defv("RTM_APB_ADDR_W") for o in offsets))
+
+    # Check the context pages
+    stride = defv("RTM_PAGE_STRIDE")
+    checker.check("register offsets inside page 0", all(o < stride for o in offsets))
+    checker.check("pages inside the APB window",
+                  defv("RTM_NUM_CTX") * stride <= 1 << defv("RTM_APB_ADDR_W"))
+    wrong = [n for n in names if n.startswith("RTM_REG_")
+             and values.get(f"page1 {n}") != stride + values[n]]
+    checker.check("RTM_CTX_REG gives page 1 at the page stride", not wrong, ", ".join(wrong))
+    expected_id = (1 << defv("RTM_AXI_ID_CTX_BIT")) | defv("RTM_CH_WR1")
+    checker.check(f"RTM_AXI_ID(1, RTM_CH_WR1) = {expected_id}",
+                  values.get("id RTM_CH_WR1") == expected_id, str(values.get("id RTM_CH_WR1")))
+    checker.check("RTM_AXI_ID_CTX_BIT is the top ID bit",
+                  defv("RTM_AXI_ID_CTX_BIT") == defv("RTM_AXI_ID_W") - 1 == defv("RTM_CH_W"))
+
+    # Compare the copy length helper with its formula
+    wrong = []
+    for beats in COPY_BEATS:
+        expected = beats + beats // 2 + defv("RTM_COPY_OVERHEAD") if beats else 0
+        if values.get(f"copy {beats}") != expected:
+            wrong.append(f"{beats} beats: {values.get(f'copy {beats}')} not {expected}")
+    checker.check("rtm_copy_cycles on its formula", not wrong, ", ".join(wrong))
 
     # Check reset values against the register fields
     print("checking reset values")
@@ -508,6 +565,14 @@ def main():
         print(f"1920 x 1080 scratchpad: level {level} G at {spad}, du at {spad + grad_bytes}")
         spad += grad_bytes + du_bytes
     print(f"1920 x 1080 scratchpad: {spad} bytes")
+    overhead = defv("RTM_COPY_OVERHEAD")
+    images = (("A(4)", example["image_block_beats 4"]),
+              ("B(4)", example["image_flow_beats 4"]),
+              ("A(3) + B(4)", example["image_block_beats 3"] + example["image_flow_beats 4"]),
+              ("B(3)", example["image_flow_beats 3"]))
+    for name, beats in images:
+        print(f"1920 x 1080 image {name}: {beats} beats, {beats * 32} bytes, nominal copy "
+              f"{beats + beats // 2 + overhead} cycles")
 
     print(f"{checker.passed} passed, {checker.failed} failed")
     return 0 if checker.failed == 0 else 1

@@ -8,6 +8,10 @@ up to four levels, writes the flow and a confidence plane back to memory and
 leaves a completion record, which can raise the interrupt. One clock and one
 reset serve the whole block.
 
+The engine serves two cameras through two contexts. Each context has its own
+register page, queues, interrupt and job state, and the engine changes from
+one context to the other only between passes (section Two camera contexts).
+
 This chapter is the reference for everything seen at the ports and in the
 registers. Bit-exact arithmetic is given in the Datapath arithmetic chapter,
 and the internal streams in the Microarchitecture chapter. Where this chapter
@@ -25,15 +29,16 @@ A typical frame is handled in these steps:
 2. Write ``CMD.PUSH``. The push copies every descriptor and job configuration
    register into the descriptor queue, so you can rewrite them at once for the
    next job.
-3. The engine takes the oldest descriptor when it is idle, not halted and the
-   completion queue has room, and runs the job.
+3. The engine takes the oldest descriptor when your context is ready and the
+   scheduler gives it the engine (section Scheduling), and runs the job.
 4. At the end the engine appends a completion record to the completion queue
    and sets ``IRQ_RAW.DONE``, ``ERROR`` or ``ABORTED``.
 5. Read the record from the ``CQ_*`` registers and write ``CMD.POP`` to remove
    it.
 
-Jobs run one at a time in submission order, so all jobs can share one work
-buffer. The registers keep their values after a push.
+The jobs of a context run one at a time in submission order, so they can share
+one work buffer. Each context needs a work buffer of its own (section Two
+camera contexts). The registers keep their values after a push.
 
 Build parameters
 ----------------
@@ -128,7 +133,7 @@ Ports
    * - ``m_axi_aw*``
      - out/in
      -
-     - write address channel: ``awid`` 4, ``awaddr`` 32, ``awlen`` 8,
+     - write address channel: ``awid`` 5, ``awaddr`` 32, ``awlen`` 8,
        ``awsize`` 3, ``awburst`` 2, ``awlock`` 1, ``awcache`` 4, ``awprot``
        3, ``awqos`` 4, ``awvalid``, ``awready``
    * - ``m_axi_w*``
@@ -139,7 +144,7 @@ Ports
    * - ``m_axi_b*``
      - in/out
      -
-     - write response channel: ``bid`` 4, ``bresp`` 2, ``bvalid``,
+     - write response channel: ``bid`` 5, ``bresp`` 2, ``bvalid``,
        ``bready``
    * - ``m_axi_ar*``
      - out/in
@@ -148,12 +153,13 @@ Ports
    * - ``m_axi_r*``
      - in/out
      -
-     - read data channel: ``rid`` 4, ``rdata`` 256, ``rresp`` 2, ``rlast``,
+     - read data channel: ``rid`` 5, ``rdata`` 256, ``rresp`` 2, ``rlast``,
        ``rvalid``, ``rready``
    * - ``irq``
      - out
-     - 1
-     - level interrupt, high while any enabled interrupt bit is set
+     - 2
+     - level interrupts, ``irq[c]`` high while any enabled interrupt bit of
+       context c is set
 
 APB port
 --------
@@ -172,12 +178,15 @@ access phase out of reset. Registers are 32 bits wide and decoded on the full
 * ``PPROT`` is ignored.
 * A push to a full descriptor queue returns ``PSLVERR`` (see Descriptor
   queue).
+* A write of 3 to ``SCHED.MODE`` returns ``PSLVERR`` (see Global registers).
 
 AXI manager port
 ----------------
 
 Every buffer in memory is reached through the AXI4 manager port. Ten DMA channels
-share it, and each channel uses its channel number as its AXI ID.
+share it. The AXI ID of a burst carries the channel number in bits 3:0 and the
+context of the running pass in bit 4, so the interconnect can apply rules per
+camera.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +194,8 @@ share it, and each channel uses its channel number as its AXI ID.
    * - Field
      - Value
    * - ``AxID``
-     - channel number, 0 to 5 for reads and 6 to 9 for writes
+     - ``{context, channel}``: 0 to 5 for reads and 6 to 9 for writes of
+       context 0, 16 to 21 and 22 to 25 for context 1
    * - ``AxBURST``
      - INCR (1)
    * - ``AxSIZE``
@@ -197,7 +207,7 @@ share it, and each channel uses its channel number as its AXI ID.
    * - ``AxLOCK``, ``AxQOS``
      - 0
    * - ``ARCACHE``, ``ARPROT``, ``AWCACHE``, ``AWPROT``
-     - from ``AXI_ATTR`` of the running job
+     - from ``AXI_ATTR`` of the job of the running pass
    * - ``WSTRB``
      - all ones, except on the last beat of a row, where only the bytes of
        the row are set, and on beats owed after an error or abort, where it
@@ -223,52 +233,78 @@ outstanding at a time, and B responses can return in any order between IDs.
      - PYR
      - SOLVE0 and GRAD
      - SOLVE, FINAL, PROP, ZERO
+     - SPILL and RESTORE
    * - RD0 (0)
      - level 0 of the new frame
      - unwarped frame
+     -
      -
    * - RD1 (1)
      -
      - frame warped at x + U
      -
+     -
    * - RD2 (2)
      -
      - frame warped at x - U (three-frame mode)
+     -
      -
    * - RD3 (3)
      -
      - F(l+1)
      - F(l+1)
+     -
    * - RD4 (4)
      -
      -
      - du(l)
+     - flow segment (RESTORE)
    * - RD5 (5)
      -
      -
      - G(l)
+     - block segment (RESTORE)
    * - WR0 (6)
      - level 1
      - G(l)
      -
+     - block segment (SPILL)
    * - WR1 (7)
      - level 2
      - du(l) (SOLVE0 only)
      - du(l), or F(l) at levels above 1
+     - flow segment (SPILL)
    * - WR2 (8)
      - level 3
      -
      - output flow (level 1)
+     -
    * - WR3 (9)
      - level 4
      -
      - confidence (level 1)
+     -
+
+The IDs in the table are those of context 0. Add 16 for context 1. The reads
+of a SPILL and the writes of a RESTORE go to the scratchpad and are not seen
+on AXI (section Scratchpad image).
+
+Only one pass runs at a time, so every outstanding burst belongs to the
+context of the running pass. An R beat or B response whose ID has nothing
+outstanding, including any that carries the other context's bit, is a stray
+response (section Reset).
 
 An R or B response of SLVERR (2) or DECERR (3) is an error. OKAY and EXOKAY
 are not.
 
 Register map
 ------------
+
+The map below is the page of context 0. Context 1 sees the same registers at
+the same offsets plus 0x200 (section Context pages). Context 0 behaves exactly
+as a block with one context, so a driver written for one context runs
+unchanged on either page. The one exception is the deadline check, which
+reserves time for the copies of a scratchpad image (section Deadline).
 
 .. list-table::
    :header-rows: 1
@@ -488,10 +524,123 @@ Register map
      - RO
      - 0
      - head record, clamped warp samples
+   * - 0x11C
+     - ``CQ_PREEMPTS``
+     - RO
+     - 0
+     - head record, preemptions
+   * - 0x120
+     - ``CQ_PREEMPT_CYCLES``
+     - RO
+     - 0
+     - head record, cycles preempted
+   * - 0x1C0
+     - ``SCHED``
+     - RW
+     - 0
+     - scheduling mode, global
+   * - 0x1C4
+     - ``GSTATUS``
+     - RO
+     - 0x00000001
+     - state of both contexts, global
+   * - 0x1C8
+     - ``GCMD``
+     - WO
+     - 0
+     - abort of both contexts, global
 
-Every other address is unmapped. The BUILD reset values are those of the
-default build. Registers from 0x040 to 0x06C are the descriptor registers, and
-registers from 0x080 to 0x0A8 are the job configuration registers.
+Every other address of page 0 is unmapped. The BUILD reset values are those
+of the default build. Registers from 0x040 to 0x06C are the descriptor
+registers, and registers from 0x080 to 0x0A8 are the job configuration
+registers.
+
+Context pages
+~~~~~~~~~~~~~
+
+Context c sees its page at ``c * 0x200``. ``RTM_CTX_REG(c, reg)`` in
+``include/rtm_regs.h`` gives the address of a register in the page of
+context c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Page 0
+     - Page 1
+     - Registers
+     - Scope
+   * - 0x000 to 0x00C
+     - 0x200 to 0x20C
+     - ``ID``, ``BUILD_STAGES``, ``BUILD_LINES``, ``BUILD_OPTIONS``
+     - global, the same value in both pages
+   * - 0x010 to 0x120
+     - 0x210 to 0x320
+     - ``CMD`` to ``CQ_PREEMPT_CYCLES``
+     - one set for each context
+   * - 0x1C0 to 0x1C8
+     - 0x3C0 to 0x3C8
+     - ``SCHED``, ``GSTATUS``, ``GCMD``
+     - global, one register seen from both pages
+
+Each register of page 1 acts for context 1 exactly as the register at the
+same offset of page 0 acts for context 0. An access through either page to a
+global register reaches the one register, and writes to ``ID`` and the BUILD
+registers are ignored in both pages. Every address that is neither in the
+map above nor at a page 1 offset of it is unmapped.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``SCHED``
+     - 1:0
+     - ``MODE``
+     - scheduling mode: 0 equal, 1 context 0 high, 2 context 1 high
+   * - ``GSTATUS``
+     - 0
+     - ``DRAINED``
+     - neither context has a job in progress, running or preempted, and no
+       AXI transaction is outstanding
+   * -
+     - 1
+     - ``RUNNING``
+     - the engine holds a job, that is a pass of either context runs or a job
+       is between two of its passes
+   * -
+     - 2
+     - ``RUN_CTX``
+     - the context that holds the engine, or that held it last (0 after
+       reset)
+   * -
+     - 5:4
+     - ``PREEMPTED``
+     - bit 4 + c set when context c has a preempted job
+   * -
+     - 7:6
+     - ``SAVED``
+     - bit 6 + c set when the scratchpad image of context c is saved in its
+       work buffer
+   * -
+     - 9:8
+     - ``MODE``
+     - the scheduling mode in effect
+   * - ``GCMD``
+     - 0
+     - ``ABORT``
+     - abort both contexts
+
+A write of ``SCHED`` takes effect at the next pass boundary (section
+Scheduling), so ``GSTATUS.MODE`` can lag ``SCHED.MODE`` by up to one pass. A
+write with ``PSTRB[0]`` set and ``MODE`` equal to 3 is refused with
+``PSLVERR`` and leaves ``SCHED`` unchanged. ``GCMD.ABORT`` acts exactly as
+``CMD.ABORT`` written to both pages in the same cycle, and like ``CMD`` it acts
+only when ``PSTRB[0]`` is set. Reserved bits of the three registers read as 0.
 
 Control and status fields
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -543,7 +692,8 @@ Control and status fields
    * -
      - 2
      - ``ABORT``
-     - abort the running job and empty the descriptor queue
+     - abort the job of this context, running or preempted, and empty its
+       descriptor queue
    * -
      - 3
      - ``ERR_CLEAR``
@@ -551,21 +701,24 @@ Control and status fields
    * - ``STATUS``
      - 0
      - ``BUSY``
-     - a job runs, from the cycle its descriptor is taken until its record
-       enters the completion queue
+     - a job of this context is in progress, from the cycle its descriptor is
+       taken until its record enters the completion queue, also while it is
+       preempted
    * -
      - 1
      - ``HALTED``
-     - an error is held, from the failing response or check until
-       ``CMD.ERR_CLEAR``, and the engine takes no descriptor
+     - an error of this context is held, from the failing response or check
+       until ``CMD.ERR_CLEAR``, and the engine takes no descriptor of this
+       context
    * -
      - 2
      - ``DRAINED``
-     - no AXI transaction is outstanding and no W beat is owed
+     - no AXI transaction of this context is outstanding and no W beat of
+       it is owed. Set whenever the engine runs no pass of this context
    * -
      - 3
      - ``ABORTING``
-     - an abort or error drain is in progress
+     - an abort or error drain of this context is in progress
    * -
      - 7:4
      - ``DQ_COUNT``
@@ -574,6 +727,10 @@ Control and status fields
      - 11:8
      - ``CQ_COUNT``
      - completion records waiting, 0 to 8
+   * -
+     - 12
+     - ``PREEMPTED``
+     - this context has a preempted job
    * - ``STICKY``
      - 0
      - ``OVERFLOW``
@@ -581,7 +738,8 @@ Control and status fields
    * -
      - 1
      - ``STRAY``
-     - a stray R beat or B response was discarded
+     - a stray R beat or B response with this context in bit 4 of its ID
+       was discarded
    * - ``IRQ_RAW``, ``IRQ_EN``, ``IRQ_STATUS``
      - 0
      - ``DONE``
@@ -601,7 +759,7 @@ Control and status fields
    * -
      - 4
      - ``STRAY``
-     - a stray response was discarded
+     - a stray response of this context was discarded
    * - ``ERR_STATUS``
      - 7:0
      - ``CODE``
@@ -609,7 +767,7 @@ Control and status fields
    * -
      - 11:8
      - ``CHANNEL``
-     - channel and AXI ID of an AXI error
+     - channel of an AXI error, bits 3:0 of its AXI ID
    * -
      - 13:12
      - ``RESP``
@@ -627,8 +785,8 @@ Control and status fields
      - ``PREV_VALID``
      - the previous pyramids are valid whatever the record says
 
-``IRQ_STATUS`` is ``IRQ_RAW & IRQ_EN``. ``irq`` is driven from a flop and
-follows the OR of ``IRQ_STATUS`` one cycle later. ``ERR_STATUS`` and
+``IRQ_STATUS`` is ``IRQ_RAW & IRQ_EN``. ``irq[c]`` is driven from a flop and
+follows the OR of ``IRQ_STATUS`` of page c one cycle later. ``ERR_STATUS`` and
 ``ERR_ADDR`` hold the first error until ``CMD.ERR_CLEAR``. ``CHANNEL``,
 ``RESP`` and ``ERR_ADDR`` are zero for a descriptor error. ``ERR_CLEAR`` clears
 ``ERR_STATUS``, ``ERR_ADDR`` and ``HALTED`` together. Write it only once the
@@ -745,9 +903,11 @@ is dropped. The write then returns ``PSLVERR`` and sets ``STICKY.OVERFLOW`` and
 queue as it was before the push, even if the engine takes an entry in the same
 cycle.
 
-The engine takes the head entry when no job runs, no abort is in progress,
-``STATUS.HALTED`` is clear and the completion queue has room for the record of
-the job. That cycle is the job start.
+The engine takes the head entry when the scheduler gives the engine to a new
+job of the context (section Scheduling). It does so only when the context has
+no job in progress and no abort in progress, ``STATUS.HALTED`` is clear and
+the completion queue has room for the record of the job. That cycle is the
+job start.
 
 Completion queue
 ~~~~~~~~~~~~~~~~
@@ -756,8 +916,8 @@ The completion queue holds eight records in completion order. The ``CQ_*``
 registers show the head record, or zeros when the queue is empty.
 ``CMD.POP`` removes the head, and a pop of an empty queue is ignored. Because
 the engine starts a job only when the queue has room, no record is ever lost.
-If you never pop, the engine stops after eight records, and later pushes fill
-the descriptor queue.
+If you never pop, the engine takes no further descriptor of the context after
+eight records, and later pushes fill its descriptor queue.
 
 .. list-table::
    :header-rows: 1
@@ -809,7 +969,8 @@ the descriptor queue.
    * - ``CQ_CYCLES``
      - 31:0
      -
-     - cycles from job start to the last write response of the job
+     - cycles from job start to the last write response of the job in which
+       the engine worked for this context
    * - ``CQ_RD_BYTES``
      - 31:0
      -
@@ -822,12 +983,31 @@ the descriptor queue.
      - 31:0
      -
      - warp samples clamped into the rows of the line cache
+   * - ``CQ_PREEMPTS``
+     - 31:0
+     -
+     - times the job was preempted
+   * - ``CQ_PREEMPT_CYCLES``
+     - 31:0
+     -
+     - cycles from job start to the record in which the engine did not work
+       for this context
 
-The passes counted per level are SOLVE0, SOLVE and FINAL. PYR, GRAD, PROP and
-ZERO passes are not counted. Bytes read include beats discarded after an error
-or abort and exclude stray beats. Scratchpad traffic is not counted. The
-clamped count covers both warped frames of every pass that warps (SOLVE0 and
-GRAD), as defined in the Datapath arithmetic chapter (section Warp).
+The passes counted per level are SOLVE0, SOLVE and FINAL. PYR, GRAD, PROP,
+ZERO, SPILL and RESTORE passes are not counted. Bytes read include beats
+discarded after an error or abort and exclude stray beats. The AXI bytes of
+SPILL and RESTORE are counted, and scratchpad traffic is not. The clamped
+count covers both warped frames of every pass that warps (SOLVE0 and GRAD), as
+defined in the Datapath arithmetic chapter (section Warp).
+
+The engine works for a context from the cycle it takes or resumes a job of
+that context until the job ends or is preempted (section Scheduling). A job
+is never preempted after its last write response, so ``CQ_CYCLES +
+CQ_PREEMPT_CYCLES`` is the time from job start to the last write response.
+``CQ_CYCLES`` includes the SPILL and RESTORE passes of the job and the gaps
+between its passes. For a job that was never preempted ``CQ_PREEMPTS`` and
+``CQ_PREEMPT_CYCLES`` are 0 and ``CQ_CYCLES`` is the time from job start to
+the last write response.
 
 Every field of a done record is defined as above. For an error or aborted
 record only ``CQ_TAG``, ``OUTCOME`` and ``ERR_CODE`` are defined. The other
@@ -944,6 +1124,10 @@ plane, which is where the next finer level reads it. Keep two pyramid buffers
 (three in three-frame mode) and rotate them, so that the ``PYR_BASE`` of one job
 becomes the ``PREV_BASE`` of the next.
 
+Each context needs its own work buffer and its own pyramid buffers. The two
+contexts must never share one, because a preempted job of one context keeps
+its planes in its work buffer while jobs of the other context run.
+
 Worked example
 ~~~~~~~~~~~~~~
 
@@ -1001,14 +1185,26 @@ Scratchpad
 In builds with the scratchpad, the G and du planes of levels 3 and 4 are placed
 in the 512 KiB scratchpad instead of the work buffer. Level 4 G is at offset
 0, followed by level 4 du, level 3 G and level 3 du, each plane with the same
-stride as in memory. At 1920 x 1080 this takes 486,720 bytes (level 4 G at 0,
-du at 65,280, level 3 G at 97,920, du at 357,120). The work buffer regions of
-those planes are then left untouched, but you must still allocate the full
-work buffer. The second du plane of a striped level 3 or 4 always stays in the
+stride as in memory.
+
+.. code-block:: text
+
+   spad_grad_offset(4) = 0
+   spad_du_offset(4)   = H(4) * grad_stride(W(4))
+   spad_grad_offset(3) = spad_du_offset(4) + H(4) * flow_stride(W(4))
+   spad_du_offset(3)   = spad_grad_offset(3) + H(3) * grad_stride(W(3))
+   spad_end            = spad_du_offset(3) + H(3) * flow_stride(W(3))
+
+At 1920 x 1080 this takes 486,720 bytes (level 4 G at 0, du at 65,280, level
+3 G at 97,920, du at 357,120). The work buffer regions of those planes are
+then left untouched, except by the SPILL and RESTORE passes of the job itself
+(section Scratchpad image), and you must still allocate the full work buffer.
+The second du plane of a striped level 3 or 4 always stays in the
 work buffer at ``work_du2_offset``, and never in the scratchpad. If the four
-planes do not fit in the ``SPAD_KIB`` of the build, levels 3 and 4 stay in
-the work buffer. This only changes the AXI traffic of the job. The offsets
-always leave room for level 4, also in a job of fewer levels. The bytes of a
+planes do not fit in the ``SPAD_KIB`` of the build (``spad_end`` greater than
+``SPAD_KIB * 1024``), levels 3 and 4 stay in the work buffer. This only
+changes the AXI traffic of the job. The offsets always leave room for level 4,
+also in a job of fewer levels. The bytes of a
 row between its last pixel and the stride hold zeros in the scratchpad.
 
 Job behaviour
@@ -1017,9 +1213,10 @@ Job behaviour
 Passes
 ~~~~~~
 
-A job is a list of passes that never overlap. A pass streams one level once,
-and the next pass starts only after every write response of the previous pass
-has returned. Every job starts with a PYR pass that builds levels 1 to NL of
+A job is a list of passes that never overlap, and the passes of the two
+contexts never overlap either. A pass streams one level once, and the next
+pass starts only after every write response of the previous pass has
+returned. Every job starts with a PYR pass that builds levels 1 to NL of
 the new frame. Flow is then solved from the coarsest level NL down to level 1.
 Reads and writes of each pass are listed below. F(l+1) is read from the du
 plane of level l+1. At the coarsest level it is not read, and the propagated
@@ -1055,9 +1252,14 @@ flow U is zero.
    * - GRAD (6)
      - as SOLVE0
      - G(l) only (striped levels)
+   * - SPILL, RESTORE (7)
+     - SPILL the scratchpad image, RESTORE its copy in the work buffer
+     - SPILL the copy in the work buffer, RESTORE the scratchpad image
 
 At level 1 the output flow is the 3x3 median of F with the post option and F
 itself without it. Without the post option no confidence plane is written.
+SPILL and RESTORE run only around a preemption, and section Scratchpad image
+gives their planes.
 
 With a cap of P passes, an unstriped level runs this list:
 
@@ -1091,12 +1293,13 @@ stops.
 Sequence start
 ~~~~~~~~~~~~~~
 
-The engine keeps a record of the last completed PYR pass, or of the last two
+Each context keeps a record of its last completed PYR pass, or of the last two
 when the newer one belongs to a three-frame job. Each entry holds the pyramid
 base, W0, H0 and the number of levels built. A PYR that completes in a
 three-frame job moves the recent entry to the older place and records itself
 as the recent one. A PYR that completes in a two-frame job leaves only itself
-in the record. Reset, abort and every error clear both entries.
+in the record. Reset clears both entries of both contexts, and an abort or
+any error of a context clears both entries of that context.
 
 A job runs as a sequence start when ``DESC_FLAGS.SEQ_START`` is set, or, unless
 ``DESC_FLAGS.PREV_VALID`` is set, when its previous pyramids do not match the
@@ -1135,19 +1338,30 @@ builds never stripe.
 Deadline
 ~~~~~~~~
 
-A cycle counter T runs from job start. A ``BUDGET`` of 0 disables the
-deadline. PYR always runs. Before launching any later pass P, the engine
-checks
+Each context has a cycle counter T of its own. It runs from job start in every
+cycle in which the engine works for the context, and it stops while the job is
+preempted (section Scheduling). For a job that is never preempted, T is the
+time since job start. A ``BUDGET`` of 0 disables the deadline. PYR always
+runs, and SPILL and RESTORE are launched without a check. Before launching any
+other pass P, the engine checks
 
 .. code-block:: text
 
-   T + N(P) + R(after P) <= BUDGET
+   T + N(P) + R(after P) + S(P) <= BUDGET
 
 N(P) is the larger of the nominal length of P and the measured length of the
 last pass of the same kind at the same level in the current job. Measurements
 are cleared at job start, and a measured length runs from launch to the last
 write response. R(after P) is the nominal length of the write-out from the
 state that P leaves.
+
+S(P) reserves one SPILL and one RESTORE of every scratchpad image that a
+preemption could find until the job ends. It is twice the nominal copy length
+of the image that P leaves live, plus twice the nominal copy length of the
+image that each pass of R(after P) leaves live (section Scratchpad image). The
+check includes S(P) in every scheduling mode, because a write of ``SCHED``
+can make a running job low. S(P) is 0 for a job without a scratchpad image,
+and then the check is the same as in a block with one context.
 
 A launch is not visible at the ports. It comes after the last write response
 of the pass before it and no later than the first request of the pass. T and
@@ -1170,11 +1384,12 @@ that bound them.
      - nothing
 
 When the check fails, the engine launches that write-out at once, without
-further checks or early-stop tests. The record then has ``DEADLINE`` set,
-``DL_LEVEL`` is the level of the refused pass, and ``DL_PASS`` is the number of
-passes counted at that level so far. A job cut before any flow existed writes
-no flow plane and sets ``NO_FLOW``. Confidence is 0 in every pixel written by a
-ZERO pass.
+further checks or early-stop tests. The job can still be preempted between
+the passes of the write-out, and S(P) holds the time for that. The record
+then has ``DEADLINE`` set, ``DL_LEVEL`` is the level of the refused pass, and
+``DL_PASS`` is the number of passes counted at that level so far. A job cut
+before any flow existed writes no flow plane and sets ``NO_FLOW``. Confidence
+is 0 in every pixel written by a ZERO pass.
 
 The sequencer uses these nominal lengths for a pass at a level of width W and
 height H.
@@ -1193,6 +1408,8 @@ height H.
      - ``W * H + 64 * H + 1024``
    * - PYR
      - ``ceil(W0 * H0 / 4) + 64 * H0 + 2048``, never checked
+   * - SPILL, RESTORE of an image of B beats
+     - ``B + floor(B / 2) + 512``, 0 for an empty image, never checked
 
 The general form is ``W * H + H * B + F``. The per-row term B is 64 cycles for
 every pass, and a striped pass has it once for each stripe. The fill F
@@ -1218,13 +1435,284 @@ The test ``pass_lengths`` of ``make test-top`` times every pass of the
 smallest legal sizes, of odd and narrow tall sizes, and PYR of the widest
 picture, with the required memory model, against this table.
 
-Every launched pass leaves room for its own write-out, and the only unchecked
-pass, PYR, is shorter than the longest level-1 pass. A job therefore completes
-within ``BUDGET`` plus the longest level-1 pass, which is 585,248 cycles at
-1920 x 1080 in the default build. The bound assumes that memory sustains the
-pass rates, which the required memory model does with 200 cycles of latency
-and 30% random stalls. With slower memory the measured lengths raise N(P), but
-the first pass of each kind at a level can still overrun.
+Every launched pass leaves room for its own write-out and for the copies of
+the images on the way, and the only unchecked pass apart from the copies,
+PYR, is shorter than the longest level-1 pass. A job therefore completes
+within ``BUDGET`` plus the longest level-1 pass of engine time for its
+context, as counted in ``CQ_CYCLES``. The longest level-1 pass is 585,248
+cycles at 1920 x 1080 in the default build. For a job that was never
+preempted the bound is also the time from job start, and the time that a
+preempted job waits is given in section Bound of a preempted job. The bound
+assumes that memory sustains the pass and copy rates, which the required
+memory model does with 200 cycles of latency and 30% random stalls. With
+slower memory the measured lengths raise N(P), but the first pass of each kind
+at a level can still overrun.
+
+Two camera contexts
+-------------------
+
+The engine serves two independent streams of jobs, context 0 and context 1,
+one for each camera. Each context has its own register page (section Context
+pages) with descriptor, job configuration, ``CMD``, ``STATUS``, ``STICKY``,
+interrupt, error and completion registers, its own descriptor and completion
+queues of eight entries, its own interrupt ``irq[c]``, its own
+previous-pyramid record and one job state in the engine. The datapath, the
+scratchpad and the AXI port are shared, and one pass of one context runs at a
+time. Both contexts are part of every build.
+
+A preempted job keeps its level and pass position, its early-stop and stripe
+state, its measured pass lengths, its deadline counter and its record fields
+in its job state, and it resumes where it stopped. It does not start again.
+Every pass is configured from the job state of its own context, so the result
+of a job never depends on the other context.
+
+Scheduling
+~~~~~~~~~~
+
+The engine changes context only at a pass boundary. A pass boundary is the
+end of a pass, once every write response of the pass has returned, the end of
+a job, once its record is pushed, or any cycle in which the engine holds no
+job. The stripes of a striped SOLVE pass form one pass, so the engine never
+changes context between them. At every boundary the engine takes the mode in
+effect from ``SCHED.MODE``.
+
+A context is ready when its ``STATUS.HALTED`` is clear and either it has a
+preempted job, or its descriptor queue holds a descriptor and its completion
+queue has room for one more record. The engine chooses only among ready
+contexts. Each context has one job state, so its preempted job always resumes
+before the engine takes a new descriptor of that context, in every mode, and
+the records of a context stay in submission order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SCHED.MODE``
+     - At a job end, or while the engine holds no job
+     - At a pass boundary within a job
+   * - 0, equal (reset value)
+     - the other context if it is ready, else the same context if it is
+       ready
+     - the job continues
+   * - 1, context 0 high, or 2, context 1 high
+     - the high context if it is ready, else the low context if it is
+       ready, except in a batch (below)
+     - a job of the low context is preempted when the high context is ready
+       and the preemption is allowed. Otherwise the job continues
+
+The other and the same context are those of ``GSTATUS.RUN_CTX``, the context
+that held the engine last. With context h high and context l low, these rules
+apply:
+
+* A job of l that is preempted first runs a SPILL pass if its scratchpad
+  image is live (section Scratchpad image). It then gives up the engine, and
+  h takes it.
+* When h takes the engine from a preempted job of l, its batch is fixed at
+  that moment. The batch is the jobs in the descriptor queue of h
+  (``STATUS.DQ_COUNT``), after a preempted job of h if there is one, which
+  runs first. h runs the batch job by job. When the batch is done, or h is
+  not ready at the end of one of its jobs, the engine returns to the
+  preempted job of l, with a RESTORE pass first if its image was spilled. A
+  descriptor that h receives during the batch waits for the next preemption
+  or for the end of the job of l.
+* After the engine returns to l, the job of l must launch at least one pass
+  other than RESTORE before h can preempt it again. Only then is the
+  preemption allowed.
+* A job of h is never preempted.
+
+A write of ``SCHED`` takes effect at the next boundary. When it makes the
+context of the running job low, the job can be preempted at its next
+boundary. When it makes a context with a preempted job high, that context
+takes the engine at the next boundary at which the preemption is allowed,
+with a batch fixed as above. In equal mode a preempted job is ready like any
+other and resumes at a job end by the rule of the table.
+
+A job starts in the cycle the engine takes its descriptor, which begins its
+PYR pass. A descriptor that fails its check starts and ends in that step
+(section Descriptor validation and errors). The engine works for a context
+from the cycle it takes or resumes a job of that context until the job ends
+or is preempted. A job is preempted when its SPILL ends, or at the boundary
+itself when it has no live image, and each preemption adds one to
+``CQ_PREEMPTS``. The cycles in which the engine works for the context count
+in T and ``CQ_CYCLES`` of its job, and the other cycles between the start and
+the record count in ``CQ_PREEMPT_CYCLES``.
+
+Scratchpad image
+~~~~~~~~~~~~~~~~
+
+A job in a build with the scratchpad keeps the gradients and flow of levels 3
+and 4 in the scratchpad (section Scratchpad), where a job of the other
+context would overwrite them. Its scratchpad image is the part of those
+planes that its remaining passes still need. Only a job whose levels 3 and 4
+fit in the scratchpad (``spad_end`` at most ``SPAD_KIB * 1024``) has an
+image, and its scratchpad levels are the levels 3 and 4 that are at most NL.
+
+An image is made of segments of two kinds. Each segment is contiguous in the
+scratchpad and in the work buffer, and is copied as rows of the same length
+and stride in both places.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Contents
+     - Scratchpad offset
+     - Work buffer address
+     - Rows
+     - Bytes a row, and stride
+   * - A(l), block
+     - G and du planes of level l
+     - ``spad_grad_offset(l)``
+     - ``WORK_BASE + work_grad_offset(l)``
+     - H(l)
+     - ``grad_stride(W(l)) + flow_stride(W(l))``
+   * - B(l), flow
+     - du plane of level l, which holds F(l) once level l has ended
+     - ``spad_du_offset(l)``
+     - ``WORK_BASE + work_du_offset(l)``
+     - H(l)
+     - ``flow_stride(W(l))``
+
+At a boundary of the job before its next pass, which is at level n, the live
+image holds these segments:
+
+* A(n), if n is a scratchpad level and level n has run its first pass and
+  has not ended,
+* B(n+1), if n+1 is at most NL and is a scratchpad level, because the passes
+  of level n read F(n+1).
+
+A boundary after the last pass of level n counts as a boundary before level
+n - 1, so only B(n) is live there. The image is empty between PYR and the
+first pass at level NL, and once level 2 has ended. For a job of four levels
+the image at each boundary is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Next pass of the job
+     - Live image
+   * - the first pass at level 4
+     - empty
+   * - a later pass at level 4
+     - A(4)
+   * - the first pass at level 3
+     - B(4)
+   * - a later pass at level 3
+     - A(3) and B(4)
+   * - a pass at level 2
+     - B(3)
+   * - a pass at level 1
+     - empty
+
+A SPILL pass copies each segment of the live image from the scratchpad to the
+work buffer, segment A from RD5 into WR0 and segment B from RD4 into WR1, both
+at once. A RESTORE pass copies the same segments back, from the work buffer
+on RD5 and RD4 into the scratchpad through WR0 and WR1. On AXI a copy uses the
+IDs of these channels with the context bit of the job and the ``AXI_ATTR`` of
+the job, and it follows the rules of section AXI manager port. Rows are whole
+beats, so every byte strobe is set. A copy touches nothing outside the work
+buffer of its own job.
+
+SPILL and RESTORE are passes of the preempted job, of kind 7. Each ends after
+its last write response, and only an abort or an error of the job itself ends
+one early. Their cycles count in T and ``CQ_CYCLES`` of the job, and their
+AXI bytes, which are the bytes of the image, count in ``CQ_RD_BYTES`` and
+``CQ_WR_BYTES``. They are not counted in ``CQ_PASSES``. A preemption with a
+live image therefore adds twice the bytes of the image to the traffic of the
+job.
+
+The image counts as saved, which ``GSTATUS.SAVED`` shows, from the last write
+response of its SPILL until its RESTORE ends. It is dropped when the job is
+aborted or fails. An empty image needs no SPILL and no RESTORE.
+
+The nominal length of a copy of an image of B beats is
+``C = B + floor(B / 2) + 512`` cycles (512 is ``RTM_COPY_OVERHEAD``), and C is
+0 for an empty image. It assumes the required memory model, as the nominal
+pass lengths do. ``rtm_copy_cycles`` in ``include/rtm_regs.h`` computes C, and
+``rtm_image_block_beats`` and ``rtm_image_flow_beats`` give the beats of a
+segment. At 1920 x 1080 with four levels, ``scripts/check_regs.py`` gives
+these images:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Image
+     - Bytes
+     - Beats
+     - Nominal copy, cycles
+   * - A(4)
+     - 97,920
+     - 3,060
+     - 5,102
+   * - B(4)
+     - 32,640
+     - 1,020
+     - 2,042
+   * - A(3) and B(4)
+     - 421,440
+     - 13,170
+     - 20,267
+   * - B(3)
+     - 129,600
+     - 4,050
+     - 6,587
+
+Start latency of the high context
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the high context becomes ready while the engine works for a job of the
+low context, the engine turns to the high context within W_h cycles. It then
+takes the next descriptor of the high context, which starts that job, or
+resumes its preempted job.
+
+.. code-block:: text
+
+   W_h = max over the passes p of the low job of
+         ( C(before p) + N(p) + C(after p) ) + B_sw
+
+C(before p) is the nominal copy length of the image live at the boundary
+before p, and C(after p) that of the image that p leaves live. N(p) is as in
+section Deadline, and the nominal length for PYR. B_sw is a fixed number of
+cycles that the engine spends at the boundaries, given in the
+Microarchitecture chapter (section Scheduler). The worst case is a high
+context that becomes ready just as the low job begins a RESTORE. The low job
+then completes the RESTORE, runs the one pass it must run, and spills its
+image. The bound assumes that memory sustains the nominal rates, as the
+deadline bound does, and it does not cover the drain after an abort or an
+error of the low job.
+
+For the default job at 1920 x 1080 the largest term is PYR at its nominal
+length, 589,568 cycles with an empty image, and a level-1 pass follows at
+585,248 cycles. The largest term with an image is that of a level-2 pass,
+6,587 + 163,808 + 6,587 = 176,982 cycles, and a level-3 pass gives
+20,267 + 50,288 + 20,267 = 90,822 cycles.
+
+Bound of a preempted job
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deadline bound of section Deadline holds in the engine time of the job's
+own context. A job with a ``BUDGET`` completes within ``BUDGET`` plus the
+longest level-1 pass as counted in ``CQ_CYCLES``, however often it is
+preempted. Its time from job start to its last write response is
+``CQ_CYCLES + CQ_PREEMPT_CYCLES``. Each preemption lets the high context run
+at most one batch, which is at most the eight jobs of its descriptor queue
+and a preempted job of its own. Between two preemptions the low job launches
+at least one pass other than RESTORE, so it makes progress even while the
+high context keeps pushing jobs, and it is preempted at most once for each of
+its passes. The latency target of the requirements applies to jobs that were
+not preempted (``CQ_PREEMPTS`` = 0).
+
+Budget with two cameras
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two default jobs take 9,843,632 cycles (4,921,816 each, ``make
+target-default``), under half of the 20 M cycles of a frame period at 30 fps
+and 600 MHz. A preemption at level 3 of a default job adds at most 40,534
+cycles of nominal copy length to its engine time and 842,880 bytes to its
+traffic. Added to the traffic that ``make target-default`` and ``make
+target-three-frame`` measured, a default job preempted once at level 3 moves
+57,853,216 bytes in two-frame mode and 59,231,424 bytes in three-frame mode,
+within 60 MB. The same sum for a three-frame job preempted twice at level 3
+gives 60,074,304 bytes, which is over the 60 MB target.
 
 Descriptor validation and errors
 --------------------------------
@@ -1281,9 +1769,16 @@ On an AXI error ``ERR_STATUS`` also holds the channel and the response, and
 no further AR or AW, accepts every outstanding R beat and B response, sends the
 W beats of every issued AW (with ``WSTRB`` zero where the data is gone),
 clears the datapath and then pushes the record. Every error, a descriptor
-error included, clears the previous-pyramid record and halts the engine
-(``STATUS.HALTED``) until ``CMD.ERR_CLEAR``. While halted, the engine takes no
-descriptor, but pushes are still accepted.
+error included, clears the previous-pyramid record of its context and halts
+the context (``STATUS.HALTED``) until ``CMD.ERR_CLEAR`` of its page. While
+halted, the engine takes no descriptor of the context, but pushes are still
+accepted.
+
+An error belongs to the context of the running pass, and its ``ERR_STATUS``,
+``ERR_ADDR``, record and interrupt are those of that context. An error in a
+SPILL or RESTORE ends the preempted job that owns the copy and drops its
+image. The other context keeps running, and its preempted job, if it has one,
+resumes by the rules of section Scheduling.
 
 The engine does not check that buffers lie below 4 GiB or that the buffers of
 a job are disjoint. You must allocate them that way, because the result is
@@ -1292,32 +1787,57 @@ otherwise undefined.
 Abort
 -----
 
-``CMD.ABORT`` stops the running job at once and launches no further pass.
-``STATUS.ABORTING`` is set while the DMA drains as it does after an AXI error.
-The engine then clears the datapath and pushes a record with outcome aborted
-for the running job, if there was one. The abort also empties the descriptor
-queue, and the dropped jobs get no record. It clears the previous-pyramid
-record. Descriptors pushed after the abort write are kept and run once the
-abort is complete. An abort does not clear ``STATUS.HALTED``.
+``CMD.ABORT`` acts on the context of its page alone. What it does to the job
+of the context depends on where the job is:
+
+* A job that holds the engine, in a pass (its SPILL or RESTORE included) or
+  between passes, launches no further pass. ``STATUS.ABORTING`` is set while
+  the DMA drains as it does after an AXI error. The engine then clears the
+  datapath and pushes a record with outcome aborted.
+* A preempted job ends at once with a record with outcome aborted, and its
+  scratchpad image is dropped. There is no drain and no AXI transfer, and the
+  pass of the other context runs on.
+* With no job in progress, no record is pushed.
+
+In each case the abort empties the descriptor queue of the context, and the
+dropped jobs get no record. It clears the previous-pyramid record of the
+context. Descriptors pushed after the abort write are kept and run once the
+abort is complete. An abort does not clear ``STATUS.HALTED``. An abort of one
+context never cuts a pass of the other, because the DMA is stopped only for an
+abort of the context of the running pass.
+
+``GCMD.ABORT`` acts as ``CMD.ABORT`` written to both pages in the same cycle.
+``GSTATUS.DRAINED`` is set once neither context has a job in progress and no
+AXI transaction is outstanding.
 
 Reset
 -----
 
 ``rst_n`` is sampled on the rising edge of ``clk``, and one cycle low is enough.
 While it is low, ``s_apb_pready``, ``m_axi_arvalid``, ``m_axi_awvalid``,
-``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and ``irq`` are low, so no
-port accepts or offers a transfer. Reset returns every register to its reset
-value, empties both queues, clears the error state, the halt, the sticky bits
-and the previous-pyramid record, and stops any job without a completion record.
+``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and both bits of ``irq``
+are low, so no port accepts or offers a transfer. Reset returns every register
+of both pages and the global registers to their reset values, empties the
+queues of both contexts, clears their error state, halt, sticky bits and
+previous-pyramid records, drops any scratchpad image, and stops every job,
+running or preempted, without a completion record.
 The contents of memory buffers are left as they are. You can start an APB
 access in the first cycle after ``rst_n`` rises.
 
 AXI has no way to cancel a transaction. While the engine has transactions
 outstanding, the interconnect and the memory behind it must be reset together
-with the block. To reset the block alone, write ``CMD.ABORT`` first and wait
-until ``STATUS.ABORTING`` is clear and ``STATUS.DRAINED`` is set. As a guard,
-the engine accepts and discards any R beat or B response whose ID has nothing
-outstanding, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY``. A burst counts
+with the block. To reset the block alone, both contexts must be quiet. Stop
+pushing on both pages, write ``GCMD.ABORT`` and wait until
+``GSTATUS.DRAINED`` is set. ``STATUS.DRAINED`` of one page is not enough,
+because it says only that its own context has nothing outstanding while the
+other context can still have bursts in flight. A driver that owns one context
+must therefore never reset the block. It recovers with ``CMD.ABORT`` of its
+page, waits until ``STATUS.BUSY`` is clear, and then writes
+``CMD.ERR_CLEAR`` if ``STATUS.HALTED`` is set.
+
+As a guard, the engine accepts and discards any R beat or B response whose ID
+has nothing outstanding, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY`` of
+the page that bit 4 of the ID names. A burst counts
 as outstanding from the cycle after its AR or AW handshake, so a response in
 the same cycle as the only handshake of its ID is a stray. A stray response
 never reaches a data buffer or a counter.
@@ -1390,3 +1910,59 @@ Concurrent requests
    * - ``CMD.ERR_CLEAR`` during the drain that follows an error
      - Not allowed. The error can be captured again, and the engine may or
        may not halt after the record.
+   * - A pass of one context after a pass of the other
+     - Ordered like any two passes. A job of the high context reaches the
+       scratchpad only after the SPILL of the low job has ended, so a live
+       image is never overwritten before it is saved.
+   * - ``CMD.ABORT`` of one context while the other context runs a pass
+     - The pass and the AXI traffic of the other context are untouched. A
+       preempted job of the aborted context ends at once with an aborted
+       record, its queue is emptied, and its ``STATUS.DRAINED`` stays set.
+       ``GSTATUS.DRAINED`` stays clear until the job of the other context
+       ends and its traffic is done.
+   * - ``CMD.ABORT`` of the high context during a SPILL or RESTORE of the low
+       job
+     - The copy runs to its end, because it belongs to the low job. The
+       abort empties the queue of the high context and ends its preempted
+       job if it has one. If the high context is no longer ready when the
+       SPILL ends, the low job resumes at once with a RESTORE.
+   * - ``CMD.ABORT`` of the low context during its own SPILL or RESTORE
+     - The DMA drains, the image is dropped and the job ends as aborted.
+       The high context then takes the engine if it is ready.
+   * - ``CMD.ABORT`` in the cycle the engine preempts or resumes the job of
+       that context
+     - The job ends as aborted either way. If its SPILL or RESTORE has
+       started, the DMA drains first, and otherwise no AXI transfer is made.
+   * - A write of ``SCHED`` in the middle of a job
+     - It takes effect at the next pass boundary, and ``GSTATUS.MODE`` shows
+       the mode in effect. A preempted job stays preempted until the rules
+       of the new mode resume it, and it still runs before any new
+       descriptor of its context.
+   * - A write of 3 to ``SCHED.MODE``
+     - Refused with ``PSLVERR``, and ``SCHED`` is unchanged.
+   * - A push to the page of the other context while a job runs
+     - The descriptor enters the queue of that context and never changes the
+       running pass. In equal mode it runs after the running job ends. With
+       its context high, the running job is preempted at its next boundary
+       if the preemption is allowed. With the running context high, it waits
+       for the end of the running job, or of the batch.
+   * - Both descriptor queues full
+     - A push to either page is refused on that page alone, with ``PSLVERR``
+       and the ``OVERFLOW`` bits of that page.
+   * - The high context halted, or its completion queue full, while a low
+       job runs
+     - The high context is not ready, so the low job is not preempted and
+       runs on. ``CMD.ERR_CLEAR`` or ``CMD.POP`` on the high page makes the
+       context ready again, and it preempts the low job at its next
+       boundary at which the preemption is allowed.
+   * - An AXI error in a job of the high context while the low job is
+       preempted
+     - The high context halts and its job ends with an error. It is then not
+       ready, so the low job resumes at the end of that job.
+   * - A stray response with the other context's bit in its ID
+     - Discarded. ``STICKY.STRAY`` and ``IRQ_RAW.STRAY`` of the page that the
+       bit names are set, and the response reaches neither the running pass
+       nor a counter of either job.
+   * - ``CMD.ERR_CLEAR`` of one context during an error drain of the other
+     - Only the error and the halt of its own context are cleared. The drain
+       and the error of the other context go on.

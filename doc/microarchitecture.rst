@@ -30,6 +30,9 @@ of the pulse, and that no input of the new pass arrives before the cycle
 after it.
 ``clear`` returns every unit to idle and empties its FIFOs. It is pulsed after
 an abort or an error once the DMA has drained, and at the start of every job.
+A change of context at a pass boundary needs no clear, because every unit is
+idle between passes and takes its whole configuration from ``pcfg`` at the
+next ``pass_start``.
 
 .. list-table::
    :header-rows: 1
@@ -328,6 +331,193 @@ modules each serve one step of the job:
    * - ``rtm_seq_report``
      - completion record, job cycle counter and sticky error
 
+Two contexts
+------------
+
+``rtm_csr`` holds a register page, a descriptor queue and a completion queue
+for each context, and ``rtm_seq`` holds a job state for each context and the
+scheduler that chooses between them. The datapath units see one pass at a
+time and know nothing of contexts. ``rtm_dma`` takes the context of the
+running pass for the top bit of its AXI IDs and has a copy path for SPILL and
+RESTORE. The ports between the units carry one lane for each context, context
+c in lane c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``rtm_csr``
+     - Width
+     - Meaning
+   * - ``m_desc_valid``, ``m_desc_ready``
+     - 2
+     - descriptor offered and taken, per context
+   * - ``m_desc_data``
+     - 2 x 583
+     - head descriptor of each queue
+   * - ``m_desc_count``
+     - 2 x 4
+     - descriptor queue occupancy
+   * - ``s_cmpl_valid``, ``s_cmpl_ready``, ``s_cmpl_data``
+     - 2, 2, 2 x 288
+     - completion records, per context
+   * - ``abort_cmd``, ``err_clear_cmd``
+     - 2
+     - registered command pulses. ``GCMD.ABORT`` pulses both bits of
+       ``abort_cmd`` in the same cycle
+   * - ``sched_mode``
+     - 2
+     - value of ``SCHED.MODE``
+   * - ``seq_busy``, ``seq_halted``, ``seq_aborting``, ``seq_preempted``,
+       ``seq_saved``, ``seq_drained``
+     - 2 each
+     - per-context status from the sequencer
+   * - ``seq_gdrained``, ``seq_running``, ``seq_run_ctx``, ``seq_mode``
+     - 1, 1, 1, 2
+     - global status from the sequencer
+   * - ``err_valid``, ``err_code``, ``err_channel``, ``err_resp``,
+       ``err_addr``
+     - 2, 2 x 8, 2 x 4, 2 x 2, 2 x 32
+     - error capture, per context
+   * - ``stray_pulse``
+     - 2
+     - a stray response, by bit 4 of its ID
+   * - ``irq``
+     - 2
+     - registered interrupt of each page
+
+``rtm_seq`` has the mirror of these ports, and ``dma_copy`` and ``run_ctx``
+towards ``rtm_dma``, whose inputs are ``copy`` and ``id_context``. The
+drained bits are computed in the sequencer, so ``dma_drained`` no longer
+reaches ``rtm_csr``. ``rtm_top`` keeps the wires ``desc_valid``,
+``desc_ready``, ``desc_data``, ``cmpl_valid``, ``cmpl_ready`` and
+``cmpl_data`` between the two units, now with a lane for each context,
+because the testbench observes them by name.
+
+Register pages
+~~~~~~~~~~~~~~
+
+``rtm_csr`` decodes the page from bit 9 of the address for the registers of
+a context, and decodes the identification, build and global registers on
+bits 8:0 alone, so that both pages reach them. Each page has its own copy of
+the descriptor, job configuration, command, status, sticky, interrupt and
+error registers and of both queues, and page 1 behaves for context 1 as page
+0 does for context 0. A queue offers its head descriptor only while its
+completion queue has room, so ``m_desc_valid[c]`` already holds that part of
+the ready rule.
+``GSTATUS`` is assembled from the status inputs of the sequencer.
+
+Job states
+~~~~~~~~~~
+
+The sequencer keeps one complete job state for each context. It holds the
+captured descriptor and job configuration, the level, pass kind and pass
+count, the write-out and early-stop state, the stripe state, the measured
+pass lengths, the deadline counter T, the record fields and counters, the
+previous-pyramid record, the held error and the halt, and the image state
+(live segments, saved). ``run_ctx`` selects the state that drives the pass
+logic, the layout, the deadline check and the channel commands. A change of
+context changes ``run_ctx`` only, and nothing is copied between the states.
+
+Each state also carries three flags for the scheduler:
+``preempted`` (the job gave up the engine and waits to resume), ``saved``
+(its image is in its work buffer) and ``allowed`` (the job has launched a
+pass other than RESTORE since it last resumed, so it may be preempted).
+
+Scheduler
+~~~~~~~~~
+
+The scheduler acts only at a pass boundary. It has three states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Leaves
+   * - idle
+     - the engine holds no job. Every cycle is a boundary
+     - to run when a context is ready
+   * - run
+     - a job of ``run_ctx`` holds the engine and runs its passes as with one
+       context
+     - at the end of every pass and job, through the decision below
+   * - copy
+     - a SPILL or RESTORE pass of the job of ``run_ctx`` runs, with
+       ``dma_copy`` high
+     - at its last write response, or through the drain of an abort or error
+       of that job
+
+At each boundary the scheduler latches the mode from ``sched_mode``, which
+``seq_mode`` then shows, and decides in this order:
+
+1. After a SOLVE0 or SOLVE pass the early-stop test of the job is completed
+   first, because the next ``pass_start`` of either context clears the change
+   sum of ``rtm_iter``.
+2. Within a job of the low context, when the high context is ready and the
+   job is ``allowed``, the job is preempted. Its SPILL runs first if its image
+   is live. At the end of the SPILL, or at once for an empty image, the job
+   sets ``preempted`` (and ``saved`` after a SPILL) and adds one preemption.
+3. Otherwise a job that has not ended launches its next pass (after its
+   deadline check), and ``allowed`` is set when that pass is not a RESTORE.
+4. At a job end, at a preemption or in idle, the scheduler picks the next
+   context by the rule of the mode among the ready contexts. A context whose
+   job is preempted resumes it, with a RESTORE first if it is ``saved`` and
+   with ``allowed`` clear. Any other ready context takes its head descriptor,
+   which starts a job.
+
+A batch is open while the high context holds the engine and the low context
+has a preempted job. The batch count is loaded with ``desc_count`` of the
+high context, plus one for a preempted job of the high context, when the high
+context takes the engine from a preempted low job, and it counts down at every
+job of the high context that starts or resumes. At the end of a job of the
+high context the scheduler returns to the low job when the count is zero or
+the high context is not ready. A batch closes when the preempted low job
+resumes, or ends through its own abort.
+
+The fixed boundary term B_sw of the start latency bound in the interface
+chapter is 64 cycles. It covers the steps of the sequencer that a preemption
+crosses, which must take at most 64 cycles together:
+
+* the push, pop or error clear that makes the high context ready reaching
+  the scheduler,
+* the steps from the last write response of a RESTORE to the launch of the
+  next low pass (pass end, decision, deadline check),
+* the steps from the last write response of the low pass to the launch of
+  the SPILL (pass end, early-stop test, decision),
+* the steps from the last write response of the SPILL to the take of the
+  high descriptor, or from the low pass to the take when the image is empty.
+
+Per-context counters
+~~~~~~~~~~~~~~~~~~~~
+
+Each job state counts its own job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - T and the job cycle counter of the record
+     - from the take of the job, every cycle in which ``run_ctx`` is the
+       context and the engine holds its job. The record counter stops at the
+       last write response of the job
+   * - cycles preempted
+     - every cycle from the take to the record in which the job is in
+       progress and the engine does not work for it
+   * - preemptions
+     - one at each preemption of the job
+   * - bytes read and written, clamped samples
+     - the pass counters of ``rtm_dma`` and ``rtm_warp``, added into the job
+       state of ``run_ctx`` at the end of every pass (SPILL and RESTORE
+       included) and after a drain, and cleared before the next pass
+   * - passes per level, measured pass lengths
+     - as with one context, in the job state
+
+The drained bits are formed from these states. ``seq_drained[c]`` is set when
+the engine runs no pass of context c or the DMA has drained.
+``seq_gdrained`` is set when neither context has a job in progress and the
+DMA has drained.
+
 DMA programming
 ---------------
 
@@ -394,6 +584,52 @@ last beat is accepted. Scratchpad beats are not counted in ``rd_bytes`` and
 ``drained`` also waits for the scratchpad reads in flight. In builds without
 the scratchpad its ports are tied off and the sequencer never aims a channel
 at it.
+
+Copy path
+---------
+
+SPILL and RESTORE run through a copy path inside ``rtm_dma``. While its
+``copy`` input is high, the stream of RD5 feeds the FIFO of WR0 and the
+stream of RD4 feeds the FIFO of WR1, at up to one beat a clock. The datapath then sees no valid on RD4 and RD5 and is never
+ready on WR0 and WR1. RD4 and RD5 have no register slice, so the path takes
+their FIFO outputs directly. The sequencer raises ``dma_copy`` before it
+gives the commands of a copy and lowers it after the pass end. It starts no
+datapath unit and leaves ``pcfg`` unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Read channel
+     - Write channel
+     - SPILL, read from
+     - SPILL, write to
+   * - A(n), block
+     - RD5
+     - WR0
+     - scratchpad at ``spad_grad_offset(n)``
+     - AXI at ``WORK_BASE + work_grad_offset(n)``
+   * - B(n+1), flow
+     - RD4
+     - WR1
+     - scratchpad at ``spad_du_offset(n+1)``
+     - AXI at ``WORK_BASE + work_du_offset(n+1)``
+
+A RESTORE gives the same commands with the targets swapped, reading AXI and
+writing the scratchpad. Every command has H rows of the segment's row bytes
+at a stride equal to them, and a segment that is not live gets no command.
+The two segments run at once, and the copy ends, like any pass, when no
+channel is busy. A write channel follows its usual rules, so an AW leaves
+only when its whole burst is in the FIFO. A read channel issues a burst only
+when its own FIFO has room, so a full write FIFO holds the reads back through
+the read FIFO. An abort or an AXI error of the job stops the copy through the
+usual drain.
+
+The AXI IDs take ``id_context`` as bit 4 and the channel number as bits 3:0.
+``rtm_dma_resp`` matches each R beat and B response against the bursts
+outstanding for its full ID, so a response with the context bit of a context
+that has no pass running matches nothing and is a stray. ``stray_pulse[c]``
+reports the strays whose bit 4 is c.
 
 Scratchpad banks
 ----------------
@@ -464,4 +700,5 @@ Level sizes follow the datapath chapter. Strides are rounded up to 32 bytes.
 Output planes: the flow plane has W(1) x H(1) words at FLOW_BASE with
 FLOW_STRIDE, the confidence plane W(1) x H(1) bytes at CONF_BASE with
 CONF_STRIDE. In builds with the scratchpad, G and du of levels 3 and 4 live in
-the scratchpad and the work buffer space for them is left unused.
+the scratchpad, and the work buffer space for them is used only by the SPILL
+and RESTORE passes of the job.

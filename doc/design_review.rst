@@ -4,8 +4,9 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan, recomputed its
 budgets and reported only faults they could demonstrate. Cases R1 to R11 come
-from the review of the plan, and R12 to R15 from a second review of the fixed
-plan. The plan was fixed after each review.
+from the review of the plan, R12 to R15 from a second review of the fixed
+plan, and R16 to R22 from the review of the plan for two camera contexts. The
+plan was fixed after each review.
 
 The budgets held on recomputation: about 4.8 M cycles for the default job
 against 6.0 M, 57.0 MB of AXI traffic (58.4 MB in three-frame mode) against
@@ -181,3 +182,97 @@ status of planned means that the test is not yet in the repository.
        ``target-stripe-spad`` (full size, level 3 striped, no AXI request to
        the level 3 and 4 G or du planes)
      - passing
+   * - R16
+     - Context 1 runs a level-1 pass with reads and AW bursts outstanding.
+       The driver of context 0 aborts its preempted job, sees its own
+       drained bit at once and resets the block, which cuts the bursts of
+       context 1 and loses its job.
+     - High
+     - A global drained bit (no job in either context, nothing outstanding)
+       and a global abort. A reset of the block needs both contexts quiet,
+       and a driver of one context recovers with its own abort and error
+       clear only.
+     - ``test-top`` ``ctx_abort`` (abort of one context while the other runs,
+       the other job completing correctly), ``ctx_global_abort`` (global
+       abort, global drained bit, and a reset in mid-traffic of the other
+       context)
+     - planned
+   * - R17
+     - Context 1 is high and halted on DECERR with jobs queued, or its
+       completion queue is full. Context 0 is spilled at its next pass
+       boundary and never resumes, because the high context counts as
+       pending.
+     - High
+     - A context is ready only if it is not halted and has a preempted job,
+       or a descriptor and room in its completion queue. Both modes choose
+       among ready contexts only.
+     - ``test-top`` ``ctx_high_halted`` (high context halted by an AXI error,
+       and high context with a full completion queue, while the low job
+       completes)
+     - planned
+   * - R18
+     - The job of context 0 is preempted and spilled, and software switches
+       to equal mode. The next job of context 0 is taken while the preempted
+       one still holds the only job state of context 0, so a job is lost or
+       completions leave submission order.
+     - High
+     - A preempted job resumes before any new descriptor of its context in
+       every mode, and a write of the mode takes effect at the next pass
+       boundary.
+     - ``test-top`` ``ctx_random`` (mode changes at random pass boundaries
+       with both queues busy, every completion of each context checked in
+       order against the model)
+     - planned
+   * - R19
+     - The low job has no bound at all. A high context that keeps pushing
+       jobs holds the engine for tens of millions of cycles, and the stopped
+       deadline counter never flags the frame.
+     - High
+     - At each preemption the high context runs only the jobs queued when it
+       took the engine, and then the low job runs at least one pass before
+       the next preemption. The bound of the low job holds in its own engine
+       time, the completion record reports preemptions and cycles preempted,
+       and the latency target is stated for jobs that were not preempted.
+     - ``test-top`` ``ctx_high_flood`` (high context pushing jobs without
+       pause during a low job, which progresses between batches, with its
+       engine-time bound and record fields against the testbench's own
+       count), ``target-two-camera`` (full size)
+     - planned
+   * - R20
+     - An abort of the high context during the SPILL of the low job stops
+       the copy halfway. The low job later restores a half-written image and
+       writes wrong flow with a good status.
+     - High
+     - SPILL and RESTORE belong to the low job, and only its own abort or
+       error ends them early. The image counts as saved only after the last
+       write response of the SPILL.
+     - ``test-top`` ``ctx_abort`` (abort of the high context at random
+       points of a SPILL and a RESTORE, the flow of the low job equal to the
+       model bit for bit), ``ctx_preempt_boundaries`` (preemption at every
+       kind of boundary against the job run alone)
+     - planned
+   * - R21
+     - The deadline reservation left out the SPILL and a second preemption
+       during the write-out, so a low job could end about 21,000 to 30,000
+       cycles past its budget. A job that became low through a mode write
+       reserved nothing.
+     - Medium
+     - In every mode the check reserves a SPILL and a RESTORE of the image
+       that P and each write-out pass leave live.
+     - ``test-top`` ``ctx_deadline`` (budget sweep of each context with
+       preemptions at the tightest boundaries and a mode change mid-job, the
+       high job checked in wall time and the low job in engine time)
+     - planned
+   * - R22
+     - A high job pushed during a RESTORE preempts again before any low pass
+       ran and spills the same image again. Two such cycles push a
+       three-frame job over 60 MB.
+     - Low
+     - The low job runs at least one pass other than RESTORE before the next
+       preemption. Two preemptions that each spill the level-3 image still
+       take a default three-frame job to 60,074,304 bytes by the formulas,
+       over 60 MB (Interface chapter, section Budget with two cameras).
+     - ``test-top`` ``ctx_traffic_tri`` (traffic of a low job preempted
+       twice in three-frame mode, against 60 MB), ``target-two-camera``
+       (traffic of a default low job preempted once)
+     - planned

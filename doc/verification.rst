@@ -106,7 +106,11 @@ up to the one it refuses, and refuse at a check that does not have to
 launch. A check between the two bounds accepts either outcome. It is printed
 as ``within the margin`` and counted in the summary of the random runs. The
 model then runs the job refused at the check where the engine refused, and
-every write is compared. The check runs in every test, among them the random
+every write is compared. With two contexts the rule gains the copy
+reservation S(P), which is not zero for any job with a scratchpad image, so
+the scoreboard must add it in every test on a build with the scratchpad, and
+T becomes the engine time of the job's context (planned with the tests of
+section Two contexts). The check runs in every test, among them the random
 runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline`` and
 ``target_deadline``.
 
@@ -128,7 +132,87 @@ work buffer, and checks the AXI requests to those planes and every write.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
 ``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and
-``target-stripe-spad``. Their figures are in the README.
+``target-stripe-spad``. Their figures are in the README. ``target-two-camera``
+is planned (section Two contexts).
+
+Two contexts
+~~~~~~~~~~~~
+
+These tests are planned and not yet in the repository. Each runs against the
+model, which runs every job alone, so a job that was preempted must give the
+same flow, confidence and record fields as the same job without preemption,
+except for the fields that preemption changes by definition. Those are
+``CQ_CYCLES``, ``CQ_PREEMPTS`` and ``CQ_PREEMPT_CYCLES``, which the testbench
+counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``, which must equal the
+bytes of the job alone plus twice the image bytes of each preemption that
+spilled. The review findings are those of the Design review chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it runs and checks
+     - Review
+   * - ``ctx_preempt_boundaries``
+     - a low job preempted at every kind of pass boundary: after PYR,
+       SOLVE0, SOLVE, FINAL, PROP and ZERO, at a striped level, while its
+       scratchpad image is live and while it is empty, in both frame modes.
+       Flow, confidence and record fields against the same job run alone
+     - R20
+   * - ``ctx_random``
+     - random jobs on both contexts in all three modes, with mode changes at
+       random pass boundaries and both queues filling. Every completion of
+       each context in submission order against the model, every write
+       inside the buffers of its own job (the work buffer regions of SPILL
+       included), the context bit of every AXI ID, and the interrupt of each
+       context
+     - R18
+   * - ``ctx_high_halted``
+     - the high context halted by an AXI error, and the high context with a
+       full completion queue, while a low job runs. The low job is not
+       preempted and completes against the model
+     - R17
+   * - ``ctx_high_flood``
+     - the high context pushing jobs without pause during a low job. The
+       low job runs a pass other than RESTORE between batches, and its
+       engine-time bound and record fields match the testbench's own count
+     - R19
+   * - ``ctx_abort``
+     - aborts of the running context, of a preempted context, and of the
+       high context at random points of a SPILL and of a RESTORE. The job of
+       the other context completes against the model, and the flow of the
+       low job matches it bit for bit
+     - R16, R20
+   * - ``ctx_global_abort``
+     - ``GCMD.ABORT`` with one context running and the other preempted,
+       ``GSTATUS.DRAINED`` against the testbench's own count of outstanding
+       bursts, and a reset in mid-traffic of the other context
+     - R16
+   * - ``ctx_deadline``
+     - the budget sweep for each context with preemptions at the tightest
+       boundaries and a mode change mid-job. The high job's bound is checked
+       in wall time and the low job's in engine time, both against the
+       testbench's own cycle count
+     - R21
+   * - ``ctx_traffic_tri``
+     - the traffic of a low job preempted twice in three-frame mode, from
+       the engine counters and the memory model, against 60 MB
+     - R22
+   * - ``target-two-camera``
+     - full size, outside ``make ci``: a default low job, with a default high
+       job pushed while level 3 of the low job is in the scratchpad. It
+       reports the wait of the high job against W_h, the cycles of the high
+       job from its start against 6.0 M, and the engine cycles, wall cycles
+       and traffic of the low job against 6.0 M and 60 MB
+     - R19, R22
+
+By the formulas of the interface chapter (section Budget with two cameras),
+two preemptions that both spill the level-3 image take a default
+three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri`` is
+therefore expected to fail when both of its preemptions fall at level 3 of a
+default job, and such a case stays in the suite as a known issue. The start
+latency bound W_h is checked only by ``target-two-camera``, outside
+``make ci``, and no planned test checks it at a small size.
 
 Coverage
 --------
@@ -259,6 +343,26 @@ after 2^32 cycles.
      - a push is refused only when the queue is full
 
 All 97 bins that remain in the plan are hit.
+
+Three cover points are planned for two contexts, each with its bins for
+both contexts as the low context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - mode
+     - each mode in effect at a job start, and each of the six changes of
+       mode taking effect within a job
+   * - preempted pass kind
+     - the kind of the last pass before a preemption: PYR, SOLVE0, SOLVE,
+       FINAL, PROP, ZERO, GRAD and a striped SOLVE. A RESTORE there is an
+       illegal bin
+   * - scratchpad state
+     - the image at a preemption: empty in a build without the scratchpad,
+       empty in a job that does not fit, empty in a fitting job, A(4), B(4),
+       A(3) and B(4), and B(3), and a RESTORE of each image that was saved
 
 Code that no shipped build elaborates (a generate branch of an unused
 parameter value) has no point in any data file and is not counted.
@@ -417,6 +521,32 @@ folding it into the property and copying the whole queue.
      - the gradient unit miter rejects a copy with a deliberate test bug (see
        Mutants)
      - bounded, 3 steps, expected to fail
+
+The proofs below are planned for two contexts and not yet written. They run
+in ``make formal`` on the scheduler of ``rtm_seq`` at a small size, except
+the last, which extends ``csr:fields``. The names of their tasks are given
+when they are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Status
+   * - the context of the engine changes only at a pass boundary, with no
+       channel busy and nothing outstanding on AXI
+     - planned
+   * - a preempted job of a context resumes before any new descriptor of
+       that context is taken
+     - planned
+   * - no pass of a job of the high context writes the scratchpad while an
+       image of the low job is live and not saved
+     - planned
+   * - a RESTORE precedes the first pass of the low job after a preemption
+       that saved its image
+     - planned
+   * - the register field proof of ``csr:fields`` holds for the registers of
+       page 1 and for the global registers seen from both pages
+     - planned
 
 The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0

@@ -1,8 +1,8 @@
-// Descriptor and completion queue checker of the register file
+// Descriptor and completion queue checker of a register page
 
 module rtm_csr_queue_sva #(
     parameter integer DESC_W = 583,
-    parameter integer CMPL_W = 224,
+    parameter integer CMPL_W = 288,
     parameter integer DEPTH  = 8
 ) (
     input wire              clk,
@@ -10,7 +10,7 @@ module rtm_csr_queue_sva #(
     input wire              cmd_push,
     input wire              cmd_pop,
     input wire              cmd_abort,
-    input wire              s_apb_pslverr,
+    input wire              refused,
     input wire [DESC_W-1:0] desc_entry,
     input wire              m_desc_valid,
     input wire              m_desc_ready,
@@ -70,8 +70,7 @@ module rtm_csr_queue_sva #(
 
   // Refuse a push exactly when the queue was full before it
   a_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_push |-> s_apb_pslverr == desc_full);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> refused == desc_full);
 
   // Keep the counts of the model
   a_dq_count :
@@ -97,25 +96,25 @@ module rtm_csr_queue_sva #(
 
 endmodule
 
-bind rtm_csr rtm_csr_queue_sva #(
+bind rtm_csr_page rtm_csr_queue_sva #(
     .DESC_W(RTM_DESC_W),
     .CMPL_W(RTM_CMPL_W),
     .DEPTH (RTM_DQ_DEPTH)
 ) u_csr_queue_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cmd_push     (cmd_push),
-    .cmd_pop      (cmd_pop),
-    .cmd_abort    (cmd_abort),
-    .s_apb_pslverr(s_apb_pslverr),
-    .desc_entry   (desc_entry),
-    .m_desc_valid (m_desc_valid),
-    .m_desc_ready (m_desc_ready),
-    .m_desc_data  (m_desc_data),
-    .s_cmpl_valid (s_cmpl_valid),
-    .s_cmpl_ready (s_cmpl_ready),
-    .s_cmpl_data  (s_cmpl_data),
-    .cq_head      (cq_head),
-    .dq_count     (dq_count),
-    .cq_count     (cq_count)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cmd_push    (cmd_push),
+    .cmd_pop     (cmd_pop),
+    .cmd_abort   (cmd_abort),
+    .refused     (wr_refused),
+    .desc_entry  (desc_entry),
+    .m_desc_valid(m_desc_valid),
+    .m_desc_ready(m_desc_ready),
+    .m_desc_data (m_desc_data),
+    .s_cmpl_valid(s_cmpl_valid),
+    .s_cmpl_ready(s_cmpl_ready),
+    .s_cmpl_data (s_cmpl_data),
+    .cq_head     (cq_head),
+    .dq_count    (dq_count),
+    .cq_count    (cq_count)
 );

@@ -1,1 +1,2 @@
+rtl/csr/rtm_csr_page.v
 rtl/csr/rtm_csr.v

@@ -1,28 +1,22 @@
 // Register file checker
 
 module rtm_csr_sva (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         s_apb_psel,
-    input wire         s_apb_penable,
-    input wire         s_apb_pwrite,
-    input wire [ 31:0] s_apb_prdata,
-    input wire         s_apb_pready,
-    input wire         s_apb_pslverr,
-    input wire         m_desc_valid,
-    input wire         m_desc_ready,
-    input wire [582:0] m_desc_data,
-    input wire         s_cmpl_valid,
-    input wire         s_cmpl_ready,
-    input wire         abort_cmd,
-    input wire         err_clear_cmd,
-    input wire         desc_clear,
-    input wire [  3:0] dq_count,
-    input wire [  3:0] cq_count,
-    input wire         inflight,
-    input wire [ 31:0] irq_raw,
-    input wire [ 31:0] irq_en,
-    input wire         irq
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_apb_psel,
+    input wire        s_apb_penable,
+    input wire        s_apb_pwrite,
+    input wire [31:0] s_apb_prdata,
+    input wire        s_apb_pready,
+    input wire        s_apb_pslverr,
+    input wire [ 1:0] abort_cmd,
+    input wire [ 1:0] sched_mode,
+    input wire        sched_write,
+    input wire        sched_refused,
+    input wire [ 1:0] sched_data,
+    input wire        gcmd_abort,
+    input wire [ 1:0] page_write,
+    input wire [ 1:0] page_refused
 );
 
   // Hold PREADY low in reset
@@ -37,40 +31,28 @@ module rtm_csr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
 
-  // Keep queue counts in range
-  a_dq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_count <= 4'd8);
-  a_cq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_count <= 4'd8);
+  // Write at most one page at a time, and answer its refused push
+  a_one_page :
+  assert property (@(posedge clk) disable iff (!rst_n) page_write != 2'b11);
+  a_page_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) |page_refused |-> s_apb_pslverr);
 
-  // Offer a job only with room for its record, so a record is never refused
-  a_desc_room :
+  // Keep the mode legal, refuse the reserved one and take the others
+  a_sched_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_mode != 2'd3);
+  a_sched_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_refused |-> s_apb_pslverr);
+  a_sched_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_refused |=> $stable(sched_mode));
+  a_sched_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_desc_valid |-> ({1'b0, cq_count} + {4'd0, inflight}) < 5'd8);
-  a_cmpl_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) s_cmpl_valid |-> s_cmpl_ready);
-  a_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) m_desc_valid && m_desc_ready |-> !inflight);
-
-  // Pulse commands for one clock
-  a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_cmd |=> !abort_cmd);
-  a_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) err_clear_cmd |=> !err_clear_cmd);
-
-  // Register the interrupt line
-  a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(irq_raw & irq_en)));
-
-  // Hold the descriptor until taken, except when an abort empties the queue
-  a_desc_held :
-  assert property (@(posedge clk) disable iff (!rst_n || desc_clear)
-      m_desc_valid && !m_desc_ready |=> m_desc_valid);
-  a_desc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || desc_clear)
-      m_desc_valid && !m_desc_ready |=> $stable(
-      m_desc_data
+      sched_write && !sched_refused |=> sched_mode == $past(
+      sched_data
   ));
+
+  // Abort both contexts in the same clock
+  a_gcmd_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) gcmd_abort |=> abort_cmd == 2'b11);
 
 endmodule
 
@@ -83,18 +65,12 @@ bind rtm_csr rtm_csr_sva u_csr_sva (
     .s_apb_prdata (s_apb_prdata),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
-    .m_desc_valid (m_desc_valid),
-    .m_desc_ready (m_desc_ready),
-    .m_desc_data  (m_desc_data),
-    .s_cmpl_valid (s_cmpl_valid),
-    .s_cmpl_ready (s_cmpl_ready),
     .abort_cmd    (abort_cmd),
-    .err_clear_cmd(err_clear_cmd),
-    .desc_clear   (cmd_abort),
-    .dq_count     (dq_count),
-    .cq_count     (cq_count),
-    .inflight     (inflight_reg),
-    .irq_raw      (irq_raw_reg),
-    .irq_en       (irq_en_reg),
-    .irq          (irq)
+    .sched_mode   (sched_mode),
+    .sched_write  (sched_write),
+    .sched_refused(sched_refused),
+    .sched_data   (s_apb_pwdata[RTM_SCHED_MODE_LSB+:2]),
+    .gcmd_abort   (gcmd_abort),
+    .page_write   (page_write),
+    .page_refused (page_refused)
 );

@@ -9,7 +9,7 @@ FORMAL_JOBS ?= 2
 # longest first so that the parallel runs finish together
 FORMAL_RUNS := \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
-  dma:cover seq:windows_nopost seq:windows csr:fields csr:queues \
+  dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
   iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 iter_chain:cover \

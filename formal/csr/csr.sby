@@ -1,6 +1,8 @@
 [tasks]
 queues prove_tasks
 fields prove_tasks
+queues_ctx1 prove_tasks
+fields_ctx1 prove_tasks
 cover
 
 [options]
@@ -17,6 +19,8 @@ cover: smtbmc yices
 queues: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/csr/files.f rtm_csr_fv.sv --top rtm_csr_fv
 cover: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/csr/files.f rtm_csr_fv.sv --top rtm_csr_fv
 fields: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/csr/files.f rtm_csr_fv.sv --top rtm_csr_fv -G DESC_LSB=567 -G DESC_BITS=16 -G CMPL_WORD=6
+queues_ctx1: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/csr/files.f rtm_csr_fv.sv --top rtm_csr_fv -G PAGE=1 -G CMPL_WORD=7
+fields_ctx1: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/csr/files.f rtm_csr_fv.sv --top rtm_csr_fv -G PAGE=1 -G DESC_LSB=567 -G DESC_BITS=16 -G CMPL_WORD=8
 prep -top rtm_csr_fv
 
 [files]

@@ -147,6 +147,22 @@ module rtm_seq_plane_check #(
         plane_stride = {16'd0, ls[pyr_level]};
         plane_rows   = h[pyr_level];
       end
+    end else if (kind == RTM_PASS_COPY) begin
+      // Image copies: G and du of the level as one block, and the du plane
+      // of the level above, on either side
+      if (channel == RTM_CH_RD5 || channel == RTM_CH_WR0) begin
+        plane_known  = spad_fit && (level == 3'd3 || level == 3'd4) && level <= nlevels;
+        plane_spad   = target;
+        plane_base   = target ? grad_plane(level) : work_base + go[level];
+        plane_stride = {16'd0, gs[level]} + {16'd0, fs[level]};
+        plane_rows   = h[level];
+      end else if (channel == RTM_CH_RD4 || channel == RTM_CH_WR1) begin
+        plane_known  = spad_fit && (above == 3'd3 || above == 3'd4) && above <= nlevels;
+        plane_spad   = target;
+        plane_base   = target ? du_plane(above) : work_base + dof[above];
+        plane_stride = {16'd0, fs[above]};
+        plane_rows   = h[above];
+      end
     end else if (level >= 3'd1 && level <= nlevels) begin
       plane_rows = h[level];
       case (channel)

@@ -137,7 +137,7 @@ module rtm_seq_window_sva #(
 
 endmodule
 
-bind rtm_seq rtm_seq_window_sva #(
+bind rtm_seq_ctx rtm_seq_window_sva #(
     .SPAD_EN (SPAD_EN),
     .SPAD_KIB(SPAD_KIB)
 ) u_window_sva (
@@ -156,7 +156,7 @@ bind rtm_seq rtm_seq_window_sva #(
     .flow_stride     (flow_stride_reg),
     .conf_base       (conf_base_reg),
     .conf_stride     (conf_stride_reg),
-    .kind            (kind),
+    .kind            (pass_kind),
     .level           (level),
     .layout_start    (layout_start),
     .layout_done     (layout_done),

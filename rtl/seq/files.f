@@ -10,4 +10,6 @@ rtl/seq/rtm_seq_timer.v
 rtl/seq/rtm_seq_report.v
 rtl/seq/rtm_seq_ctrl.v
 rtl/seq/rtm_seq_job.v
+rtl/seq/rtm_seq_ctx.v
+rtl/seq/rtm_seq_sched.v
 rtl/seq/rtm_seq.v

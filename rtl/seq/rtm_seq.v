@@ -12,25 +12,34 @@ module rtm_seq #(
     input wire clk,
     input wire rst_n,
 
-    // Descriptors and completion records
-    input  wire         s_desc_valid,
-    output wire         s_desc_ready,
-    input  wire [582:0] s_desc_data,
-    output wire         m_cmpl_valid,
-    input  wire         m_cmpl_ready,
-    output wire [287:0] m_cmpl_data,
+    // Descriptors and completion records, context c at slice c
+    input  wire [    1:0] s_desc_valid,
+    output wire [    1:0] s_desc_ready,
+    input  wire [1165:0] s_desc_data,
+    input  wire [    7:0] desc_count,
+    output wire [    1:0] m_cmpl_valid,
+    input  wire [    1:0] m_cmpl_ready,
+    output wire [ 575:0] m_cmpl_data,
 
-    // Commands and status
-    input  wire        abort_cmd,
-    input  wire        err_clear_cmd,
-    output wire        busy,
-    output wire        halted,
-    output wire        aborting,
-    output wire        err_valid,
-    output wire [ 7:0] err_code,
-    output wire [ 3:0] err_channel,
-    output wire [ 1:0] err_resp,
-    output wire [31:0] err_addr,
+    // Commands and status per context
+    input  wire [ 1:0] abort_cmd,
+    input  wire [ 1:0] err_clear_cmd,
+    input  wire [ 1:0] sched_mode,
+    output wire [ 1:0] busy,
+    output wire [ 1:0] halted,
+    output wire [ 1:0] aborting,
+    output wire [ 1:0] preempted,
+    output wire [ 1:0] saved,
+    output wire [ 1:0] drained,
+    output wire        gdrained,
+    output wire        running,
+    output wire        run_ctx,
+    output wire [ 1:0] mode,
+    output wire [ 1:0] err_valid,
+    output wire [15:0] err_code,
+    output wire [ 7:0] err_channel,
+    output wire [ 3:0] err_resp,
+    output wire [63:0] err_addr,
 
     // DMA programming
     output wire        ch_cmd_valid,
@@ -44,6 +53,7 @@ module rtm_seq #(
     output wire        dma_abort,
     output wire        dma_clear,
     output wire        dma_count_clear,
+    output wire        dma_copy,
     input  wire        dma_drained,
     input  wire        dma_err_valid,
     input  wire [ 3:0] dma_err_channel,
@@ -69,483 +79,190 @@ module rtm_seq #(
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Job fields
-  reg [31:0] tag_reg;
-  reg [31:0] in_base_reg;
-  reg [31:0] in_stride_reg;
-  reg [31:0] pyr_base_reg;
-  reg [31:0] prev_base_reg;
-  reg [31:0] prev2_base_reg;
-  reg [31:0] work_base_reg;
-  reg [31:0] flow_base_reg;
-  reg [31:0] flow_stride_reg;
-  reg [31:0] conf_base_reg;
-  reg [31:0] conf_stride_reg;
-  reg [11:0] width_reg;
-  reg [11:0] height_reg;
-  reg tri_reg;
-  reg [15:0] thresh_reg;
-  reg [15:0] alpha2_reg;
-  reg [8:0] k0_reg;
-  reg [7:0] k1_reg;
-  reg [7:0] k2_reg;
-  reg [15:0] p0_reg;
-  reg [15:0] p1_reg;
-  reg [15:0] d1_reg;
-  reg [15:0] gain_reg;
+  localparam integer SETUP_W = 225;
 
-  // Job state machine
-  wire take;
-  wire cancel;
-  wire layout_start;
-  wire check;
-  wire check_fail;
-  wire plan;
-  wire dl_pick;
-  wire dl_add_first;
-  wire dl_add_zero;
-  wire dl_add_elapsed;
-  wire pcfg_load;
-  wire launch;
-  wire pass_end;
-  wire acc_add;
-  wire acc_split;
-  wire clear;
-  wire stop_count;
-  wire [2:0] nlevels;
-  wire [31:0] caps;
-  wire [31:0] budget;
-  wire [2:0] kind;
-  wire [2:0] level;
-  wire [7:0] count;
-  wire [1:0] outcome;
-  wire [7:0] code;
-  wire seq_start;
-  wire no_flow;
-  wire deadline;
-  wire [2:0] dl_level;
-  wire [7:0] dl_pass;
-  wire [3:0] early;
-  wire [31:0] passes;
+  // Engine grant
+  wire [1:0] offer;
+  wire [1:0] yield_cmd;
+  wire [1:0] take;
+  wire [1:0] at_bound;
+  wire [1:0] yielded;
+  wire [1:0] launch_pass;
+  wire [1:0] image_live;
+  wire [1:0] restore;
 
-  // Layout
-  wire layout_done;
-  wire [4*12-1:0] level_width;
-  wire [4*12-1:0] level_height;
-  wire [4*16-1:0] luma_stride;
-  wire [4*16-1:0] lflow_stride;
-  wire [4*16-1:0] grad_stride;
-  wire [4*32-1:0] pyr_offset;
-  wire [4*32-1:0] grad_offset;
-  wire [4*32-1:0] du_offset;
-  wire [4*32-1:0] du2_offset;
-  wire [4*48-1:0] stop_limit;
-  wire [4*32-1:0] iter_nominal;
-  wire [4*32-1:0] other_nominal;
-  wire [4*32-1:0] stripe_nominal;
-  wire [4*32-1:0] zero_below;
-  wire [3:0] level_striped;
-  wire [2*32-1:0] spad_grad_offset;
-  wire [2*32-1:0] spad_du_offset;
-  wire spad_fit;
-
-  rtm_seq_layout #(
-      .STAGES  (STAGES),
-      .CHAIN_W (CHAIN_W),
-      .SPAD_EN (SPAD_EN),
-      .SPAD_KIB(SPAD_KIB)
-  ) u_layout (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (layout_start),
-      .width           (width_reg),
-      .height          (height_reg),
-      .thresh          (thresh_reg),
-      .done            (layout_done),
-      .level_width     (level_width),
-      .level_height    (level_height),
-      .luma_stride     (luma_stride),
-      .flow_stride     (lflow_stride),
-      .grad_stride     (grad_stride),
-      .pyr_offset      (pyr_offset),
-      .grad_offset     (grad_offset),
-      .du_offset       (du_offset),
-      .du2_offset      (du2_offset),
-      .stop_limit      (stop_limit),
-      .iter_nominal    (iter_nominal),
-      .other_nominal   (other_nominal),
-      .stripe_nominal  (stripe_nominal),
-      .zero_below      (zero_below),
-      .level_striped   (level_striped),
-      .spad_grad_offset(spad_grad_offset),
-      .spad_du_offset  (spad_du_offset),
-      .spad_fit        (spad_fit)
-  );
-
-  // Current level slices
-  wire [1:0] here = level[1:0] - 2'd1;
-  wire [11:0] w_here = level_width[here*12+:12];
-  wire [11:0] h_here = level_height[here*12+:12];
-  wire [47:0] limit_here = stop_limit[here*48+:48];
-  wire striped_here = level_striped[here];
-  wire stripe_pass = (kind == RTM_PASS_SOLVE) && striped_here;
-
-  // Step through the stripes of a SOLVE pass and sum their change
-  wire [11:0] stripe_start;
-  wire stripe_more;
-  wire stripes_left;
-  wire [11:0] window_read_start;
-  wire [11:0] window_read_width;
-  wire [11:0] window_core_width;
-  wire [11:0] window_core_lo;
-  wire [11:0] window_core_hi;
-  wire stop_early;
-
-  rtm_seq_stripe #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
-  ) u_stripe (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .restart   (take),
-      .step      (pass_end && (kind == RTM_PASS_SOLVE)),
-      .striped   (stripe_pass),
-      .width     (w_here),
-      .core_start(stripe_start),
-      .more      (stripe_more),
-      .left      (stripes_left),
-      .read_start(window_read_start),
-      .read_width(window_read_width),
-      .core_width(window_core_width),
-      .core_lo   (window_core_lo),
-      .core_hi   (window_core_hi),
-      .clear     (plan),
-      .add       (acc_add),
-      .change    (iter_acc_sum),
-      .split     (acc_split),
-      .limit     (limit_here),
-      .stop      (stop_early)
-  );
-
-  // Pick the du planes of a striped level. Odd SOLVE passes write du(l) and
-  // even ones the second plane, and each reads what the one before wrote.
-  wire du_skip = stripe_pass && (count == 8'd0);
-  wire du_write_second = stripe_pass && count[0];
-  wire du_read_second = striped_here && !count[0] &&
-                        ((kind == RTM_PASS_SOLVE) || (kind == RTM_PASS_PROP));
-
-  // Channel commands
-  wire pass_busy;
-
-  rtm_seq_pass #(
-      .POST_EN(POST_EN)
-  ) u_pass (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (launch),
-      .cancel          (cancel),
-      .kind            (kind),
-      .level           (level),
-      .nlevels         (nlevels),
-      .tri_mode        (tri_reg),
-      .busy            (pass_busy),
-      .stripe          (stripe_pass),
-      .read_start      (window_read_start),
-      .read_width      (window_read_width),
-      .core_start      (stripe_start),
-      .core_width      (window_core_width),
-      .du_skip         (du_skip),
-      .du_read_second  (du_read_second),
-      .du_write_second (du_write_second),
-      .in_base         (in_base_reg),
-      .in_stride       (in_stride_reg),
-      .pyr_base        (pyr_base_reg),
-      .prev_base       (prev_base_reg),
-      .prev2_base      (prev2_base_reg),
-      .work_base       (work_base_reg),
-      .flow_base       (flow_base_reg),
-      .flow_stride     (flow_stride_reg),
-      .conf_base       (conf_base_reg),
-      .conf_stride     (conf_stride_reg),
-      .width           (width_reg),
-      .height          (height_reg),
-      .level_width     (level_width),
-      .level_height    (level_height),
-      .luma_stride     (luma_stride),
-      .lflow_stride    (lflow_stride),
-      .grad_stride     (grad_stride),
-      .pyr_offset      (pyr_offset),
-      .grad_offset     (grad_offset),
-      .du_offset       (du_offset),
-      .du2_offset      (du2_offset),
-      .spad_fit        (spad_fit),
-      .spad_grad_offset(spad_grad_offset),
-      .spad_du_offset  (spad_du_offset),
-      .ch_cmd_valid    (ch_cmd_valid),
-      .ch_cmd_channel  (ch_cmd_channel),
-      .ch_cmd_base     (ch_cmd_base),
-      .ch_cmd_row_bytes(ch_cmd_row_bytes),
-      .ch_cmd_rows     (ch_cmd_rows),
-      .ch_cmd_stride   (ch_cmd_stride),
-      .ch_cmd_target   (ch_cmd_target)
-  );
-
-  wire is_iterating_kind = (kind == RTM_PASS_SOLVE0) || (kind == RTM_PASS_SOLVE) ||
-                           (kind == RTM_PASS_FINAL);
-  wire leaves_du = (kind == RTM_PASS_SOLVE0) || (kind == RTM_PASS_SOLVE);
-  wire coarsest_here = (level == nlevels);
-  wire grad_at_top = (kind == RTM_PASS_GRAD) && coarsest_here;
-
-  // Deadline terms. A GRAD pass leaves no du, so its write-out is ZERO from
-  // its own level down, and nothing at the coarsest level.
-  wire [31:0] other_here = other_nominal[here*32+:32];
-  wire [31:0] dl_nominal = stripe_pass ? stripe_nominal[here*32+:32] :
-                           is_iterating_kind ? iter_nominal[here*32+:32] : other_here;
-  wire [31:0] dl_rest = (leaves_du || (kind == RTM_PASS_GRAD && !coarsest_here)) ?
-                        other_here : 32'd0;
-  wire [31:0] dl_zero_below = grad_at_top ? 32'd0 : zero_below[here*32+:32];
-
-  // Check the descriptor once the layout is known
-  wire bad_any;
-  wire [7:0] bad_code;
-
-  rtm_seq_check #(
-      .STAGES (STAGES),
-      .LINE_W (LINE_W),
-      .POST_EN(POST_EN),
-      .TRI_EN (TRI_EN)
-  ) u_check (
-      .clk           (clk),
-      .evaluate      (check),
-      .in_base_low   (in_base_reg[4:0]),
-      .in_stride     (in_stride_reg),
-      .pyr_base_low  (pyr_base_reg[4:0]),
-      .prev_base_low (prev_base_reg[4:0]),
-      .prev2_base_low(prev2_base_reg[4:0]),
-      .work_base_low (work_base_reg[4:0]),
-      .flow_base_low (flow_base_reg[4:0]),
-      .flow_stride   (flow_stride_reg),
-      .conf_base_low (conf_base_reg[4:0]),
-      .conf_stride   (conf_stride_reg),
-      .width         (width_reg),
-      .height        (height_reg),
-      .nlevels       (nlevels),
-      .tri_mode      (tri_reg),
-      .caps          (caps),
-      .alpha2        (alpha2_reg),
-      .k0            (k0_reg),
-      .k1            (k1_reg),
-      .k2            (k2_reg),
-      .p0            (p0_reg),
-      .p1            (p1_reg),
-      .level_width   (level_width),
-      .level_height  (level_height),
-      .bad           (bad_any),
-      .code          (bad_code)
-  );
-
-  // Keep the pyramid record, cleared by abort and every error
-  wire prev_known;
-
-  rtm_seq_record u_record (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (abort_cmd || dma_err_valid || check_fail),
-      .push      (pass_end && (kind == RTM_PASS_PYR)),
-      .pyr_base  (pyr_base_reg),
-      .width     (width_reg),
-      .height    (height_reg),
-      .nlevels   (nlevels),
-      .tri_mode  (tri_reg),
-      .evaluate  (check),
-      .prev_base (prev_base_reg),
-      .prev2_base(prev2_base_reg),
-      .prev_known(prev_known)
-  );
-
-  // Measure pass lengths, SOLVE passes for the deadline
-  wire [31:0] solve_cycles;
-
-  rtm_seq_timer u_timer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pass_begin  (launch && (stripe_start == 12'd0)),
-      .restart     (take || (pass_end && !is_iterating_kind)),
-      .solve_end   (pass_end && (kind == RTM_PASS_SOLVE) && !stripes_left),
-      .final_end   (pass_end && (kind == RTM_PASS_FINAL)),
-      .solve_cycles(solve_cycles)
-  );
-
-  // Sum the deadline terms of the planned pass
-  wire [31:0] job_cycles;
-  wire dl_refused;
-
-  rtm_seq_deadline u_deadline (
+  rtm_seq_sched u_sched (
       .clk        (clk),
-      .pick       (dl_pick),
-      .add_first  (dl_add_first),
-      .add_zero   (dl_add_zero),
-      .add_elapsed(dl_add_elapsed),
-      .nominal    (dl_nominal),
-      .measured   ((kind == RTM_PASS_SOLVE) ? solve_cycles : 32'd0),
-      .rest       (dl_rest),
-      .zero_below (dl_zero_below),
-      .elapsed    (job_cycles),
-      .budget     (budget),
-      .refused    (dl_refused)
+      .rst_n      (rst_n),
+      .sched_mode (sched_mode),
+      .desc_valid (s_desc_valid),
+      .desc_count (desc_count),
+      .halted     (halted),
+      .busy       (busy),
+      .preempted  (preempted),
+      .take       (take),
+      .at_bound   (at_bound),
+      .yielded    (yielded),
+      .launch_pass(launch_pass),
+      .offer      (offer),
+      .yield_cmd  (yield_cmd),
+      .run_ctx    (run_ctx),
+      .mode       (mode)
   );
 
-  // Sequence the job and its passes
-  rtm_seq_job u_job (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .desc_valid     (s_desc_valid),
-      .desc_ready     (s_desc_ready),
-      .desc_flags     (s_desc_data[RTM_DESC_FLAGS_LSB+:2]),
-      .desc_levels    (s_desc_data[RTM_DESC_LEVELS_LSB+:3]),
-      .desc_caps      (s_desc_data[RTM_DESC_CAPS_LSB+:32]),
-      .desc_budget    (s_desc_data[RTM_DESC_BUDGET_LSB+:32]),
-      .take           (take),
-      .cmpl_valid     (m_cmpl_valid),
-      .cmpl_ready     (m_cmpl_ready),
-      .abort_cmd      (abort_cmd),
-      .err_valid      (err_valid),
-      .busy           (busy),
-      .cancel         (cancel),
-      .ch_busy        (ch_busy),
-      .dma_drained    (dma_drained),
-      .dma_err_valid  (dma_err_valid),
-      .dma_err_channel(dma_err_channel),
-      .layout_done    (layout_done),
-      .bad_any        (bad_any),
-      .bad_code       (bad_code),
-      .prev_known     (prev_known),
-      .pass_busy      (pass_busy),
-      .iter_acc_valid (iter_acc_valid),
-      .stripe_more    (stripe_more),
-      .stripes_left   (stripes_left),
-      .stop_early     (stop_early),
-      .dl_refused     (dl_refused),
-      .level_striped  (level_striped),
-      .layout_start   (layout_start),
-      .check          (check),
-      .check_fail     (check_fail),
-      .plan           (plan),
-      .dl_pick        (dl_pick),
-      .dl_add_first   (dl_add_first),
-      .dl_add_zero    (dl_add_zero),
-      .dl_add_elapsed (dl_add_elapsed),
-      .pcfg_load      (pcfg_load),
-      .launch         (launch),
-      .pass_end       (pass_end),
-      .acc_add        (acc_add),
-      .acc_split      (acc_split),
-      .clear          (clear),
-      .stop_count     (stop_count),
-      .nlevels        (nlevels),
-      .caps           (caps),
-      .budget         (budget),
-      .kind           (kind),
-      .level          (level),
-      .count          (count),
-      .outcome        (outcome),
-      .code           (code),
-      .seq_start      (seq_start),
-      .no_flow        (no_flow),
-      .deadline       (deadline),
-      .dl_level       (dl_level),
-      .dl_pass        (dl_pass),
-      .early          (early),
-      .passes         (passes),
-      .aborting       (aborting)
-  );
+  // One job state per context
+  wire [1:0] ctx_cmd_valid;
+  wire [3:0] ctx_cmd_channel[0:1];
+  wire [31:0] ctx_cmd_base[0:1];
+  wire [15:0] ctx_cmd_row_bytes[0:1];
+  wire [11:0] ctx_cmd_rows[0:1];
+  wire [31:0] ctx_cmd_stride[0:1];
+  wire [1:0] ctx_cmd_target;
+  wire [15:0] ctx_attr[0:1];
+  wire [1:0] layout_start;
+  wire [1:0] pcfg_load;
+  wire [1:0] launch;
+  wire [1:0] copy;
+  wire [1:0] clear;
+  wire [1:0] cancel;
+  wire [SETUP_W-1:0] pass_setup[0:1];
 
-  // Capture the job
-  always @(posedge clk) begin
-    if (take) begin
-      tag_reg         <= s_desc_data[RTM_DESC_TAG_LSB+:32];
-      in_base_reg     <= s_desc_data[RTM_DESC_IN_BASE_LSB+:32];
-      in_stride_reg   <= s_desc_data[RTM_DESC_IN_STRIDE_LSB+:32];
-      pyr_base_reg    <= s_desc_data[RTM_DESC_PYR_BASE_LSB+:32];
-      prev_base_reg   <= s_desc_data[RTM_DESC_PREV_BASE_LSB+:32];
-      prev2_base_reg  <= s_desc_data[RTM_DESC_PREV2_BASE_LSB+:32];
-      work_base_reg   <= s_desc_data[RTM_DESC_WORK_BASE_LSB+:32];
-      flow_base_reg   <= s_desc_data[RTM_DESC_FLOW_BASE_LSB+:32];
-      flow_stride_reg <= s_desc_data[RTM_DESC_FLOW_STRIDE_LSB+:32];
-      conf_base_reg   <= s_desc_data[RTM_DESC_CONF_BASE_LSB+:32];
-      conf_stride_reg <= s_desc_data[RTM_DESC_CONF_STRIDE_LSB+:32];
-      width_reg       <= s_desc_data[RTM_DESC_WIDTH_LSB+:12];
-      height_reg      <= s_desc_data[RTM_DESC_HEIGHT_LSB+:12];
-      tri_reg         <= s_desc_data[RTM_DESC_TRI_BIT];
-      thresh_reg      <= s_desc_data[RTM_DESC_THRESH_LSB+:16];
-      alpha2_reg      <= s_desc_data[RTM_DESC_ALPHA2_LSB+:16];
-      k0_reg          <= s_desc_data[RTM_DESC_K0_LSB+:9];
-      k1_reg          <= s_desc_data[RTM_DESC_K1_LSB+:8];
-      k2_reg          <= s_desc_data[RTM_DESC_K2_LSB+:8];
-      p0_reg          <= s_desc_data[RTM_DESC_P0_LSB+:16];
-      p1_reg          <= s_desc_data[RTM_DESC_P1_LSB+:16];
-      d1_reg          <= s_desc_data[RTM_DESC_D1_LSB+:16];
-      gain_reg        <= s_desc_data[RTM_DESC_GAIN_LSB+:16];
+  genvar c;
+  generate
+    for (c = 0; c < RTM_NUM_CTX; c = c + 1) begin : g_ctx
+      wire owner = (run_ctx == c[0]);
+
+      rtm_seq_ctx #(
+          .STAGES  (STAGES),
+          .LINE_W  (LINE_W),
+          .CHAIN_W (CHAIN_W),
+          .SPAD_EN (SPAD_EN),
+          .SPAD_KIB(SPAD_KIB),
+          .POST_EN (POST_EN),
+          .TRI_EN  (TRI_EN)
+      ) u_ctx (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .s_desc_valid    (s_desc_valid[c]),
+          .s_desc_ready    (s_desc_ready[c]),
+          .s_desc_data     (s_desc_data[c*RTM_DESC_W+:RTM_DESC_W]),
+          .m_cmpl_valid    (m_cmpl_valid[c]),
+          .m_cmpl_ready    (m_cmpl_ready[c]),
+          .m_cmpl_data     (m_cmpl_data[c*RTM_CMPL_W+:RTM_CMPL_W]),
+          .abort_cmd       (abort_cmd[c]),
+          .err_clear_cmd   (err_clear_cmd[c]),
+          .busy            (busy[c]),
+          .halted          (halted[c]),
+          .aborting        (aborting[c]),
+          .err_valid       (err_valid[c]),
+          .err_code        (err_code[c*8+:8]),
+          .err_channel     (err_channel[c*4+:4]),
+          .err_resp        (err_resp[c*2+:2]),
+          .err_addr        (err_addr[c*32+:32]),
+          .offer           (offer[c]),
+          .yield_cmd       (yield_cmd[c]),
+          .take            (take[c]),
+          .at_bound        (at_bound[c]),
+          .yielded         (yielded[c]),
+          .preempted       (preempted[c]),
+          .saved           (saved[c]),
+          .image_live      (image_live[c]),
+          .restore         (restore[c]),
+          .ch_cmd_valid    (ctx_cmd_valid[c]),
+          .ch_cmd_channel  (ctx_cmd_channel[c]),
+          .ch_cmd_base     (ctx_cmd_base[c]),
+          .ch_cmd_row_bytes(ctx_cmd_row_bytes[c]),
+          .ch_cmd_rows     (ctx_cmd_rows[c]),
+          .ch_cmd_stride   (ctx_cmd_stride[c]),
+          .ch_cmd_target   (ctx_cmd_target[c]),
+          .ch_busy         (ch_busy),
+          .dma_drained     (dma_drained),
+          .dma_err_valid   (dma_err_valid && owner),
+          .dma_err_channel (dma_err_channel),
+          .dma_err_addr    (dma_err_addr),
+          .dma_err_resp    (dma_err_resp),
+          .dma_rd_bytes    (dma_rd_bytes),
+          .dma_wr_bytes    (dma_wr_bytes),
+          .attr            (ctx_attr[c]),
+          .iter_acc_sum    (iter_acc_sum),
+          .iter_acc_valid  (iter_acc_valid && owner),
+          .warp_clamped    (warp_clamped),
+          .layout_start    (layout_start[c]),
+          .pcfg_load       (pcfg_load[c]),
+          .launch          (launch[c]),
+          .launch_pass     (launch_pass[c]),
+          .copy            (copy[c]),
+          .clear           (clear[c]),
+          .cancel          (cancel[c]),
+          .pass_setup      (pass_setup[c])
+      );
+
+      // A context has nothing outstanding unless it holds the engine
+      assign drained[c] = dma_drained || !owner;
     end
-  end
+  endgenerate
 
-  // Build the completion record and hold the first error
-  wire warp_pass_end = pass_end && (kind == RTM_PASS_SOLVE0 || kind == RTM_PASS_GRAD);
+  // Select the context that holds the engine
+  wire [SETUP_W-1:0] setup = pass_setup[run_ctx];
 
-  rtm_seq_report u_report (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .take           (take),
-      .stop           (stop_count),
-      .warp_end       (warp_pass_end),
-      .reporting      (m_cmpl_valid),
-      .check_fail     (check_fail),
-      .check_code     (bad_code),
-      .tag            (tag_reg),
-      .outcome        (outcome),
-      .code           (code),
-      .seq_start      (seq_start),
-      .no_flow        (no_flow),
-      .deadline       (deadline),
-      .dl_level       (dl_level),
-      .dl_pass        (dl_pass),
-      .early          (early),
-      .passes         (passes),
-      .cycles         (job_cycles),
-      .record         (m_cmpl_data),
-      .warp_clamped   (warp_clamped),
-      .dma_rd_bytes   (dma_rd_bytes),
-      .dma_wr_bytes   (dma_wr_bytes),
-      .dma_err_valid  (dma_err_valid),
-      .dma_err_channel(dma_err_channel),
-      .dma_err_addr   (dma_err_addr),
-      .dma_err_resp   (dma_err_resp),
-      .err_clear_cmd  (err_clear_cmd),
-      .err_valid      (err_valid),
-      .err_code       (err_code),
-      .err_channel    (err_channel),
-      .err_resp       (err_resp),
-      .err_addr       (err_addr)
-  );
+  wire [2:0] kind = setup[224:222];
+  wire [2:0] level = setup[221:219];
+  wire [2:0] nlevels = setup[218:216];
+  wire tri_mode = setup[215];
+  wire [11:0] width = setup[214:203];
+  wire [11:0] height = setup[202:191];
+  wire [11:0] w_here = setup[190:179];
+  wire [11:0] h_here = setup[178:167];
+  wire stripe_pass = setup[166];
+  wire du_skip = setup[165];
+  wire [11:0] window_read_start = setup[164:153];
+  wire [11:0] window_read_width = setup[152:141];
+  wire [11:0] window_core_width = setup[140:129];
+  wire [11:0] window_core_lo = setup[128:117];
+  wire [11:0] window_core_hi = setup[116:105];
+  wire [8:0] k0 = setup[104:96];
+  wire [7:0] k1 = setup[95:88];
+  wire [7:0] k2 = setup[87:80];
+  wire [15:0] p0 = setup[79:64];
+  wire [15:0] p1 = setup[63:48];
+  wire [15:0] d1 = setup[47:32];
+  wire [15:0] alpha2 = setup[31:16];
+  wire [15:0] gain = setup[15:0];
+
+  wire run_layout_start = layout_start[run_ctx];
+  wire run_pcfg_load = pcfg_load[run_ctx];
+  wire run_launch = launch[run_ctx];
+  wire run_copy = copy[run_ctx];
+  wire run_clear = clear[run_ctx];
+  wire run_cancel = cancel[run_ctx];
+
+  // Forward the channel commands of the owner
+  assign ch_cmd_valid = ctx_cmd_valid[run_ctx];
+  assign ch_cmd_channel = ctx_cmd_channel[run_ctx];
+  assign ch_cmd_base = ctx_cmd_base[run_ctx];
+  assign ch_cmd_row_bytes = ctx_cmd_row_bytes[run_ctx];
+  assign ch_cmd_rows = ctx_cmd_rows[run_ctx];
+  assign ch_cmd_stride = ctx_cmd_stride[run_ctx];
+  assign ch_cmd_target = ctx_cmd_target[run_ctx];
+  assign dma_attr = ctx_attr[run_ctx];
+  assign dma_copy = run_copy;
 
   // Drive the pass configuration and the control pulses
-
   rtm_seq_ctrl u_ctrl (
       .clk            (clk),
       .rst_n          (rst_n),
-      .take           (take),
-      .attr           (s_desc_data[RTM_DESC_ATTR_LSB+:16]),
-      .start          (layout_start),
-      .load           (pcfg_load),
-      .launch         (launch),
-      .clear          (clear),
-      .cancel         (cancel),
+      .start          (run_layout_start),
+      .load           (run_pcfg_load),
+      .launch         (run_launch),
+      .copy           (run_copy),
+      .clear          (run_clear),
+      .cancel         (run_cancel),
       .kind           (kind),
       .level          (level),
       .nlevels        (nlevels),
-      .tri_mode       (tri_reg),
-      .width          (width_reg),
-      .height         (height_reg),
+      .tri_mode       (tri_mode),
+      .width          (width),
+      .height         (height),
       .level_width    (w_here),
       .level_height   (h_here),
       .stripe         (stripe_pass),
@@ -555,14 +272,14 @@ module rtm_seq #(
       .core_width     (window_core_width),
       .core_lo        (window_core_lo),
       .core_hi        (window_core_hi),
-      .k0             (k0_reg),
-      .k1             (k1_reg),
-      .k2             (k2_reg),
-      .p0             (p0_reg),
-      .p1             (p1_reg),
-      .d1             (d1_reg),
-      .alpha2         (alpha2_reg),
-      .gain           (gain_reg),
+      .k0             (k0),
+      .k1             (k1),
+      .k2             (k2),
+      .p0             (p0),
+      .p1             (p1),
+      .d1             (d1),
+      .alpha2         (alpha2),
+      .gain           (gain),
       .pcfg           (pcfg),
       .route_rd0_pyr  (route_rd0_pyr),
       .route_g_mem    (route_g_mem),
@@ -570,10 +287,10 @@ module rtm_seq #(
       .dp_clear       (dp_clear),
       .dma_abort      (dma_abort),
       .dma_clear      (dma_clear),
-      .dma_count_clear(dma_count_clear),
-      .dma_attr       (dma_attr)
+      .dma_count_clear(dma_count_clear)
   );
 
-  assign halted = err_valid;
+  assign gdrained = !busy[0] && !busy[1] && dma_drained;
+  assign running = busy[run_ctx] && !preempted[run_ctx];
 
 endmodule

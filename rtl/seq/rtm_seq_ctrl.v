@@ -5,11 +5,10 @@ module rtm_seq_ctrl (
     input wire rst_n,
 
     // Job steps
-    input wire        take,
-    input wire [15:0] attr,
     input wire        start,
     input wire        load,
     input wire        launch,
+    input wire        copy,
     input wire        clear,
     input wire        cancel,
 
@@ -48,8 +47,7 @@ module rtm_seq_ctrl (
     output wire         dp_clear,
     output wire         dma_abort,
     output wire         dma_clear,
-    output wire         dma_count_clear,
-    output wire [ 15:0] dma_attr
+    output wire         dma_count_clear
 );
 
   // The shared definitions hold many constants this unit does not use.
@@ -57,7 +55,6 @@ module rtm_seq_ctrl (
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  reg [15:0] attr_reg;
   reg [RTM_PCFG_W-1:0] pcfg_reg;
   reg route_rd0_pyr_reg;
   reg route_g_mem_reg;
@@ -66,15 +63,6 @@ module rtm_seq_ctrl (
   reg dma_abort_reg;
   reg dma_clear_reg;
   reg dma_count_clear_reg;
-
-  // Capture the AXI attributes of the job
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      attr_reg <= RTM_RST_AXI_ATTR[15:0];
-    end else if (take) begin
-      attr_reg <= attr;
-    end
-  end
 
   // Build the pass configuration ahead of pass_start
   wire [11:0] pass_width = (kind == RTM_PASS_PYR) ? width : stripe ? read_width : level_width;
@@ -119,7 +107,8 @@ module rtm_seq_ctrl (
     end
   end
 
-  // Register the control pulses
+  // Register the control pulses. A copy pass starts no datapath unit, and the
+  // DMA counts the traffic of each pass from its launch.
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_start_reg      <= 1'b0;
@@ -128,11 +117,11 @@ module rtm_seq_ctrl (
       dma_clear_reg       <= 1'b0;
       dma_count_clear_reg <= 1'b0;
     end else begin
-      pass_start_reg      <= launch && !cancel;
+      pass_start_reg      <= launch && !cancel && !copy;
       dp_clear_reg        <= start || clear;
       dma_abort_reg       <= cancel;
       dma_clear_reg       <= clear;
-      dma_count_clear_reg <= start;
+      dma_count_clear_reg <= launch;
     end
   end
 
@@ -144,6 +133,5 @@ module rtm_seq_ctrl (
   assign dma_abort = dma_abort_reg;
   assign dma_clear = dma_clear_reg;
   assign dma_count_clear = dma_count_clear_reg;
-  assign dma_attr = attr_reg;
 
 endmodule

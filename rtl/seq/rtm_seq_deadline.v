@@ -8,6 +8,7 @@ module rtm_seq_deadline (
     input wire add_first,
     input wire add_zero,
     input wire add_elapsed,
+    input wire add_reserve,
 
     // Terms of the planned pass
     input wire [31:0] nominal,
@@ -15,6 +16,7 @@ module rtm_seq_deadline (
     input wire [31:0] rest,
     input wire [31:0] zero_below,
     input wire [31:0] elapsed,
+    input wire [31:0] reserve,
     input wire [31:0] budget,
 
     output wire refused
@@ -27,6 +29,7 @@ module rtm_seq_deadline (
   reg [31:0] measured_reg;
   reg [31:0] rest_reg;
   reg [31:0] zero_reg;
+  reg [31:0] reserve_reg;
   reg [SUM_W-1:0] sum_reg;
 
   // Add the terms one per clock
@@ -36,6 +39,7 @@ module rtm_seq_deadline (
       measured_reg <= measured;
       rest_reg     <= rest;
       zero_reg     <= zero_below;
+      reserve_reg  <= reserve;
     end
     if (add_first) begin
       sum_reg <= {{PAD_W{1'b0}}, rest_reg} +
@@ -44,6 +48,8 @@ module rtm_seq_deadline (
       sum_reg <= sum_reg + {{PAD_W{1'b0}}, zero_reg};
     end else if (add_elapsed) begin
       sum_reg <= sum_reg + {{PAD_W{1'b0}}, elapsed};
+    end else if (add_reserve) begin
+      sum_reg <= sum_reg + {{PAD_W{1'b0}}, reserve_reg};
     end
   end
 

@@ -15,6 +15,19 @@ module rtm_seq_job (
     output wire        cmpl_valid,
     input  wire        cmpl_ready,
 
+    // Engine grant and scratchpad image
+    input  wire offer,
+    input  wire yield_cmd,
+    input  wire spad_fit,
+    output wire at_bound,
+    output wire yielded,
+    output wire preempted,
+    output wire saved,
+    output wire copy,
+    output wire copy_restore,
+    output wire copy_a,
+    output wire copy_b,
+
     // Commands and status
     input  wire       abort_cmd,
     input  wire       err_valid,
@@ -47,8 +60,11 @@ module rtm_seq_job (
     output wire dl_add_first,
     output wire dl_add_zero,
     output wire dl_add_elapsed,
+    output wire dl_add_reserve,
     output wire pcfg_load,
     output wire launch,
+    output wire launch_pass,
+    output wire bytes_add,
     output wire pass_end,
     output wire acc_add,
     output wire acc_split,
@@ -104,6 +120,13 @@ module rtm_seq_job (
   localparam [4:0] S_CLEAR = 5'd19;
   localparam [4:0] S_REPORT = 5'd20;
   localparam [4:0] S_ACC_SPLIT = 5'd21;
+  localparam [4:0] S_BOUND = 5'd22;
+  localparam [4:0] S_DECIDE = 5'd23;
+  localparam [4:0] S_PREEMPTED = 5'd24;
+  localparam [4:0] S_COPY = 5'd25;
+  localparam [4:0] S_COPY_END = 5'd26;
+  localparam [4:0] S_DROP = 5'd27;
+  localparam [4:0] S_DL_ADD4 = 5'd28;
 
   localparam [1:0] SETTLE_CYCLES = 2'd2;
 
@@ -122,6 +145,13 @@ module rtm_seq_job (
   reg writeout_reg;
   reg [1:0] settle_reg;
 
+  // Pass boundary and scratchpad image
+  reg then_plan_reg;
+  reg copy_reg;
+  reg restore_reg;
+  reg saved_reg;
+  reg pass_open_reg;
+
   // Record fields
   reg [1:0] outcome_reg;
   reg [7:0] code_reg;
@@ -136,9 +166,11 @@ module rtm_seq_job (
 
   // Abort and AXI errors end a running job through the drain
   wire job_running = (state_reg != S_IDLE) && (state_reg != S_DRAIN) &&
-                     (state_reg != S_CLEAR) && (state_reg != S_REPORT);
+                     (state_reg != S_CLEAR) && (state_reg != S_REPORT) &&
+                     (state_reg != S_PREEMPTED) && (state_reg != S_DROP);
   wire cmpl_sent = cmpl_valid & cmpl_ready;
   wire abort_job = job_running & abort_cmd;
+  wire abort_preempted = (state_reg == S_PREEMPTED) & abort_cmd;
   wire axi_fail = job_running & dma_err_valid & ~abort_cmd;
   wire pass_done = (settle_reg == 2'd0) && (ch_busy == {RTM_NUM_CH{1'b0}});
   wire pass_finished = (state_reg == S_WAIT) && pass_done;
@@ -152,6 +184,16 @@ module rtm_seq_job (
   wire leaves_du = (kind_reg == RTM_PASS_SOLVE0) || (kind_reg == RTM_PASS_SOLVE);
   wire counted_kind = is_iterating_kind && !stripes_left;
   wire [7:0] count_next = count_reg + 8'd1;
+
+  // Live scratchpad planes before the next pass: G and du of its level once
+  // the level has started, and the flow of the level above until it ends
+  wire level_started = (kind_reg == RTM_PASS_SOLVE) || (kind_reg == RTM_PASS_FINAL) ||
+                       (kind_reg == RTM_PASS_PROP);
+  wire spad_level = (level_reg == 3'd3) || (level_reg == 3'd4);
+  wire live_a = spad_fit && spad_level && level_started;
+  wire live_b = spad_fit && (((level_reg == 3'd2) && (nlevels_reg >= 3'd3)) ||
+                             ((level_reg == 3'd3) && (nlevels_reg == 3'd4)));
+  wire image_live = live_a || live_b;
 
   // Level-start pass of the next level, coarsest after PYR, else the one below
   wire [1:0] start_index = (kind_reg == RTM_PASS_PYR) ? nlevels_reg[1:0] - 2'd1 :
@@ -180,6 +222,11 @@ module rtm_seq_job (
       count_reg     <= 8'd0;
       writeout_reg  <= 1'b0;
       settle_reg    <= 2'd0;
+      then_plan_reg <= 1'b0;
+      copy_reg      <= 1'b0;
+      restore_reg   <= 1'b0;
+      saved_reg     <= 1'b0;
+      pass_open_reg <= 1'b0;
       outcome_reg   <= RTM_OUT_DONE;
       code_reg      <= RTM_ERR_NONE;
       seq_start_reg <= 1'b0;
@@ -199,6 +246,8 @@ module rtm_seq_job (
             level_reg     <= 3'd0;
             count_reg     <= 8'd0;
             writeout_reg  <= 1'b0;
+            copy_reg      <= 1'b0;
+            saved_reg     <= 1'b0;
             outcome_reg   <= RTM_OUT_DONE;
             code_reg      <= RTM_ERR_NONE;
             seq_start_reg <= 1'b0;
@@ -228,7 +277,8 @@ module rtm_seq_job (
             outcome_reg <= RTM_OUT_ERROR;
             code_reg    <= bad_code;
           end else begin
-            state_reg <= S_SETUP;
+            state_reg <= S_BOUND;
+            then_plan_reg <= 1'b0;
             seq_start_reg <= flags_reg[RTM_FLAG_SEQ_START] ||
                              (!flags_reg[RTM_FLAG_PREV_VALID] && !prev_known);
           end
@@ -245,7 +295,8 @@ module rtm_seq_job (
         S_DL_PICK: state_reg <= S_DL_ADD1;
         S_DL_ADD1: state_reg <= S_DL_ADD2;
         S_DL_ADD2: state_reg <= S_DL_ADD3;
-        S_DL_ADD3: state_reg <= S_DL_CMP;
+        S_DL_ADD3: state_reg <= S_DL_ADD4;
+        S_DL_ADD4: state_reg <= S_DL_CMP;
         S_DL_CMP: begin
           if (!dl_refused) begin
             state_reg <= S_SETUP;
@@ -268,8 +319,11 @@ module rtm_seq_job (
           end
         end
 
-        S_SETUP:  state_reg <= S_LAUNCH;
-        S_LAUNCH: state_reg <= S_ISSUE;
+        S_SETUP: state_reg <= S_LAUNCH;
+        S_LAUNCH: begin
+          state_reg     <= S_ISSUE;
+          pass_open_reg <= 1'b1;
+        end
 
         S_ISSUE: begin
           if (!pass_busy) begin
@@ -282,9 +336,43 @@ module rtm_seq_job (
           if (settle_reg != 2'd0) begin
             settle_reg <= settle_reg - 2'd1;
           end else if (pass_done) begin
-            state_reg <= S_PASS_END;
+            state_reg     <= copy_reg ? S_COPY_END : S_PASS_END;
+            pass_open_reg <= 1'b0;
           end
         end
+
+        // Hand the engine over at a pass boundary, spilling a live image first,
+        // and restore a saved image before the next pass
+        S_BOUND: state_reg <= S_DECIDE;
+        S_DECIDE: begin
+          if (yield_cmd && image_live && !saved_reg) begin
+            state_reg   <= S_COPY;
+            copy_reg    <= 1'b1;
+            restore_reg <= 1'b0;
+          end else if (yield_cmd) begin
+            state_reg <= S_PREEMPTED;
+          end else if (saved_reg) begin
+            state_reg   <= S_COPY;
+            copy_reg    <= 1'b1;
+            restore_reg <= 1'b1;
+          end else begin
+            state_reg <= then_plan_reg ? S_PLAN : S_SETUP;
+          end
+        end
+        S_PREEMPTED: begin
+          if (offer) begin
+            state_reg <= S_BOUND;
+          end
+        end
+        S_COPY: state_reg <= S_LAUNCH;
+        S_COPY_END: begin
+          state_reg <= S_BOUND;
+          copy_reg  <= 1'b0;
+          saved_reg <= !restore_reg;
+        end
+
+        // End a preempted job at once, with no AXI traffic
+        S_DROP: state_reg <= S_REPORT;
 
         // Choose the next pass
         S_PASS_END: begin
@@ -301,12 +389,14 @@ module rtm_seq_job (
                 level_reg <= nlevels_reg;
                 count_reg <= 8'd0;
                 kind_reg  <= start_kind(caps_reg[(nlevels_reg-3'd1)*8+:8]);
-                state_reg <= S_PLAN;
+                state_reg <= S_BOUND;
+                then_plan_reg <= 1'b1;
               end
             end
             RTM_PASS_GRAD: begin
-              kind_reg  <= RTM_PASS_SOLVE;
-              state_reg <= S_PLAN;
+              kind_reg      <= RTM_PASS_SOLVE;
+              state_reg     <= S_BOUND;
+              then_plan_reg <= 1'b1;
             end
             RTM_PASS_SOLVE0: state_reg <= S_ACC_WAIT;
             RTM_PASS_SOLVE:  state_reg <= S_ACC_WAIT;
@@ -319,7 +409,8 @@ module rtm_seq_job (
                 kind_reg <= writeout_reg ? RTM_PASS_ZERO : start_kind(
                     caps_reg[(level_reg-3'd2)*8+:8]
                 );
-                state_reg <= S_PLAN;
+                state_reg <= S_BOUND;
+                then_plan_reg <= 1'b1;
               end
             end
           endcase
@@ -328,14 +419,16 @@ module rtm_seq_job (
         // Sum the change of every stripe, then test the whole pass
         S_ACC_WAIT: begin
           if (iter_acc_valid) begin
-            state_reg <= stripe_more ? S_SETUP : S_ACC_SPLIT;
+            state_reg     <= stripe_more ? S_BOUND : S_ACC_SPLIT;
+            then_plan_reg <= 1'b0;
           end
         end
         S_ACC_SPLIT: state_reg <= S_ACC_CMP;
 
         // Stop the level early, close it at a cap of 1 or run the next pass
         S_ACC_CMP: begin
-          state_reg <= S_PLAN;
+          state_reg     <= S_BOUND;
+          then_plan_reg <= 1'b1;
           if (stop_early) begin
             kind_reg        <= RTM_PASS_PROP;
             early_reg[here] <= 1'b1;
@@ -357,7 +450,12 @@ module rtm_seq_job (
           end
         end
 
-        S_CLEAR: state_reg <= S_REPORT;
+        S_CLEAR: begin
+          state_reg     <= S_REPORT;
+          pass_open_reg <= 1'b0;
+          copy_reg  <= 1'b0;
+          saved_reg <= 1'b0;
+        end
 
         S_REPORT: begin
           if (cmpl_sent) begin
@@ -380,6 +478,11 @@ module rtm_seq_job (
         settle_reg  <= SETTLE_CYCLES;
         outcome_reg <= RTM_OUT_ERROR;
         code_reg    <= (dma_err_channel < RTM_CH_WR0) ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE;
+      end else if (abort_preempted) begin
+        state_reg   <= S_DROP;
+        saved_reg   <= 1'b0;
+        outcome_reg <= RTM_OUT_ABORTED;
+        code_reg    <= RTM_ERR_NONE;
       end
     end
   end
@@ -401,11 +504,11 @@ module rtm_seq_job (
                       (state_reg == S_VERDICT && bad_any) ||
                       (state_reg == S_DL_CMP && dl_refused && count_reg == 8'd0 &&
                        level_reg == nlevels_reg) ||
-                      (state_reg == S_CLEAR);
+                      (state_reg == S_CLEAR) || (state_reg == S_DROP);
 
   // Decode the steps for the other blocks
   assign take = desc_valid & desc_ready;
-  assign desc_ready = (state_reg == S_IDLE) && !err_valid && !abort_cmd;
+  assign desc_ready = (state_reg == S_IDLE) && offer && !err_valid && !abort_cmd;
   assign cmpl_valid = (state_reg == S_REPORT);
   assign busy = (state_reg != S_IDLE);
   assign cancel = abort_job | axi_fail;
@@ -417,8 +520,21 @@ module rtm_seq_job (
   assign dl_add_first = (state_reg == S_DL_ADD1);
   assign dl_add_zero = (state_reg == S_DL_ADD2);
   assign dl_add_elapsed = (state_reg == S_DL_ADD3);
+  assign dl_add_reserve = (state_reg == S_DL_ADD4);
   assign pcfg_load = (state_reg == S_SETUP);
   assign launch = (state_reg == S_LAUNCH);
+  assign launch_pass = (state_reg == S_LAUNCH) && !copy_reg;
+  // Add the traffic of each pass once, also of a pass cut by an abort
+  assign bytes_add = (state_reg == S_PASS_END) || (state_reg == S_COPY_END) ||
+                     ((state_reg == S_CLEAR) && pass_open_reg);
+  assign at_bound = (state_reg == S_BOUND);
+  assign yielded = (state_reg == S_DECIDE) && yield_cmd && !(image_live && !saved_reg) && !cancel;
+  assign preempted = (state_reg == S_PREEMPTED);
+  assign saved = saved_reg;
+  assign copy = copy_reg;
+  assign copy_restore = restore_reg;
+  assign copy_a = live_a;
+  assign copy_b = live_b;
   assign pass_end = (state_reg == S_PASS_END);
   assign acc_add = (state_reg == S_ACC_WAIT) && iter_acc_valid;
   assign acc_split = (state_reg == S_ACC_SPLIT);

@@ -14,6 +14,7 @@ module rtm_seq_layout #(
     input  wire [11:0] width,
     input  wire [11:0] height,
     input  wire [15:0] thresh,
+    input  wire [ 2:0] nlevels,
     output wire        done,
 
     // Per level l = 1 to 4 at slice l-1
@@ -36,8 +37,19 @@ module rtm_seq_layout #(
     // Scratchpad planes of levels 3 and 4 at slices 0 and 1
     output wire [2*32-1:0] spad_grad_offset,
     output wire [2*32-1:0] spad_du_offset,
-    output wire            spad_fit
+    output wire            spad_fit,
+
+    // Deadline reserve for a SPILL and a RESTORE after a pass of level l that
+    // continues the level, that ends it, and after GRAD at the coarsest level
+    output wire [4*32-1:0] reserve_run,
+    output wire [4*32-1:0] reserve_end,
+    output wire [4*32-1:0] reserve_top
 );
+
+  // The shared definitions hold many constants this unit does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rtm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LEVELS = 4;
   localparam [31:0] PASS_FIXED = 32'd1024;
@@ -68,6 +80,9 @@ module rtm_seq_layout #(
   localparam [4:0] ST_SPAD_B = 5'd16;
   localparam [4:0] ST_SPAD_C = 5'd17;
   localparam [4:0] ST_SPAD_D = 5'd18;
+  localparam [4:0] ST_IMAGE = 5'd19;
+  localparam [4:0] ST_COPY = 5'd20;
+  localparam [4:0] ST_RESERVE = 5'd21;
 
   reg  [ 4:0] state_reg;
   reg         issue_reg;
@@ -104,6 +119,14 @@ module rtm_seq_layout #(
   reg  [31:0] spad_du4_reg;
   reg  [31:0] spad_end_reg;
   reg         spad_fit_reg;
+
+  // Images in beats while level 4, level 3 and level 2 run, and after levels
+  // 4 and 3 end, then their nominal copy lengths
+  reg  [15:0] image_beats_reg   [       0:4];
+  reg  [31:0] copy_cycles_reg   [       0:4];
+  reg  [31:0] reserve_run_reg   [0:LEVELS-1];
+  reg  [31:0] reserve_end_reg   [0:LEVELS-1];
+  reg  [31:0] reserve_top_reg   [0:LEVELS-1];
 
   // Running sums carried to the next level
   reg  [31:0] next_pyr_reg;
@@ -186,6 +209,29 @@ module rtm_seq_layout #(
     endcase
   end
 
+  // Plane sizes in beats, and the copy length of an image
+  wire has_three = spad_fit_reg && (nlevels >= 3'd3);
+  wire has_four = spad_fit_reg && (nlevels == 3'd4);
+  wire [15:0] block_beats[0:1];
+  wire [15:0] flow_beats[0:1];
+  integer image;
+
+  assign block_beats[0] = grad_bytes_reg[0][20:5] + flow_bytes_reg[0][20:5];
+  assign block_beats[1] = grad_bytes_reg[1][20:5] + flow_bytes_reg[1][20:5];
+  assign flow_beats[0] = flow_bytes_reg[0][20:5];
+  assign flow_beats[1] = flow_bytes_reg[1][20:5];
+
+  function automatic [31:0] copy_cycles;
+    input [15:0] beats;
+    begin
+      if (beats == 16'd0) begin
+        copy_cycles = 32'd0;
+      end else begin
+        copy_cycles = {16'd0, beats} + {17'd0, beats[15:1]} + RTM_COPY_OVERHEAD;
+      end
+    end
+  endfunction
+
   // Window of the stripe being walked
   wire        window_last;
   wire [11:0] window_read_width;
@@ -230,7 +276,10 @@ module rtm_seq_layout #(
         ST_SPAD_A: state_reg <= ST_SPAD_B;
         ST_SPAD_B: state_reg <= ST_SPAD_C;
         ST_SPAD_C: state_reg <= ST_SPAD_D;
-        ST_SPAD_D: state_reg <= ST_DONE;
+        ST_SPAD_D: state_reg <= ST_IMAGE;
+        ST_IMAGE: state_reg <= ST_COPY;
+        ST_COPY: state_reg <= ST_RESERVE;
+        ST_RESERVE: state_reg <= ST_DONE;
         ST_SIZE: begin
           state_reg <= ST_PYR;
           issue_reg <= 1'b1;
@@ -375,7 +424,40 @@ module rtm_seq_layout #(
       ST_SPAD_B: spad_du3_reg <= spad_grad3_reg + grad_bytes_reg[0];
       ST_SPAD_C: spad_end_reg <= spad_du3_reg + flow_bytes_reg[0];
       ST_SPAD_D: spad_fit_reg <= (SPAD_EN != 0) && (spad_end_reg <= SPAD_BYTES);
-      default:   ;
+
+      // Size the scratchpad images of the job
+      ST_IMAGE: begin
+        image_beats_reg[0] <= has_four ? block_beats[1] : 16'd0;
+        image_beats_reg[1] <= has_three ? block_beats[0] + (has_four ? flow_beats[1] : 16'd0) :
+                              16'd0;
+        image_beats_reg[2] <= has_three ? flow_beats[0] : 16'd0;
+        image_beats_reg[3] <= has_four ? flow_beats[1] : 16'd0;
+        image_beats_reg[4] <= has_three ? flow_beats[0] : 16'd0;
+      end
+      ST_COPY: begin
+        for (image = 0; image < 5; image = image + 1) begin
+          copy_cycles_reg[image] <= copy_cycles(image_beats_reg[image]);
+        end
+      end
+
+      // Reserve two copies of every image the pass and the write-out leave
+      ST_RESERVE: begin
+        reserve_run_reg[0] <= 32'd0;
+        reserve_end_reg[0] <= 32'd0;
+        reserve_top_reg[0] <= 32'd0;
+        reserve_run_reg[1] <= {copy_cycles_reg[2][30:0], 1'b0};
+        reserve_end_reg[1] <= 32'd0;
+        reserve_top_reg[1] <= {copy_cycles_reg[2][30:0], 1'b0};
+        reserve_run_reg[2] <= {copy_cycles_reg[1][30:0] + copy_cycles_reg[4][30:0], 1'b0};
+        reserve_end_reg[2] <= {copy_cycles_reg[4][30:0], 1'b0};
+        reserve_top_reg[2] <= {copy_cycles_reg[1][30:0], 1'b0};
+        reserve_run_reg[3] <= {
+          copy_cycles_reg[0][30:0] + copy_cycles_reg[3][30:0] + copy_cycles_reg[4][30:0], 1'b0
+        };
+        reserve_end_reg[3] <= {copy_cycles_reg[3][30:0] + copy_cycles_reg[4][30:0], 1'b0};
+        reserve_top_reg[3] <= {copy_cycles_reg[0][30:0], 1'b0};
+      end
+      default: ;
     endcase
 
     if (start) begin
@@ -411,6 +493,9 @@ module rtm_seq_layout #(
       assign iter_nominal[level*32+:32]   = iter_nominal_reg[level];
       assign other_nominal[level*32+:32]  = other_nominal_reg[level];
       assign zero_below[level*32+:32]     = zero_below_reg[level];
+      assign reserve_run[level*32+:32]    = reserve_run_reg[level];
+      assign reserve_end[level*32+:32]    = reserve_end_reg[level];
+      assign reserve_top[level*32+:32]    = reserve_top_reg[level];
     end
   endgenerate
 

@@ -15,6 +15,11 @@ module rtm_seq_pass #(
     input  wire       tri_mode,
     output wire       busy,
 
+    // Image copy: G and du of the level into WR0, flow of the level above into WR1
+    input wire copy_restore,
+    input wire copy_a,
+    input wire copy_b,
+
     // Stripe window and du planes of a striped level
     input wire        stripe,
     input wire [11:0] read_start,
@@ -104,6 +109,7 @@ module rtm_seq_pass #(
   wire is_prop = (kind == RTM_PASS_PROP);
   wire is_zero = (kind == RTM_PASS_ZERO);
   wire is_grad = (kind == RTM_PASS_GRAD);
+  wire is_copy = (kind == RTM_PASS_COPY);
   wire warps = is_solve0 | is_grad;
   wire writes_flow = is_final | is_prop | is_zero;
   wire coarsest = (level == nlevels);
@@ -119,6 +125,13 @@ module rtm_seq_pass #(
                                 du_offset[above*32+:32];
   wire [31:0] du2_here_offset = du2_offset[here*32+:32];
   wire [31:0] plane_base = spad_here ? 32'd0 : work_base;
+
+  // Image segments in the scratchpad and in the work buffer
+  wire [15:0] block_row = grad_stride[here*16+:16] + lflow_stride[here*16+:16];
+  wire [31:0] block_spad = spad_grad_offset[here[0]*32+:32];
+  wire [31:0] block_work = work_base + grad_offset[here*32+:32];
+  wire [31:0] flow_spad = spad_du_offset[above[0]*32+:32];
+  wire [31:0] flow_work = work_base + du_offset[above*32+:32];
 
   // Row lengths and column offsets of a stripe
   wire [11:0] du_read_pixels = stripe ? read_width : w_here;
@@ -243,6 +256,28 @@ module rtm_seq_pass #(
         end
       end
     endcase
+
+    // Copy passes read one side and write the other
+    if (is_copy) begin
+      use_channel = 1'b0;
+      if (channel_reg == RTM_COPY_BLOCK_RD || channel_reg == RTM_COPY_BLOCK_WR) begin
+        use_channel     = copy_a;
+        target_value    = copy_restore ^ (channel_reg == RTM_COPY_BLOCK_RD);
+        base_value      = target_value ? block_spad : block_work;
+        row_bytes_value = block_row;
+        rows_value      = h_here;
+        stride_value    = {16'd0, block_row};
+      end else if (channel_reg == RTM_COPY_FLOW_RD || channel_reg == RTM_COPY_FLOW_WR) begin
+        use_channel     = copy_b;
+        target_value    = copy_restore ^ (channel_reg == RTM_COPY_FLOW_RD);
+        base_value      = target_value ? flow_spad : flow_work;
+        row_bytes_value = lflow_stride[above*16+:16];
+        rows_value      = h_above;
+        stride_value    = {16'd0, lflow_stride[above*16+:16]};
+      end
+      offset_value = 32'd0;
+      column_value = 32'd0;
+    end
   end
 
   // Walk the channels, one a clock

@@ -7,8 +7,10 @@ module rtm_seq_report (
     // Job events
     input wire       take,
     input wire       stop,
+    input wire       hold,
+    input wire       preempt,
+    input wire       bytes_add,
     input wire       warp_end,
-    input wire       reporting,
     input wire       check_fail,
     input wire [7:0] check_code,
 
@@ -52,27 +54,44 @@ module rtm_seq_report (
   reg [31:0] clamped_reg;
   reg [31:0] rd_bytes_reg;
   reg [31:0] wr_bytes_reg;
+  reg [31:0] preempts_reg;
+  reg [31:0] preempt_cycles_reg;
   reg err_valid_reg;
   reg [7:0] err_code_reg;
   reg [3:0] err_channel_reg;
   reg [1:0] err_resp_reg;
   reg [31:0] err_addr_reg;
 
-  // Count job cycles up to the last write response
+  // Count job cycles up to the last write response, split into the cycles
+  // the engine works for the job and the cycles it is preempted
   always @(posedge clk) begin
     if (!rst_n) begin
-      counting_reg <= 1'b0;
-      cycles_reg   <= 32'd0;
+      counting_reg       <= 1'b0;
+      cycles_reg         <= 32'd0;
+      preempt_cycles_reg <= 32'd0;
     end else if (take) begin
-      counting_reg <= 1'b1;
-      cycles_reg   <= 32'd0;
+      counting_reg       <= 1'b1;
+      cycles_reg         <= 32'd0;
+      preempt_cycles_reg <= 32'd0;
     end else if (counting_reg) begin
-      if (cycles_reg != 32'hFFFF_FFFF) begin
+      if (!hold && cycles_reg != 32'hFFFF_FFFF) begin
         cycles_reg <= cycles_reg + 32'd1;
+      end
+      if (hold && preempt_cycles_reg != 32'hFFFF_FFFF) begin
+        preempt_cycles_reg <= preempt_cycles_reg + 32'd1;
       end
       if (stop) begin
         counting_reg <= 1'b0;
       end
+    end
+  end
+
+  // Count preemptions
+  always @(posedge clk) begin
+    if (take) begin
+      preempts_reg <= 32'd0;
+    end else if (preempt) begin
+      preempts_reg <= preempts_reg + 32'd1;
     end
   end
 
@@ -85,11 +104,14 @@ module rtm_seq_report (
     end
   end
 
-  // Sample the traffic counters as the record is built
+  // Add the traffic of every pass, which the DMA counts from its launch
   always @(posedge clk) begin
-    if (!reporting) begin
-      rd_bytes_reg <= dma_rd_bytes;
-      wr_bytes_reg <= dma_wr_bytes;
+    if (take) begin
+      rd_bytes_reg <= 32'd0;
+      wr_bytes_reg <= 32'd0;
+    end else if (bytes_add) begin
+      rd_bytes_reg <= rd_bytes_reg + dma_rd_bytes;
+      wr_bytes_reg <= wr_bytes_reg + dma_wr_bytes;
     end
   end
 
@@ -140,7 +162,17 @@ module rtm_seq_report (
   assign status_word[RTM_CQS_DL_PASS_LSB+:8] = dl_pass;
   assign status_word[RTM_CQS_ERR_CODE_LSB+:8] = code;
 
-  assign record = {64'd0, clamped_reg, wr_bytes_reg, rd_bytes_reg, cycles_reg, passes, status_word, tag};
+  assign record = {
+    preempt_cycles_reg,
+    preempts_reg,
+    clamped_reg,
+    wr_bytes_reg,
+    rd_bytes_reg,
+    cycles_reg,
+    passes,
+    status_word,
+    tag
+  };
   assign cycles = cycles_reg;
   assign err_valid = err_valid_reg;
   assign err_code = err_code_reg;

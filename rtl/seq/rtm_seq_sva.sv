@@ -8,13 +8,13 @@ module rtm_seq_sva #(
 ) (
     input wire         clk,
     input wire         rst_n,
-    input wire         s_desc_ready,
-    input wire         m_cmpl_valid,
-    input wire         m_cmpl_ready,
-    input wire [223:0] m_cmpl_data,
-    input wire         busy,
-    input wire         halted,
-    input wire         err_valid,
+    input wire [  1:0] s_desc_ready,
+    input wire [  1:0] m_cmpl_valid,
+    input wire [  1:0] m_cmpl_ready,
+    input wire [575:0] m_cmpl_data,
+    input wire [  1:0] busy,
+    input wire [  1:0] halted,
+    input wire [  1:0] err_valid,
     input wire         ch_cmd_valid,
     input wire [  3:0] ch_cmd_channel,
     input wire [ 31:0] ch_cmd_base,
@@ -28,7 +28,16 @@ module rtm_seq_sva #(
     input wire         pass_start,
     input wire         pcfg_load,
     input wire         dma_abort,
-    input wire         aborting
+    input wire         dma_copy,
+    input wire [  1:0] aborting,
+    input wire         run_ctx,
+    input wire [  1:0] preempted,
+    input wire [  1:0] saved,
+    input wire [  1:0] image_live,
+    input wire [  1:0] launch,
+    input wire [  1:0] copy,
+    input wire [  1:0] restore,
+    input wire [  1:0] yielded
 );
 
   // The shared definitions hold many constants this checker does not use.
@@ -37,14 +46,18 @@ module rtm_seq_sva #(
   /* verilator lint_on UNUSEDPARAM */
 
   // Take a job only when idle and not halted
-  a_take_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready |-> !busy && !halted);
+  a_take_idle_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready[0] |-> !busy[0] && !halted[0]);
+  a_take_idle_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready[1] |-> !busy[1] && !halted[1]);
   a_halted :
   assert property (@(posedge clk) disable iff (!rst_n) halted == err_valid);
 
-  // Push records only from a running job
-  a_cmpl_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cmpl_valid |-> busy);
+  // Push records only from a job of the context
+  a_cmpl_busy_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmpl_valid[0] |-> busy[0]);
+  a_cmpl_busy_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmpl_valid[1] |-> busy[1]);
 
   // Program only idle channels, so passes never overlap
   a_channel_range :
@@ -54,7 +67,7 @@ module rtm_seq_sva #(
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> ch_busy == 10'd0);
   a_cmd_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> busy[run_ctx]);
 
   // Start one pass at a time, before its commands
   a_start_pulse :
@@ -107,16 +120,53 @@ module rtm_seq_sva #(
   a_dma_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dma_abort |=> !dma_abort);
   a_aborting_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) aborting |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) (aborting & ~busy) == 2'b00);
 
   // Hold the record until taken
-  a_cmpl_held :
+  a_cmpl_held_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmpl_valid && !m_cmpl_ready |=> m_cmpl_valid);
-  a_cmpl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cmpl_valid && !m_cmpl_ready |=> $stable(
-      m_cmpl_data
-  ));
+      m_cmpl_valid[0] && !m_cmpl_ready[0] |=> m_cmpl_valid[0] && $stable(m_cmpl_data[287:0]));
+  a_cmpl_held_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmpl_valid[1] && !m_cmpl_ready[1] |=> m_cmpl_valid[1] && $stable(m_cmpl_data[575:288]));
+
+  // Switch contexts only at a pass boundary with nothing outstanding: after
+  // the owner gave up the engine or ended its job
+  a_switch_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(run_ctx) |-> $past(ch_busy) == 10'd0 && !$past(ch_cmd_valid) &&
+      (!$past(busy[$past(run_ctx)]) || $past(yielded[$past(run_ctx)])));
+
+  // Never run a pass of a context that is not the owner
+  a_launch_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) launch[~run_ctx] == 1'b0);
+
+  // Resume a preempted job before any new descriptor of its context
+  a_preempted_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_desc_ready & preempted) == 2'b00);
+
+  // Keep a live image saved while its job is preempted, so that no pass of
+  // the other context writes over it
+  a_image_saved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (preempted & image_live & ~saved) == 2'b00);
+
+  // Restore a saved image before the next pass of its job
+  a_restore_first_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch[0] && saved[0] |-> copy[0] && restore[0]);
+  a_restore_first_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch[1] && saved[1] |-> copy[1] && restore[1]);
+
+  // Copy only between the image planes, and never start the datapath for it
+  a_copy_channels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ch_cmd_valid && dma_copy |->
+      ch_cmd_channel inside {RTM_COPY_BLOCK_RD, RTM_COPY_BLOCK_WR, RTM_COPY_FLOW_RD,
+                             RTM_COPY_FLOW_WR});
+  a_copy_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !$past(dma_copy));
 
 endmodule
 
@@ -146,7 +196,16 @@ bind rtm_seq rtm_seq_sva #(
     .level_width     (w_here),
     .pcfg            (pcfg),
     .pass_start      (pass_start),
-    .pcfg_load       (pcfg_load),
+    .pcfg_load       (run_pcfg_load),
     .dma_abort       (dma_abort),
-    .aborting        (aborting)
+    .dma_copy        (dma_copy),
+    .aborting        (aborting),
+    .run_ctx         (run_ctx),
+    .preempted       (preempted),
+    .saved           (saved),
+    .image_live      (image_live),
+    .launch          (launch),
+    .copy            (copy),
+    .restore         (restore),
+    .yielded         (yielded)
 );

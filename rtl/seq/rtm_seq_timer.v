@@ -5,6 +5,7 @@ module rtm_seq_timer (
     input wire rst_n,
 
     input  wire        pass_begin,
+    input  wire        hold,
     input  wire        restart,
     input  wire        solve_end,
     input  wire        final_end,
@@ -14,7 +15,8 @@ module rtm_seq_timer (
   reg [31:0] pass_cycles_reg;
   reg [31:0] solve_cycles_reg;
 
-  // Measure pass lengths, SOLVE passes for the deadline
+  // Measure pass lengths, SOLVE passes for the deadline. Stop the count while
+  // the job is preempted or copies its image, which can happen between stripes.
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_cycles_reg  <= 32'd0;
@@ -22,7 +24,7 @@ module rtm_seq_timer (
     end else begin
       if (pass_begin) begin
         pass_cycles_reg <= 32'd1;
-      end else if (pass_cycles_reg != 32'hFFFF_FFFF) begin
+      end else if (!hold && pass_cycles_reg != 32'hFFFF_FFFF) begin
         pass_cycles_reg <= pass_cycles_reg + 32'd1;
       end
       if (restart) begin

@@ -94,12 +94,13 @@ module tb_seq #(
   bit clk;
   bit rst_n;
 
+  // Context 0 signals, and context 1 signals driven by the two-context cases
   logic desc_valid;
   wire desc_ready;
   logic [582:0] desc_data;
   wire cmpl_valid;
   logic cmpl_ready;
-  wire [223:0] cmpl_data;
+  wire [287:0] cmpl_data;
   logic abort_cmd;
   logic err_clear_cmd;
   wire busy;
@@ -110,6 +111,32 @@ module tb_seq #(
   wire [3:0] err_channel;
   wire [1:0] err_resp;
   wire [31:0] err_addr;
+  logic desc1_valid;
+  wire desc1_ready;
+  logic [582:0] desc1_data;
+  wire cmpl1_valid;
+  logic cmpl1_ready;
+  wire [287:0] cmpl1_data;
+  logic abort1_cmd;
+  logic err_clear1_cmd;
+  wire busy1;
+  wire halted1;
+  wire aborting1;
+  wire err_valid1;
+  wire [7:0] err_code1;
+  wire [3:0] err_channel1;
+  wire [1:0] err_resp1;
+  wire [31:0] err_addr1;
+  logic [7:0] desc_count;
+  logic [1:0] sched_mode;
+  wire [1:0] preempted;
+  wire [1:0] saved;
+  wire [1:0] drained;
+  wire gdrained;
+  wire running;
+  wire run_ctx;
+  wire [1:0] mode;
+  wire dma_copy;
   wire ch_cmd_valid;
   wire [3:0] ch_cmd_channel;
   wire [31:0] ch_cmd_base;
@@ -149,22 +176,31 @@ module tb_seq #(
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_desc_valid    (desc_valid),
-      .s_desc_ready    (desc_ready),
-      .s_desc_data     (desc_data),
-      .m_cmpl_valid    (cmpl_valid),
-      .m_cmpl_ready    (cmpl_ready),
-      .m_cmpl_data     (cmpl_data),
-      .abort_cmd       (abort_cmd),
-      .err_clear_cmd   (err_clear_cmd),
-      .busy            (busy),
-      .halted          (halted),
-      .aborting        (aborting),
-      .err_valid       (err_valid),
-      .err_code        (err_code),
-      .err_channel     (err_channel),
-      .err_resp        (err_resp),
-      .err_addr        (err_addr),
+      .s_desc_valid    ({desc1_valid, desc_valid}),
+      .s_desc_ready    ({desc1_ready, desc_ready}),
+      .s_desc_data     ({desc1_data, desc_data}),
+      .desc_count      (desc_count),
+      .m_cmpl_valid    ({cmpl1_valid, cmpl_valid}),
+      .m_cmpl_ready    ({cmpl1_ready, cmpl_ready}),
+      .m_cmpl_data     ({cmpl1_data, cmpl_data}),
+      .abort_cmd       ({abort1_cmd, abort_cmd}),
+      .err_clear_cmd   ({err_clear1_cmd, err_clear_cmd}),
+      .sched_mode      (sched_mode),
+      .busy            ({busy1, busy}),
+      .halted          ({halted1, halted}),
+      .aborting        ({aborting1, aborting}),
+      .preempted       (preempted),
+      .saved           (saved),
+      .drained         (drained),
+      .gdrained        (gdrained),
+      .running         (running),
+      .run_ctx         (run_ctx),
+      .mode            (mode),
+      .err_valid       ({err_valid1, err_valid}),
+      .err_code        ({err_code1, err_code}),
+      .err_channel     ({err_channel1, err_channel}),
+      .err_resp        ({err_resp1, err_resp}),
+      .err_addr        ({err_addr1, err_addr}),
       .ch_cmd_valid    (ch_cmd_valid),
       .ch_cmd_channel  (ch_cmd_channel),
       .ch_cmd_base     (ch_cmd_base),
@@ -176,6 +212,7 @@ module tb_seq #(
       .dma_abort       (dma_abort),
       .dma_clear       (dma_clear),
       .dma_count_clear (dma_count_clear),
+      .dma_copy        (dma_copy),
       .dma_drained     (dma_drained),
       .dma_err_valid   (dma_err_valid),
       .dma_err_channel (dma_err_channel),
@@ -687,8 +724,29 @@ module tb_seq #(
   bit aim_stripe;
   bit mid_stripe_started;
 
-  assign dma_rd_bytes = 32'(rd_total);
-  assign dma_wr_bytes = 32'(wr_total);
+  // Passes and image copies of both contexts in launch order
+  typedef struct {
+    int    ctx;
+    bit    copy;
+    pass_t p;
+    cmd_t  cmds[$];
+  } xpass_t;
+
+  xpass_t xpass[$];
+  bit two_ctx_case = 1'b0;
+  bit x_started = 1'b0;
+  longint x_rd[2];
+  longint x_wr[2];
+  int x_errors;
+  int x_fault_ctx = -1;
+  bit copy_seen;
+
+  // Traffic since the last count clear, and of the job since its take
+  longint rd_pass;
+  longint wr_pass;
+
+  assign dma_rd_bytes = 32'(rd_pass);
+  assign dma_wr_bytes = 32'(wr_pass);
 
   // Early-stop sum offered after an iterating pass
   function automatic longint acc_for(input int level, input int count, input int pattern);
@@ -718,15 +776,12 @@ module tb_seq #(
         iter_acc_valid <= 1'b0;
         rd_total <= 0;
         wr_total <= 0;
+        rd_pass <= 0;
+        wr_pass <= 0;
         for (int c = 0; c < NCH; c++) busy_left[c] <= 0;
       end else begin
         dma_err_valid <= 1'b0;
 
-        // Count bytes cleared at job start
-        if (dma_count_clear) begin
-          rd_total <= 0;
-          wr_total <= 0;
-        end
 
         // Take a command
         if (ch_cmd_valid) begin
@@ -738,7 +793,12 @@ module tb_seq #(
           c.rows = int'(ch_cmd_rows);
           c.stride = ch_cmd_stride;
           c.target = ch_cmd_target;
-          pending.push_back(c);
+          if (two_ctx_case) begin
+            if (xpass.size() == 0 || xpass[$].ctx != int'(run_ctx)) x_errors++;
+            else xpass[$].cmds.push_back(c);
+          end else begin
+            pending.push_back(c);
+          end
           if (after_abort) cmd_errors++;
           if (c.channel < NCH) begin
             length = busy_min + ($urandom % busy_span);
@@ -746,7 +806,13 @@ module tb_seq #(
             busy_left[c.channel] <= length;
             ch_busy[c.channel]   <= 1'b1;
             ch_bytes[c.channel] = longint'(c.row_bytes) * c.rows;
-            if ((fault == FAULT_AXI) && !fault_done && (aim_stripe ? mid_stripe(
+            if (two_ctx_case && x_fault_ctx == int'(run_ctx) && !dma_copy) begin
+              fault_channel = c.channel;
+              busy_left[c.channel] <= 1 << 30;
+              fault_delay = 1 + ($urandom % 8);
+              x_fault_ctx = -1;
+            end
+            if (!two_ctx_case && (fault == FAULT_AXI) && !fault_done && (aim_stripe ? mid_stripe(
                     passes[passes.size()-1]
                 ) : passes.size() - 1 == fault_pass)) begin
               fault_channel = c.channel;
@@ -757,16 +823,29 @@ module tb_seq #(
           end
         end
 
-        // Finish channels
-        for (int c = 0; c < NCH; c++) begin
-          if (ch_busy[c] && !stub_aborting && busy_left[c] > 0) begin
-            busy_left[c] <= busy_left[c] - 1;
-            if (busy_left[c] == 1) begin
-              ch_busy[c] <= 1'b0;
-              if (c < 6) rd_total <= rd_total + ch_bytes[c];
-              else wr_total <= wr_total + ch_bytes[c];
+        // Finish channels, summing the bytes of channels that end together
+        begin
+          longint fall_rd;
+          longint fall_wr;
+          fall_rd = 0;
+          fall_wr = 0;
+          for (int c = 0; c < NCH; c++) begin
+            if (ch_busy[c] && !stub_aborting && busy_left[c] > 0) begin
+              busy_left[c] <= busy_left[c] - 1;
+              if (busy_left[c] == 1) begin
+                ch_busy[c] <= 1'b0;
+                if (c < 6) fall_rd += ch_bytes[c];
+                else fall_wr += ch_bytes[c];
+              end
             end
           end
+          x_rd[run_ctx] += fall_rd;
+          x_wr[run_ctx] += fall_wr;
+          // Count bytes of the pass from its launch, and of the job from its take
+          rd_total <= ((desc_valid && desc_ready) ? 0 : rd_total) + fall_rd;
+          wr_total <= ((desc_valid && desc_ready) ? 0 : wr_total) + fall_wr;
+          rd_pass  <= (dma_count_clear ? 0 : rd_pass) + fall_rd;
+          wr_pass  <= (dma_count_clear ? 0 : wr_pass) + fall_wr;
         end
         if (ch_busy != 0) dma_drained <= 1'b0;
 
@@ -819,7 +898,14 @@ module tb_seq #(
         // Note the end of every pass
         if (ch_busy != 0 && (ch_busy & ~(ch_busy_falls())) == 0) begin
           last_idle = cycle;
-          if (passes.size() != 0 && !stub_aborting) begin
+          if (two_ctx_case && xpass.size() != 0 && !stub_aborting) begin
+            xpass[$].p.t_end = cycle;
+            xpass[$].p.completed = 1'b1;
+            if (!xpass[$].copy && xpass[$].p.kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) begin
+              acc_delay = 1 + ($urandom % 6);
+            end
+          end
+          if (!two_ctx_case && passes.size() != 0 && !stub_aborting) begin
             passes[passes.size()-1].t_end = cycle;
             passes[passes.size()-1].completed = 1'b1;
             if (passes[passes.size()-1].kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) begin
@@ -833,7 +919,15 @@ module tb_seq #(
         // Offer the early-stop sum
         if (acc_delay > 0) begin
           acc_delay--;
-          if (acc_delay == 0 && passes.size() != 0) begin
+          if (acc_delay == 0 && two_ctx_case) begin
+            // Small or large change sums, so that levels stop early or run to their cap
+            xpass[$].p.acc_sum = ($urandom % 3 == 0) ? 0 : 48'hFFFF_FFFF;
+            xpass[$].p.acc_given = 1'b1;
+            iter_acc_sum <= 48'(xpass[$].p.acc_sum);
+            t_acc = cycle;
+            iter_acc_valid <= 1'b1;
+          end
+          if (acc_delay == 0 && !two_ctx_case && passes.size() != 0) begin
             pass_t p;
             p = passes[passes.size()-1];
             p.acc_sum = stub_acc(p);
@@ -845,8 +939,30 @@ module tb_seq #(
           end
         end
 
-        // Open a pass
-        if (pass_start) begin
+        // Open a pass, or an image copy of a context
+        if (two_ctx_case && (pass_start || (dma_copy && !copy_seen))) begin
+          xpass_t x;
+          x.ctx = int'(run_ctx);
+          x.copy = !pass_start;
+          x.p.kind = pass_start ? int'(pcfg[2:0]) : 7;
+          x.p.level = int'(pcfg[5:3]);
+          x.p.pcfg = pcfg;
+          x.p.rd0_pyr = route_rd0_pyr;
+          x.p.g_mem = route_g_mem;
+          x.p.t_start = cycle;
+          x.p.t_end = 0;
+          x.p.completed = 1'b0;
+          x.p.acc_sum = 0;
+          x.p.acc_given = 1'b0;
+          x.p.clamped = int'($urandom % 5000);
+          x.cmds.delete();
+          if (pass_start) warp_clamped <= 32'(x.p.clamped);
+          xpass.push_back(x);
+          iter_acc_valid <= 1'b0;
+          acc_delay = 0;
+        end
+        copy_seen = dma_copy;
+        if (!two_ctx_case && pass_start) begin
           pass_t p;
           if (!busy) cmd_errors++;
           if (passes.size() != 0) pass_cmds.push_back(pending);
@@ -1179,7 +1295,7 @@ module tb_seq #(
     desc_valid <= 1'b0;
   endtask
 
-  task automatic wait_record(output bit [223:0] record);
+  task automatic wait_record(output bit [287:0] record);
     int guard = 0;
     while (guard < JOB_TIMEOUT) begin
       @(negedge clk);
@@ -1297,7 +1413,7 @@ module tb_seq #(
 
   // Run one job and check everything it produced
   task automatic run_job_body(input job_t job, input fault_t job_fault, input int fault_at);
-    bit [223:0] record;
+    bit [287:0] record;
     int expected_code;
     bit seq_start;
     sb_t st;
@@ -1499,6 +1615,9 @@ module tb_seq #(
     check(longint'(record[159:128]) == rd_total && longint'(record[191:160]) == wr_total,
           "record traffic counters");
     check(pulse_dp_clear >= 1, "dp_clear at job start");
+    check(record[255:224] == 0 && record[287:256] == 0, $sformatf(
+          "job alone reports %0d preemptions and %0d preempted cycles", record[255:224],
+          record[287:256]));
     if (record[34]) seen_seq_start++;
     if (record[47:40] != 0) seen_early++;
     if (record[36]) seen_deadline++;
@@ -2067,6 +2186,691 @@ module tb_seq #(
     aim_stripe = 1'b0;
   endtask
 
+  // ------------------------------------------------------------------
+  // Two contexts
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    job_t       job;
+    longint     t_take;
+    longint     t_record;
+    longint     rd0;
+    longint     wr0;
+    longint     rd1;
+    longint     wr1;
+    bit [287:0] record;
+    bit         done;
+    int         outcome;
+  } xjob_t;
+
+  typedef struct {
+    longint t;
+    int     to;
+    int     queued;
+  } xswitch_t;
+
+  job_t xq0[$];
+  job_t xq1[$];
+  xjob_t xjobs0[$];
+  xjob_t xjobs1[$];
+  int xtakes[$];
+  xswitch_t xswitches[$];
+  int cq_count[2];
+  bit cq_hold[2];
+  bit x_prev_run;
+  bit [7:0] x_prev_count;
+  bit [1:0] x_high_ready_prev;
+  bit [1:0] x_high_ready[$];
+  int seen_x_spill;
+  int seen_x_restore;
+  int seen_x_preempt;
+  int seen_x_abort_preempted;
+  int seen_x_abort_copy;
+  int seen_x_halted_high;
+  int seen_x_batch;
+
+  // Offer the head of each queue while its completion queue has room
+  initial
+    forever begin
+      @(negedge clk);
+      if (two_ctx_case) begin
+        desc_valid  <= (xq0.size() != 0) && (cq_count[0] < RTM_CQ_DEPTH);
+        desc1_valid <= (xq1.size() != 0) && (cq_count[1] < RTM_CQ_DEPTH);
+        desc_data   <= (xq0.size() != 0) ? pack_desc(xq0[0]) : '0;
+        desc1_data  <= (xq1.size() != 0) ? pack_desc(xq1[0]) : '0;
+        desc_count  <= {4'((xq1.size() > 8) ? 8 : xq1.size()), 4'((xq0.size() > 8) ? 8 : xq0.size())};
+        cmpl_ready  <= (cq_count[0] < RTM_CQ_DEPTH);
+        cmpl1_ready <= (cq_count[1] < RTM_CQ_DEPTH);
+        if (!cq_hold[0] && cq_count[0] > 0 && $urandom % 3 == 0) cq_count[0]--;
+        if (!cq_hold[1] && cq_count[1] > 0 && $urandom % 3 == 0) cq_count[1]--;
+      end
+    end
+
+  // Note takes, records and switches of the engine
+  initial
+    forever begin
+      @(posedge clk);
+      if (two_ctx_case && rst_n) begin
+        if (desc_valid && desc_ready) begin
+          xjob_t j;
+          j.job = xq0.pop_front();
+          j.t_take = cycle;
+          j.rd0 = x_rd[0];
+          j.wr0 = x_wr[0];
+          j.done = 1'b0;
+          j.outcome = RTM_OUT_DONE;
+          xjobs0.push_back(j);
+          xtakes.push_back(0);
+        end
+        if (desc1_valid && desc1_ready) begin
+          xjob_t j;
+          j.job = xq1.pop_front();
+          j.t_take = cycle;
+          j.rd0 = x_rd[1];
+          j.wr0 = x_wr[1];
+          j.done = 1'b0;
+          j.outcome = RTM_OUT_DONE;
+          xjobs1.push_back(j);
+          xtakes.push_back(1);
+        end
+        if (cmpl_valid && cmpl_ready) begin
+          int i;
+          xjob_t j;
+          i = 0;
+          while (i < xjobs0.size() && xjobs0[i].done) i++;
+          if (i < xjobs0.size()) begin
+            j = xjobs0[i];
+            j.record = cmpl_data;
+            j.t_record = cycle;
+            j.rd1 = x_rd[0];
+            j.wr1 = x_wr[0];
+            j.done = 1'b1;
+            xjobs0[i] = j;
+          end else x_errors++;
+          cq_count[0]++;
+        end
+        if (cmpl1_valid && cmpl1_ready) begin
+          int i;
+          xjob_t j;
+          i = 0;
+          while (i < xjobs1.size() && xjobs1[i].done) i++;
+          if (i < xjobs1.size()) begin
+            j = xjobs1[i];
+            j.record = cmpl1_data;
+            j.t_record = cycle;
+            j.rd1 = x_rd[1];
+            j.wr1 = x_wr[1];
+            j.done = 1'b1;
+            xjobs1[i] = j;
+          end else x_errors++;
+          cq_count[1]++;
+        end
+        if (run_ctx != x_prev_run) begin
+          xswitch_t sw;
+          sw.t = cycle;
+          sw.to = int'(run_ctx);
+          sw.queued = int'(run_ctx ? x_prev_count[7:4] : x_prev_count[3:0]);
+          xswitches.push_back(sw);
+        end
+        x_prev_run = run_ctx;
+        x_prev_count = desc_count;
+        x_high_ready_prev = {desc1_valid && !halted1, desc_valid && !halted};
+      end
+    end
+
+  // Note which context had a descriptor ready at each pass end
+  always @(posedge clk) begin
+    if (two_ctx_case && xpass.size() > x_high_ready.size() && xpass[$].p.completed) begin
+      x_high_ready.push_back(x_high_ready_prev);
+    end
+  end
+
+  // Expected commands of an image copy before a pass of the given kind and level
+  function automatic void expected_copy(input job_t job, input int kind, input int level,
+                                        input bit restore, ref cmd_t cmds[$]);
+    bit started;
+    cmd_t c;
+    cmds.delete();
+    started = kind inside {K_SOLVE, K_FINAL, K_PROP};
+    if (spad_fits(job) && (level == 3 || level == 4) && level <= job.levels && started) begin
+      int row = int'(grad_stride(job, level) + flow_stride(job, level));
+      c = make_cmd(5, 32'(restore ? job.work_base + work_grad_offset(job, level) :
+                          spad_grad_offset(job, level)), int'(row), int'(level_h(job, level)),
+                   32'(row));
+      c.target = !restore;
+      cmds.push_back(c);
+      c = make_cmd(6, 32'(restore ? spad_grad_offset(job, level) :
+                          job.work_base + work_grad_offset(job, level)), int'(row),
+                   int'(level_h(job, level)), 32'(row));
+      c.target = restore;
+      cmds.push_back(c);
+    end
+    if (spad_fits(job) && (level == 2 || level == 3) && level + 1 <= job.levels) begin
+      int row = int'(flow_stride(job, level + 1));
+      c = make_cmd(4, 32'(restore ? job.work_base + work_du_offset(job, level + 1) :
+                          spad_du_offset(job, level + 1)), int'(row),
+                   int'(level_h(job, level + 1)), 32'(row));
+      c.target = !restore;
+      cmds.push_back(c);
+      c = make_cmd(7, 32'(restore ? spad_du_offset(job, level + 1) :
+                          job.work_base + work_du_offset(job, level + 1)), int'(row),
+                   int'(level_h(job, level + 1)), 32'(row));
+      c.target = restore;
+      cmds.push_back(c);
+    end
+  endfunction
+
+  function automatic bit same_cmds(input cmd_t a[$], input cmd_t b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) begin
+      bit found = 1'b0;
+      foreach (b[j]) if (a[i] == b[j]) found = 1'b1;
+      if (!found) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Check one finished job of a context against its own passes and copies
+  task automatic check_x_job(input int c, input xjob_t j);
+    int first;
+    int preempts;
+    longint away;
+    longint t_end;
+    sb_t st;
+    sb_t final_st;
+    bit ok;
+    int outcome;
+    bit spilled;
+    outcome = int'(j.record[33:32]);
+    check(j.record[31:0] == j.job.tag, $sformatf("context %0d record tag", c));
+    check(outcome == j.outcome, $sformatf("context %0d tag %h outcome %0d expected %0d", c,
+                                          j.job.tag, outcome, j.outcome));
+    // Passes of this job, in launch order
+    passes.delete();
+    pass_cmds.delete();
+    first = -1;
+    spilled = 1'b0;
+    t_end = j.t_take;
+    foreach (xpass[i]) begin
+      if (xpass[i].ctx != c || xpass[i].p.t_start < j.t_take || xpass[i].p.t_start > j.t_record)
+        continue;
+      if (first < 0) first = i;
+      if (xpass[i].p.completed && xpass[i].p.t_end > t_end) t_end = xpass[i].p.t_end;
+      if (xpass[i].copy) begin
+        // The copy serves the next pass of the job
+        int next = -1;
+        cmd_t expected[$];
+        bit restore;
+        for (int k = i + 1; k < xpass.size() && next < 0; k++) begin
+          if (xpass[k].ctx == c && !xpass[k].copy) next = k;
+        end
+        restore = spilled;
+        if (next < 0) begin
+          check(outcome != RTM_OUT_DONE, "a finished job ends with a pass, not a copy");
+          continue;
+        end
+        expected_copy(j.job, xpass[next].p.kind, xpass[next].p.level, restore, expected);
+        check(expected.size() != 0, $sformatf(
+              "context %0d copies only a live image, next pass kind %0d level %0d", c,
+              xpass[next].p.kind, xpass[next].p.level));
+        check(same_cmds(xpass[i].cmds, expected), $sformatf(
+              "context %0d %s before kind %0d level %0d has the image segments", c,
+              restore ? "RESTORE" : "SPILL", xpass[next].p.kind, xpass[next].p.level));
+        if (!same_cmds(xpass[i].cmds, expected)) begin
+          foreach (xpass[i].cmds[g]) begin
+            $display("  got ch %0d base %h rb %0d rows %0d st %0d t %0d", xpass[i].cmds[g].channel,
+                     xpass[i].cmds[g].base, xpass[i].cmds[g].row_bytes, xpass[i].cmds[g].rows,
+                     xpass[i].cmds[g].stride, xpass[i].cmds[g].target);
+          end
+          foreach (expected[g]) begin
+            $display("  expected ch %0d base %h rb %0d rows %0d st %0d t %0d", expected[g].channel,
+                     expected[g].base, expected[g].row_bytes, expected[g].rows, expected[g].stride,
+                     expected[g].target);
+          end
+        end
+        if (restore) begin
+          seen_x_restore++;
+          check(i + 1 < xpass.size() && xpass[i+1].ctx == c && !xpass[i+1].copy,
+                "a pass of the job follows its RESTORE");
+        end else begin
+          seen_x_spill++;
+          check(i + 1 < xpass.size() && xpass[i+1].ctx != c, "the other context follows a SPILL");
+        end
+        spilled = !restore;
+        continue;
+      end
+      passes.push_back(xpass[i].p);
+      pass_cmds.push_back(xpass[i].cmds);
+    end
+
+    // Preemptions: the engine went to the other context while the job was in progress
+    preempts = 0;
+    away = 0;
+    for (int k = 0; k < xswitches.size(); k++) begin
+      if (xswitches[k].to != c && xswitches[k].t > j.t_take && xswitches[k].t <= t_end) begin
+        longint back = -1;
+        for (int m = k + 1; m < xswitches.size() && back < 0; m++) begin
+          if (xswitches[m].to == c) back = xswitches[m].t;
+        end
+        if (back < 0 || back > j.t_record) continue;
+        preempts++;
+        // The grant cycle of the return counts as preempted
+        away += back - xswitches[k].t + 1;
+      end
+    end
+    if (preempts != 0) seen_x_preempt++;
+    check(longint'(j.record[255:224]) == preempts, $sformatf(
+          "context %0d tag %h preemptions %0d expected %0d", c, j.job.tag, j.record[255:224],
+          preempts));
+    check(longint'(j.record[159:128]) == j.rd1 - j.rd0 &&
+          longint'(j.record[191:160]) == j.wr1 - j.wr0, $sformatf(
+          "context %0d traffic %0d/%0d expected %0d/%0d", c, j.record[159:128], j.record[191:160],
+          j.rd1 - j.rd0, j.wr1 - j.wr0));
+    if (outcome != RTM_OUT_DONE) return;
+    check(longint'(j.record[287:256]) == away, $sformatf(
+          "context %0d tag %h preempted cycles %0d expected %0d", c, j.job.tag, j.record[287:256],
+          away));
+    check(longint'(j.record[127:96]) + longint'(j.record[287:256]) == t_end + 1 - j.t_take,
+          $sformatf("context %0d cycles %0d + %0d make the wall time %0d", c, j.record[127:96],
+                    j.record[287:256], t_end + 1 - j.t_take));
+
+    // The passes follow the rules of a job run alone
+    current_job = j.job;
+    t_take = j.t_take;
+    t_record = j.t_record;
+    check_pass_details(j.job);
+    st.level = 0;
+    st.count = 0;
+    st.writeout = 1'b0;
+    st.early = 0;
+    st.counts = '{0, 0, 0, 0};
+    st.deadline = 1'b0;
+    st.dl_level = 0;
+    st.dl_pass = 0;
+    st.no_flow = 1'b0;
+    st.measured = -1;
+    st.clamped = 0;
+    st.stripe = 0;
+    st.acc_part = 0;
+    st.t_first = 0;
+    st.next_kind = K_PYR;
+    ok = (passes.size() != 0) && passes[0].kind == K_PYR;
+    if (ok) begin
+      st = after_pass(j.job, st, passes[0], 1'b0);
+      ok = walk(j.job, st, 1, 1'b0, 1'b0, final_st);
+    end
+    check(ok, $sformatf("context %0d tag %h: %0d passes follow the rules", c, j.job.tag,
+                        passes.size()));
+    if (ok) begin
+      check(int'(j.record[47:40]) == final_st.early, "early flags");
+      for (int l = 0; l < 4; l++) begin
+        check(int'(j.record[64+8*l+:8]) == final_st.counts[l], $sformatf(
+              "context %0d passes at level %0d: %0d expected %0d", c, l + 1, j.record[64+8*l+:8],
+              final_st.counts[l]));
+      end
+      check(int'(j.record[223:192]) == final_st.clamped, "clamped sum");
+    end
+  endtask
+
+  // Rules over the whole log of a two-context case. With a fixed high
+  // context, a low pass that ended while the high context had a descriptor
+  // is followed by a SPILL or by the high context, unless it was a RESTORE.
+  task automatic check_x_log(input int high);
+    int low = 1 - high;
+    check(x_errors == 0, $sformatf("%0d commands or records outside a job", x_errors));
+    for (int i = 0; i + 1 < xpass.size(); i++) begin
+      if (high < 0 || i >= x_high_ready.size()) continue;
+      if (xpass[i].ctx != low || xpass[i].copy || !xpass[i].p.completed) continue;
+      if (!x_high_ready[i][high]) continue;
+      check(xpass[i+1].ctx == high || xpass[i+1].copy, $sformatf(
+            "pass %0d of the low context at %0d is followed by a preemption", i,
+            xpass[i].p.t_end));
+    end
+  endtask
+
+  // Check every job of both contexts in submission order
+  task automatic check_x_jobs(input int n0, input int n1);
+    check(xjobs0.size() == n0 && xjobs1.size() == n1, $sformatf(
+          "jobs taken %0d/%0d expected %0d/%0d", xjobs0.size(), xjobs1.size(), n0, n1));
+    foreach (xjobs0[i]) begin
+      check(xjobs0[i].done, "context 0 job has its record");
+      if (xjobs0[i].done) check_x_job(0, xjobs0[i]);
+    end
+    foreach (xjobs1[i]) begin
+      check(xjobs1[i].done, "context 1 job has its record");
+      if (xjobs1[i].done) check_x_job(1, xjobs1[i]);
+    end
+  endtask
+
+  // The high context runs the jobs it had queued when it took the engine
+  // from a low job, then the engine returns to the low job
+  task automatic check_x_batches(input int high, input bit exact);
+    for (int k = 0; k + 1 < xswitches.size(); k++) begin
+      int ran = 0;
+      longint from = xswitches[k].t;
+      longint back = xswitches[k+1].t;
+      bit low_active = 1'b0;
+      if (xswitches[k].to != high) continue;
+      if (high == 1) begin
+        foreach (xjobs0[i]) if (xjobs0[i].t_take < from && xjobs0[i].t_record > back) low_active = 1'b1;
+        foreach (xjobs1[i]) if (xjobs1[i].t_take >= from && xjobs1[i].t_take < back) ran++;
+      end else begin
+        foreach (xjobs1[i]) if (xjobs1[i].t_take < from && xjobs1[i].t_record > back) low_active = 1'b1;
+        foreach (xjobs0[i]) if (xjobs0[i].t_take >= from && xjobs0[i].t_take < back) ran++;
+      end
+      if (!low_active) continue;
+      seen_x_batch++;
+      if (exact) begin
+        check(ran == xswitches[k].queued, $sformatf(
+              "high context ran %0d jobs of a batch of %0d", ran, xswitches[k].queued));
+      end else begin
+        check(ran <= xswitches[k].queued && ran >= 1, $sformatf(
+              "high context ran %0d jobs of a batch of at most %0d", ran, xswitches[k].queued));
+      end
+    end
+  endtask
+
+  task automatic x_begin(input string name, input bit [1:0] mode_value);
+    $display("test: two contexts, %s", name);
+    wait (!busy && !busy1);
+    @(negedge clk);
+    two_ctx_case = 1'b1;
+    x_started = 1'b1;
+    sched_mode = mode_value;
+    xpass.delete();
+    xjobs0.delete();
+    xjobs1.delete();
+    xtakes.delete();
+    xswitches.delete();
+    x_high_ready.delete();
+    xq0.delete();
+    xq1.delete();
+    cq_count = '{0, 0};
+    cq_hold = '{0, 0};
+    x_errors = 0;
+    x_prev_run = run_ctx;
+  endtask
+
+  // Wait until every queue is empty and both contexts are idle
+  task automatic x_settle();
+    int guard = 0;
+    while ((xq0.size() != 0 || xq1.size() != 0 || busy || busy1 || cmpl_valid || cmpl1_valid) &&
+           guard < 20 * JOB_TIMEOUT) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(guard < 20 * JOB_TIMEOUT, "two-context case finishes");
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic x_end();
+    two_ctx_case = 1'b0;
+    desc_valid  = 1'b0;
+    desc1_valid = 1'b0;
+    cmpl_ready  = 1'b0;
+    cmpl1_ready = 1'b0;
+    desc_count  = '0;
+    sched_mode  = RTM_SCHED_EQUAL;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A job with four levels whose levels 3 and 4 sit in the scratchpad
+  function automatic job_t image_job();
+    job_t job;
+    do begin
+      job = base_job();
+      job.levels = 3 + int'($urandom % 2);
+    end while (expected_check(job) != 0 || (SPAD_EN != 0 && !spad_fits(job)));
+    for (int l = 0; l < 4; l++) job.caps[l] = int'($urandom % 5);
+    return job;
+  endfunction
+
+  function automatic job_t small_job();
+    job_t job;
+    do job = base_job(40, 40); while (expected_check(job) != 0);
+    return job;
+  endfunction
+
+  // Count normal passes of a context in the log
+  function automatic int x_passes_of(input int c);
+    int n = 0;
+    foreach (xpass[i]) if (xpass[i].ctx == c && !xpass[i].copy) n++;
+    return n;
+  endfunction
+
+  task automatic test_x_equal();
+    x_begin("equal mode takes the other context at each job end", RTM_SCHED_EQUAL);
+    for (int n = 0; n < 3; n++) begin
+      xq0.push_back(small_job());
+      xq1.push_back(small_job());
+    end
+    x_settle();
+    for (int i = 1; i < xtakes.size(); i++) begin
+      check(xtakes[i] != xtakes[i-1], "equal mode alternates while both contexts are ready");
+    end
+    check(xswitches.size() <= 6, "no preemption in equal mode");
+    check_x_jobs(3, 3);
+    check_x_log(-1);
+    x_end();
+  endtask
+
+  // A low job preempted after a random number of its passes
+  task automatic test_x_preempt(input int count);
+    for (int n = 0; n < count; n++) begin
+      int high = int'($urandom % 2);
+      int after;
+      job_t job;
+      int queued;
+      x_begin($sformatf("context %0d high preempts a low job", high),
+              high ? RTM_SCHED_CTX1_HIGH : RTM_SCHED_CTX0_HIGH);
+      job = image_job();
+      if (high == 1) xq0.push_back(job);
+      else xq1.push_back(job);
+      after = 1 + int'($urandom % 12);
+      while (x_passes_of(1 - high) < after && (busy || busy1 || xq0.size() || xq1.size()))
+        @(negedge clk);
+      repeat ($urandom % 40) @(negedge clk);
+      queued = 1 + int'($urandom % 3);
+      for (int q = 0; q < queued; q++) begin
+        if (high == 1) xq1.push_back(small_job());
+        else xq0.push_back(small_job());
+      end
+      x_settle();
+      check_x_jobs(high ? 1 : queued, high ? queued : 1);
+      check_x_log(high);
+      check_x_batches(high, 1'b1);
+      x_end();
+    end
+  endtask
+
+  // The high context pushes jobs without pause during a low job
+  task automatic test_x_flood();
+    int high = 1;
+    job_t job;
+    x_begin("high context pushes jobs without pause", RTM_SCHED_CTX1_HIGH);
+    job = image_job();
+    for (int l = 0; l < 4; l++) job.caps[l] = 3 + int'($urandom % 3);
+    job.thresh = 0;
+    xq0.push_back(job);
+    while (!busy) @(negedge clk);
+    while (xjobs0.size() == 0 || !xjobs0[0].done) begin
+      if (xq1.size() < 2) xq1.push_back(small_job());
+      @(negedge clk);
+    end
+    x_settle();
+    check_x_jobs(1, xjobs1.size());
+    check_x_log(high);
+    check_x_batches(high, 1'b1);
+    check(xjobs0[0].record[255:224] >= 2, "the low job was preempted more than once");
+    x_end();
+  endtask
+
+  // Abort a preempted low job, and the high context during a SPILL or RESTORE
+  task automatic test_x_abort();
+    job_t job;
+    bit aborted_low;
+    // Abort of the preempted low job
+    x_begin("abort of a preempted job", RTM_SCHED_CTX1_HIGH);
+    job = image_job();
+    xq0.push_back(job);
+    while (x_passes_of(0) < 3 && busy) @(negedge clk);
+    xq1.push_back(small_job());
+    xq1.push_back(small_job());
+    aborted_low = 1'b0;
+    while (busy1 || xq1.size() != 0 || busy) begin
+      @(negedge clk);
+      if (!aborted_low && preempted[0]) begin
+        repeat ($urandom % 30) @(negedge clk);
+        if (preempted[0]) begin
+          aborted_low = 1'b1;
+          xq0.delete();
+          abort_cmd <= 1'b1;
+          @(negedge clk);
+          abort_cmd <= 1'b0;
+          seen_x_abort_preempted++;
+          xjobs0[0].outcome = RTM_OUT_ABORTED;
+          @(negedge clk);
+          check(!saved[0], "abort drops the saved image");
+        end
+      end
+    end
+    x_settle();
+    foreach (xpass[i]) begin
+      if (aborted_low && xpass[i].ctx == 0 && xjobs0[0].done &&
+          xpass[i].p.t_start > xjobs0[0].t_record - 8) begin
+        check(0, "no traffic of the aborted preempted job");
+      end
+    end
+    check_x_jobs(1, 2);
+    check_x_log(-1);
+    x_end();
+
+    // Abort of the high context during the SPILL and during the RESTORE
+    for (int n = 0; n < 4; n++) begin
+      bit during_restore = n[0];
+      bit hit = 1'b0;
+      x_begin(during_restore ? "abort of the high context during a RESTORE" :
+              "abort of the high context during a SPILL", RTM_SCHED_CTX1_HIGH);
+      job = image_job();
+      job.levels = 4;
+      if (SPAD_EN != 0) while (!spad_fits(job)) job = image_job();
+      job.levels = 4;
+      job.caps = '{2, 2, 3, 3};
+      job.thresh = 0;
+      xq0.push_back(job);
+      // Wait for level 3 to start, where the image is live
+      while (busy || xq0.size() != 0) begin
+        @(negedge clk);
+        if (xpass.size() != 0 && xpass[$].ctx == 0 && !xpass[$].copy && xpass[$].p.level == 3 &&
+            xpass[$].p.kind != K_SOLVE0 && xpass[$].p.kind != K_GRAD && xpass[$].p.kind != K_ZERO)
+          break;
+      end
+      xq1.push_back(small_job());
+      while ((busy || busy1 || xq1.size() != 0) && !hit) begin
+        @(negedge clk);
+        if (dma_copy && run_ctx == 0 && (during_restore == (xpass.size() != 0 &&
+            xpass[$].copy && xjobs1.size() != 0 && xjobs1[0].done))) begin
+          repeat ($urandom % 24) @(negedge clk);
+          if (!during_restore) xq1.push_back(small_job());
+          else xq1.push_back(small_job());
+          @(negedge clk);
+          xq1.delete();
+          abort1_cmd <= 1'b1;
+          @(negedge clk);
+          abort1_cmd <= 1'b0;
+          hit = 1'b1;
+          seen_x_abort_copy++;
+        end
+      end
+      x_settle();
+      foreach (xjobs1[i]) if (xjobs1[i].t_take > xjobs1[0].t_take) xjobs1[i].outcome = -1;
+      check_x_jobs(1, xjobs1.size());
+      check_x_log(-1);
+      x_end();
+    end
+  endtask
+
+  // A halted high context or a full completion queue never preempts
+  task automatic test_x_halt();
+    job_t job;
+    x_begin("high context halted by an AXI error", RTM_SCHED_CTX1_HIGH);
+    job = image_job();
+    xq0.push_back(job);
+    while (x_passes_of(0) < 2 && busy) @(negedge clk);
+    x_fault_ctx = 1;
+    xq1.push_back(small_job());
+    while (!halted1) @(negedge clk);
+    seen_x_halted_high++;
+    xq1.push_back(small_job());
+    xq1.push_back(small_job());
+    while (busy) @(negedge clk);
+    check(xq1.size() == 2, "the halted high context takes nothing");
+    repeat (20) @(negedge clk);
+    xjobs1[0].outcome = RTM_OUT_ERROR;
+    err_clear1_cmd <= 1'b1;
+    @(negedge clk);
+    err_clear1_cmd <= 1'b0;
+    x_settle();
+    check_x_jobs(1, 3);
+    check_x_log(1);
+    x_end();
+
+    x_begin("high context with a full completion queue", RTM_SCHED_CTX1_HIGH);
+    cq_hold[1] = 1'b1;
+    for (int n = 0; n < RTM_CQ_DEPTH; n++) xq1.push_back(small_job());
+    while (cq_count[1] < RTM_CQ_DEPTH) @(negedge clk);
+    xq1.push_back(small_job());
+    xq0.push_back(image_job());
+    while (xjobs0.size() == 0 || !xjobs0[0].done) @(negedge clk);
+    check(xswitches.size() <= 2 || xjobs0[0].record[255:224] == 0,
+          "a full completion queue does not preempt the low job");
+    cq_hold[1] = 1'b0;
+    x_settle();
+    check_x_jobs(1, RTM_CQ_DEPTH + 1);
+    check_x_log(1);
+    x_end();
+  endtask
+
+  // Random jobs on both contexts with mode changes at random times
+  task automatic test_x_random(input int count);
+    x_begin("random traffic and mode changes", RTM_SCHED_EQUAL);
+    for (int n = 0; n < count; n++) begin
+      if ($urandom % 2 == 0) xq0.push_back(($urandom % 2 == 0) ? image_job() : small_job());
+      else xq1.push_back(($urandom % 2 == 0) ? image_job() : small_job());
+      repeat ($urandom % 600) begin
+        @(negedge clk);
+        if ($urandom % 300 == 0) sched_mode = 2'($urandom % 3);
+      end
+    end
+    x_settle();
+    check_x_jobs(xjobs0.size(), xjobs1.size());
+    check_x_log(-1);
+    x_end();
+  endtask
+
+  // Context 1 stays idle in the single-context cases
+  initial
+    forever begin
+      @(posedge clk);
+    if (rst_n && !two_ctx_case) begin
+      if (desc1_ready || cmpl1_valid || busy1 || halted1 || aborting1 || err_valid1 ||
+          preempted != 2'b00 || saved != 2'b00 ||
+          (!x_started && (run_ctx || mode != RTM_SCHED_EQUAL))) begin
+        failed++;
+        $display("FAIL [%0d]: context 1 or the scheduler moved in a single-context case", cycle);
+      end
+      if (drained[0] != dma_drained || gdrained != (!busy && dma_drained) || running != busy) begin
+        failed++;
+        $display("FAIL [%0d]: drained %b gdrained %0d running %0d with busy %0d", cycle, drained,
+                 gdrained, running, busy);
+      end
+      if (err_code1 != 0 || err_channel1 != 0 || err_resp1 != 0 || err_addr1 != 0) begin
+        failed++;
+        $display("FAIL [%0d]: context 1 holds an error", cycle);
+      end
+    end
+  end
+
   // Case selection, empty for every case
   string cases;
 
@@ -2090,11 +2894,11 @@ module tb_seq #(
   int last_state;
   initial trace = $test$plusargs("TRACE");
   always @(posedge clk) begin
-    if (trace && int'(dut.u_job.state_reg) != last_state) begin
-      $display("[%0d] state %0d kind %0d level %0d", cycle, dut.u_job.state_reg,
-               dut.u_job.kind_reg, dut.u_job.level_reg);
+    if (trace && int'(dut.g_ctx[0].u_ctx.u_job.state_reg) != last_state) begin
+      $display("[%0d] state %0d kind %0d level %0d", cycle, dut.g_ctx[0].u_ctx.u_job.state_reg,
+               dut.g_ctx[0].u_ctx.u_job.kind_reg, dut.g_ctx[0].u_ctx.u_job.level_reg);
     end
-    last_state <= int'(dut.u_job.state_reg);
+    last_state <= int'(dut.g_ctx[0].u_ctx.u_job.state_reg);
   end
 
   initial begin
@@ -2109,6 +2913,13 @@ module tb_seq #(
     cmpl_ready = 1'b0;
     abort_cmd = 1'b0;
     err_clear_cmd = 1'b0;
+    desc1_valid = 1'b0;
+    desc1_data = '0;
+    cmpl1_ready = 1'b0;
+    abort1_cmd = 1'b0;
+    err_clear1_cmd = 1'b0;
+    desc_count = '0;
+    sched_mode = RTM_SCHED_EQUAL;
     iter_acc_sum = '0;
     warp_clamped = '0;
     dma_err_channel = '0;
@@ -2135,6 +2946,16 @@ module tb_seq #(
       $display("test: stripe cases skipped, CHAIN_W %0d is not below LINE_W %0d in this build",
                CHAIN_W, LINE_W);
     end
+    if (case_on("x_equal")) test_x_equal();
+    if (case_on("x_preempt")) test_x_preempt(12);
+    if (case_on("x_flood")) test_x_flood();
+    if (case_on("x_abort")) test_x_abort();
+    if (case_on("x_halt")) test_x_halt();
+    if (case_on("x_random")) test_x_random(30);
+    $display(
+        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d",
+        seen_x_spill, seen_x_restore, seen_x_preempt, seen_x_batch, seen_x_abort_preempted,
+        seen_x_abort_copy, seen_x_halted_high);
     // First job after a reset is a sequence start
     if (case_on("reset_start")) begin
       job_t job;

@@ -88,8 +88,11 @@ module rtm_seq #(
   wire [1:0] at_bound;
   wire [1:0] yielded;
   wire [1:0] launch_pass;
+  // Image state read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] image_live;
   wire [1:0] restore;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rtm_seq_sched u_sched (
       .clk        (clk),

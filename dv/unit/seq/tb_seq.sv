@@ -1072,6 +1072,37 @@ module tb_seq #(
     return w * h + 64 * h + 1024;
   endfunction
 
+  // Scratchpad image segments in beats: G and du of level l, and du of level l
+  function automatic longint block_beats(input job_t job, input int level);
+    if (!spad_fits(job) || level < 3 || level > 4 || level > job.levels) return 0;
+    return level_h(job, level) * (grad_stride(job, level) + flow_stride(job, level)) / 32;
+  endfunction
+
+  function automatic longint flow_beats(input job_t job, input int level);
+    if (!spad_fits(job) || level < 3 || level > 4 || level > job.levels) return 0;
+    return level_h(job, level) * flow_stride(job, level) / 32;
+  endfunction
+
+  function automatic longint copy_length(input longint beats);
+    return (beats == 0) ? 0 : beats + beats / 2 + RTM_COPY_OVERHEAD;
+  endfunction
+
+  // Reserve of two copies of the image left by the planned pass and by each
+  // pass of its write-out
+  function automatic longint copy_reserve(input job_t job, input int kind, input int level);
+    longint total;
+    bit continues = kind inside {K_SOLVE0, K_SOLVE, K_GRAD};
+    bit has_rest = (kind == K_SOLVE0 || kind == K_SOLVE) ||
+        (kind == K_GRAD && level != job.levels);
+    if (continues) total = copy_length(block_beats(job, level) + flow_beats(job, level + 1));
+    else total = (level > 1) ? copy_length(flow_beats(job, level)) : 0;
+    if (continues && has_rest && level > 1) total += copy_length(flow_beats(job, level));
+    if (!(kind == K_GRAD && level == job.levels)) begin
+      for (int l = 2; l < level; l++) total += copy_length(flow_beats(job, l));
+    end
+    return 2 * total;
+  endfunction
+
   // Planned-pass cost N + R, lower and upper bound
   function automatic void plan_cost(input job_t job, input sb_t st, output longint low,
                                     output longint high);
@@ -1089,6 +1120,7 @@ module tb_seq #(
     if (!(st.next_kind == K_GRAD && st.level == job.levels)) begin
       for (int l = 1; l < st.level; l++) rest += nominal(job, K_ZERO, l);
     end
+    rest += copy_reserve(job, st.next_kind, st.level);
     low  = n_low + rest;
     high = n_high + rest;
   endfunction
@@ -2434,7 +2466,9 @@ module tb_seq #(
                 "a pass of the job follows its RESTORE");
         end else begin
           seen_x_spill++;
-          check(i + 1 < xpass.size() && xpass[i+1].ctx != c, "the other context follows a SPILL");
+          // A RESTORE follows at once when the high context is no longer ready
+          check(i + 1 < xpass.size() && (xpass[i+1].ctx != c || xpass[i+1].copy),
+                "the other context or a RESTORE follows a SPILL");
         end
         spilled = !restore;
         continue;
@@ -2447,15 +2481,16 @@ module tb_seq #(
     preempts = 0;
     away = 0;
     for (int k = 0; k < xswitches.size(); k++) begin
-      if (xswitches[k].to != c && xswitches[k].t > j.t_take && xswitches[k].t <= t_end) begin
+      // A job end hands the engine over only after its record
+      if (xswitches[k].to != c && xswitches[k].t > j.t_take && xswitches[k].t < j.t_record) begin
         longint back = -1;
         for (int m = k + 1; m < xswitches.size() && back < 0; m++) begin
           if (xswitches[m].to == c) back = xswitches[m].t;
         end
-        if (back < 0 || back > j.t_record) continue;
         preempts++;
-        // The grant cycle of the return counts as preempted
-        away += back - xswitches[k].t + 1;
+        // The grant cycle of the return counts as preempted. A job aborted
+        // while preempted never returns.
+        if (back >= 0 && back <= j.t_record) away += back - xswitches[k].t + 1;
       end
     end
     if (preempts != 0) seen_x_preempt++;
@@ -2615,11 +2650,11 @@ module tb_seq #(
   endtask
 
   // A job with four levels whose levels 3 and 4 sit in the scratchpad
-  function automatic job_t image_job();
+  function automatic job_t image_job(input int levels = 0);
     job_t job;
     do begin
       job = base_job();
-      job.levels = 3 + int'($urandom % 2);
+      job.levels = (levels != 0) ? levels : 3 + int'($urandom % 2);
     end while (expected_check(job) != 0 || (SPAD_EN != 0 && !spad_fits(job)));
     for (int l = 0; l < 4; l++) job.caps[l] = int'($urandom % 5);
     return job;
@@ -2712,7 +2747,10 @@ module tb_seq #(
     // Abort of the preempted low job
     x_begin("abort of a preempted job", RTM_SCHED_CTX1_HIGH);
     job = image_job();
+    job.caps = '{3, 3, 3, 3};
+    job.thresh = 0;
     xq0.push_back(job);
+    while (!busy) @(negedge clk);
     while (x_passes_of(0) < 3 && busy) @(negedge clk);
     xq1.push_back(small_job());
     xq1.push_back(small_job());
@@ -2751,10 +2789,7 @@ module tb_seq #(
       bit hit = 1'b0;
       x_begin(during_restore ? "abort of the high context during a RESTORE" :
               "abort of the high context during a SPILL", RTM_SCHED_CTX1_HIGH);
-      job = image_job();
-      job.levels = 4;
-      if (SPAD_EN != 0) while (!spad_fits(job)) job = image_job();
-      job.levels = 4;
+      job = image_job(4);
       job.caps = '{2, 2, 3, 3};
       job.thresh = 0;
       xq0.push_back(job);
@@ -2796,6 +2831,7 @@ module tb_seq #(
     x_begin("high context halted by an AXI error", RTM_SCHED_CTX1_HIGH);
     job = image_job();
     xq0.push_back(job);
+    while (!busy) @(negedge clk);
     while (x_passes_of(0) < 2 && busy) @(negedge clk);
     x_fault_ctx = 1;
     xq1.push_back(small_job());
@@ -2956,6 +2992,12 @@ module tb_seq #(
         "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d",
         seen_x_spill, seen_x_restore, seen_x_preempt, seen_x_batch, seen_x_abort_preempted,
         seen_x_abort_copy, seen_x_halted_high);
+    if (cases == "") begin
+      check(seen_x_preempt > 0 && seen_x_batch > 0 && seen_x_abort_preempted > 0 &&
+                seen_x_halted_high > 0 && (SPAD_EN == 0 || (seen_x_spill > 0 &&
+                seen_x_restore > 0 && seen_x_abort_copy > 0)),
+            "every two-context scenario was exercised");
+    end
     // First job after a reset is a sequence start
     if (case_on("reset_start")) begin
       job_t job;

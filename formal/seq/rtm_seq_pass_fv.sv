@@ -12,7 +12,7 @@ module rtm_seq_pass_fv #(
     input wire rst_n,
     input wire start,
     input wire cancel,
-    input wire [370:0] picks
+    input wire [373:0] picks
 );
 
   `include "rtm_defs.vh"
@@ -25,7 +25,7 @@ module rtm_seq_pass_fv #(
   end
 
   // Pick one job and one pass for the whole run
-  reg [370:0] picks_reg;
+  reg [373:0] picks_reg;
   always @(posedge clk) picks_reg <= picks;
   always @(*) begin
     if (past_valid_reg) assume (picks == picks_reg);
@@ -53,6 +53,9 @@ module rtm_seq_pass_fv #(
   wire du_skip = picks[368];
   wire du_read_second = picks[369];
   wire du_write_second = picks[370];
+  wire copy_restore = picks[371];
+  wire copy_a = picks[372];
+  wire copy_b = picks[373];
 
   // Layout as the memory layout section gives it
   wire [4*12-1:0] level_width;
@@ -127,7 +130,16 @@ module rtm_seq_pass_fv #(
     assume (nlevels >= 3'd1 && nlevels <= 3'd4);
     assume (in_stride >= {19'd0, width, 1'b0} && flow_stride >= {18'd0, w_one, 2'b0});
     if (POST_EN != 0) assume (conf_stride >= {20'd0, w_one});
-    assume (kind <= RTM_PASS_GRAD && level >= 3'd1 && level <= nlevels);
+    assume (level >= 3'd1 && level <= nlevels);
+  end
+
+  // Copy only the image segments the sequencer finds live
+  always @(*) begin
+    if (kind == RTM_PASS_COPY) begin
+      assume (!stripe && (copy_a || copy_b));
+      if (copy_a) assume (spad_fit && (level == 3'd3 || level == 3'd4));
+      if (copy_b) assume (spad_fit && (level == 3'd2 || level == 3'd3) && level < nlevels);
+    end
   end
 
   // Stripe only a level wider than the chain, from a core start inside it
@@ -169,6 +181,9 @@ module rtm_seq_pass_fv #(
       .nlevels         (nlevels),
       .tri_mode        (tri_mode),
       .busy            (),
+      .copy_restore    (copy_restore),
+      .copy_a          (copy_a),
+      .copy_b          (copy_b),
       .stripe          (stripe),
       .read_start      (read_start),
       .read_width      (read_width),
@@ -225,6 +240,8 @@ module rtm_seq_pass_fv #(
       c_stripe : cover (ch_cmd_valid && stripe && core_start != 12'd0 && ch_cmd_channel == RTM_CH_RD4);
       c_spad : cover (ch_cmd_valid && ch_cmd_target && ch_cmd_channel == RTM_CH_WR0);
       c_pyr : cover (ch_cmd_valid && kind == RTM_PASS_PYR && ch_cmd_channel == RTM_CH_WR3);
+      c_copy : cover (ch_cmd_valid && kind == RTM_PASS_COPY && copy_restore && ch_cmd_target &&
+                      ch_cmd_channel == RTM_COPY_FLOW_WR);
     end
   end
 

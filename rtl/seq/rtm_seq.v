@@ -13,12 +13,12 @@ module rtm_seq #(
     input wire rst_n,
 
     // Descriptors and completion records, context c at slice c
-    input  wire [    1:0] s_desc_valid,
-    output wire [    1:0] s_desc_ready,
+    input  wire [   1:0] s_desc_valid,
+    output wire [   1:0] s_desc_ready,
     input  wire [1165:0] s_desc_data,
-    input  wire [    7:0] desc_count,
-    output wire [    1:0] m_cmpl_valid,
-    input  wire [    1:0] m_cmpl_ready,
+    input  wire [   7:0] desc_count,
+    output wire [   1:0] m_cmpl_valid,
+    input  wire [   1:0] m_cmpl_ready,
     output wire [ 575:0] m_cmpl_data,
 
     // Commands and status per context
@@ -294,6 +294,6 @@ module rtm_seq #(
   );
 
   assign gdrained = !busy[0] && !busy[1] && dma_drained;
-  assign running = busy[run_ctx] && !preempted[run_ctx];
+  assign running  = busy[run_ctx] && !preempted[run_ctx];
 
 endmodule

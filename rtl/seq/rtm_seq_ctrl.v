@@ -5,12 +5,12 @@ module rtm_seq_ctrl (
     input wire rst_n,
 
     // Job steps
-    input wire        start,
-    input wire        load,
-    input wire        launch,
-    input wire        copy,
-    input wire        clear,
-    input wire        cancel,
+    input wire start,
+    input wire load,
+    input wire launch,
+    input wire copy,
+    input wire clear,
+    input wire cancel,
 
     // Planned pass
     input wire [ 2:0] kind,

@@ -65,13 +65,13 @@ module rtm_seq_ctx #(
     input  wire [31:0] warp_clamped,
 
     // Pass steps for the shared control
-    output wire        layout_start,
-    output wire        pcfg_load,
-    output wire        launch,
-    output wire        launch_pass,
-    output wire        copy,
-    output wire        clear,
-    output wire        cancel,
+    output wire         layout_start,
+    output wire         pcfg_load,
+    output wire         launch,
+    output wire         launch_pass,
+    output wire         copy,
+    output wire         clear,
+    output wire         cancel,
     output wire [224:0] pass_setup
 );
 

@@ -364,7 +364,7 @@ module rtm_seq_job (
             state_reg <= S_BOUND;
           end
         end
-        S_COPY: state_reg <= S_LAUNCH;
+        S_COPY:  state_reg <= S_LAUNCH;
         S_COPY_END: begin
           state_reg <= S_BOUND;
           copy_reg  <= 1'b0;
@@ -388,7 +388,7 @@ module rtm_seq_job (
               end else begin
                 level_reg <= nlevels_reg;
                 count_reg <= 8'd0;
-                kind_reg  <= start_kind(caps_reg[(nlevels_reg-3'd1)*8+:8]);
+                kind_reg <= start_kind(caps_reg[(nlevels_reg-3'd1)*8+:8]);
                 state_reg <= S_BOUND;
                 then_plan_reg <= 1'b1;
               end
@@ -453,8 +453,8 @@ module rtm_seq_job (
         S_CLEAR: begin
           state_reg     <= S_REPORT;
           pass_open_reg <= 1'b0;
-          copy_reg  <= 1'b0;
-          saved_reg <= 1'b0;
+          copy_reg      <= 1'b0;
+          saved_reg     <= 1'b0;
         end
 
         S_REPORT: begin

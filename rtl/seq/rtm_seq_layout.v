@@ -218,8 +218,8 @@ module rtm_seq_layout #(
 
   assign block_beats[0] = grad_bytes_reg[0][20:5] + flow_bytes_reg[0][20:5];
   assign block_beats[1] = grad_bytes_reg[1][20:5] + flow_bytes_reg[1][20:5];
-  assign flow_beats[0] = flow_bytes_reg[0][20:5];
-  assign flow_beats[1] = flow_bytes_reg[1][20:5];
+  assign flow_beats[0]  = flow_bytes_reg[0][20:5];
+  assign flow_beats[1]  = flow_bytes_reg[1][20:5];
 
   function automatic [31:0] copy_cycles;
     input [15:0] beats;

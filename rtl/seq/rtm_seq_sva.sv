@@ -125,17 +125,29 @@ module rtm_seq_sva #(
   // Hold the record until taken
   a_cmpl_held_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmpl_valid[0] && !m_cmpl_ready[0] |=> m_cmpl_valid[0] && $stable(m_cmpl_data[287:0]));
+      m_cmpl_valid[0] && !m_cmpl_ready[0] |=> m_cmpl_valid[0] && $stable(
+      m_cmpl_data[287:0]
+  ));
   a_cmpl_held_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmpl_valid[1] && !m_cmpl_ready[1] |=> m_cmpl_valid[1] && $stable(m_cmpl_data[575:288]));
+      m_cmpl_valid[1] && !m_cmpl_ready[1] |=> m_cmpl_valid[1] && $stable(
+      m_cmpl_data[575:288]
+  ));
 
   // Switch contexts only at a pass boundary with nothing outstanding: after
   // the owner gave up the engine or ended its job
   a_switch_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(run_ctx) |-> $past(ch_busy) == 10'd0 && !$past(ch_cmd_valid) &&
-      (!$past(busy[$past(run_ctx)]) || $past(yielded[$past(run_ctx)])));
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      run_ctx
+  ) |-> $past(
+      ch_busy
+  ) == 10'd0 && !$past(
+      ch_cmd_valid
+  ) && (!$past(
+      busy[$past(run_ctx)]
+  ) || $past(
+      yielded[$past(run_ctx)]
+  )));
 
   // Never run a pass of a context that is not the owner
   a_launch_owner :
@@ -148,8 +160,7 @@ module rtm_seq_sva #(
   // Keep a live image saved while its job is preempted, so that no pass of
   // the other context writes over it
   a_image_saved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (preempted & image_live & ~saved) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (preempted & image_live & ~saved) == 2'b00);
 
   // Restore a saved image before the next pass of its job
   a_restore_first_0 :

@@ -27,12 +27,14 @@ module rtm_dma #(
     /* verilator lint_on SYMRSVDWORD */
     input  wire        clear,
     input  wire        count_clear,
+    input  wire        copy,
+    input  wire        id_context,
     output wire        drained,
     output wire        err_valid,
     output wire [ 3:0] err_channel,
     output wire [31:0] err_addr,
     output wire [ 1:0] err_resp,
-    output wire        stray_pulse,
+    output wire [ 1:0] stray_pulse,
     output wire [31:0] rd_bytes,
     output wire [31:0] wr_bytes,
     // Bits 7 and 15 of the attribute register are reserved
@@ -71,7 +73,7 @@ module rtm_dma #(
     output wire [4*256-1:0] m_spad_wr_data,
 
     // AXI4 write address
-    output wire [ 3:0] m_axi_awid,
+    output wire [ 4:0] m_axi_awid,
     output wire [31:0] m_axi_awaddr,
     output wire [ 7:0] m_axi_awlen,
     output wire [ 2:0] m_axi_awsize,
@@ -91,13 +93,13 @@ module rtm_dma #(
     input  wire         m_axi_wready,
 
     // AXI4 write response
-    input  wire [3:0] m_axi_bid,
+    input  wire [4:0] m_axi_bid,
     input  wire [1:0] m_axi_bresp,
     input  wire       m_axi_bvalid,
     output wire       m_axi_bready,
 
     // AXI4 read address
-    output wire [ 3:0] m_axi_arid,
+    output wire [ 4:0] m_axi_arid,
     output wire [31:0] m_axi_araddr,
     output wire [ 7:0] m_axi_arlen,
     output wire [ 2:0] m_axi_arsize,
@@ -110,7 +112,7 @@ module rtm_dma #(
     input  wire        m_axi_arready,
 
     // AXI4 read data
-    input  wire [  3:0] m_axi_rid,
+    input  wire [  4:0] m_axi_rid,
     input  wire [255:0] m_axi_rdata,
     input  wire [  1:0] m_axi_rresp,
     input  wire         m_axi_rlast,
@@ -139,6 +141,8 @@ module rtm_dma #(
   localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
 
   // Status and outstanding bursts
+  reg                       copy_reg;
+  reg                       context_reg;
   wire                      halt;
   wire [      RD_OUT_W-1:0] rd_out;
   wire [      WR_OUT_W-1:0] wr_out;
@@ -159,6 +163,13 @@ module rtm_dma #(
   wire [  NUM_RD*LEN_W-1:0] rd_issue_len;
   wire [ NUM_RD*ADDR_W-1:0] rd_ret_addr;
 
+  // Read streams ahead of the copy steering
+  wire [        NUM_RD-1:0] rd_stream_valid;
+  wire [        NUM_RD-1:0] rd_stream_ready;
+  wire [ NUM_RD*DATA_W-1:0] rd_stream_data;
+  wire [        NUM_RD-1:0] rd_stream_eol;
+  wire [        NUM_RD-1:0] rd_stream_eof;
+
   // Write channel wiring
   wire [        NUM_WR-1:0] wr_start;
   wire [        NUM_WR-1:0] wr_issue_req;
@@ -174,6 +185,16 @@ module rtm_dma #(
   wire [ NUM_WR*DATA_W-1:0] wr_w_data;
   wire [ NUM_WR*STRB_W-1:0] wr_tail_strb;
   wire [NUM_WR*BYTES_W-1:0] wr_tail_bytes;
+
+  // Write streams behind the copy steering
+  wire [        NUM_WR-1:0] wr_in_valid;
+  wire [        NUM_WR-1:0] wr_in_ready;
+  wire [ NUM_WR*DATA_W-1:0] wr_in_data;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        NUM_WR-1:0] wr_in_eol;
+  wire [        NUM_WR-1:0] wr_in_eof;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -277,21 +298,21 @@ module rtm_dma #(
             .s_valid(chan_valid),
             .s_ready(chan_ready),
             .s_data ({chan_data, chan_eol, chan_eof}),
-            .m_valid(m_rd_valid[c]),
-            .m_ready(m_rd_ready[c]),
-            .m_data ({m_rd_data[c*DATA_W+:DATA_W], m_rd_eol[c], m_rd_eof[c]})
+            .m_valid(rd_stream_valid[c]),
+            .m_ready(rd_stream_ready[c]),
+            .m_data ({rd_stream_data[c*DATA_W+:DATA_W], rd_stream_eol[c], rd_stream_eof[c]})
         );
 
         // The block goes idle once its last beat enters the slice, so keep the channel busy
         // until the consumer takes that beat, as the channel with its own slice does.
-        assign rd_busy[c] = chan_busy | m_rd_valid[c];
+        assign rd_busy[c] = chan_busy | rd_stream_valid[c];
       end else begin : g_out_wire
-        assign m_rd_valid[c]                = chan_valid;
-        assign chan_ready                   = m_rd_ready[c];
-        assign m_rd_data[c*DATA_W+:DATA_W]  = chan_data;
-        assign m_rd_eol[c]                  = chan_eol;
-        assign m_rd_eof[c]                  = chan_eof;
-        assign rd_busy[c]                   = chan_busy;
+        assign rd_stream_valid[c]               = chan_valid;
+        assign chan_ready                       = rd_stream_ready[c];
+        assign rd_stream_data[c*DATA_W+:DATA_W] = chan_data;
+        assign rd_stream_eol[c]                 = chan_eol;
+        assign rd_stream_eof[c]                 = chan_eof;
+        assign rd_busy[c]                       = chan_busy;
       end
     end
 
@@ -317,9 +338,9 @@ module rtm_dma #(
           .ret_take     (wr_ret_take[c]),
           .ret_valid    (wr_ret_valid[c]),
           .ret_addr     (wr_ret_addr[c*ADDR_W+:ADDR_W]),
-          .s_valid      (s_wr_valid[c]),
-          .s_ready      (s_wr_ready[c]),
-          .s_data       (s_wr_data[c*DATA_W+:DATA_W]),
+          .s_valid      (wr_in_valid[c]),
+          .s_ready      (wr_in_ready[c]),
+          .s_data       (wr_in_data[c*DATA_W+:DATA_W]),
           .w_valid      (wr_w_valid[c]),
           .w_data       (wr_w_data[c*DATA_W+:DATA_W]),
           .w_pop        (wr_w_pop[c]),
@@ -336,9 +357,82 @@ module rtm_dma #(
           .frame_rows   (wr_rows[c*DIM_W+:DIM_W])
       );
     end
+
+    // Steer RD5 into WR0 and RD4 into WR1 while copy is set. A register slice sits between the
+    // two channels, because in the layout build both are hard blocks and the ready of one would
+    // otherwise run through the parent into the FIFO of the other in one cycle.
+    for (c = 0; c < 2; c = c + 1) begin : g_copy
+      localparam integer SOURCE = {28'd0, (c == 0) ? RTM_COPY_BLOCK_RD : RTM_COPY_FLOW_RD};
+      localparam integer TARGET = {28'd0, (c == 0) ? RTM_COPY_BLOCK_WR : RTM_COPY_FLOW_WR} -
+          {28'd0, RTM_CH_WR0};
+
+      wire              in_ready;
+      wire              out_valid;
+      wire [DATA_W-1:0] out_data;
+      wire              out_eol;
+      wire              out_eof;
+
+      rtm_dma_skid #(
+          .DATA_W(DATA_W + 2)
+      ) u_slice (
+          .clk(clk),
+          .rst_n(rst_n & ~clear),
+          .s_valid(copy_reg & rd_stream_valid[SOURCE]),
+          .s_ready(in_ready),
+          .s_data({
+            rd_stream_data[SOURCE*DATA_W+:DATA_W], rd_stream_eol[SOURCE], rd_stream_eof[SOURCE]
+          }),
+          .m_valid(out_valid),
+          .m_ready(wr_in_ready[TARGET]),
+          .m_data({out_data, out_eol, out_eof})
+      );
+
+      assign rd_stream_ready[SOURCE] = copy_reg ? in_ready : m_rd_ready[SOURCE];
+      assign m_rd_valid[SOURCE] = rd_stream_valid[SOURCE] & ~copy_reg;
+      assign wr_in_valid[TARGET] = copy_reg ? out_valid : s_wr_valid[TARGET];
+      assign wr_in_data[TARGET*DATA_W+:DATA_W] = copy_reg ? out_data : s_wr_data[TARGET*DATA_W+:DATA_W];
+      assign s_wr_ready[TARGET] = wr_in_ready[TARGET] & ~copy_reg;
+      assign wr_in_eol[TARGET] = copy_reg ? out_eol : s_wr_eol[TARGET];
+      assign wr_in_eof[TARGET] = copy_reg ? out_eof : s_wr_eof[TARGET];
+    end
+
+    // Connect the other streams straight
+    for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd_port
+      if ((c != RTM_COPY_BLOCK_RD) && (c != RTM_COPY_FLOW_RD)) begin : g_straight
+        assign m_rd_valid[c]      = rd_stream_valid[c];
+        assign rd_stream_ready[c] = m_rd_ready[c];
+      end
+    end
+
+    for (c = 0; c < NUM_WR; c = c + 1) begin : g_wr_port
+      if ((RTM_CH_WR0 + c != RTM_COPY_BLOCK_WR) && (RTM_CH_WR0 + c != RTM_COPY_FLOW_WR)) begin : g_straight
+        assign wr_in_valid[c]               = s_wr_valid[c];
+        assign wr_in_data[c*DATA_W+:DATA_W] = s_wr_data[c*DATA_W+:DATA_W];
+        assign s_wr_ready[c]                = wr_in_ready[c];
+        assign wr_in_eol[c]                 = s_wr_eol[c];
+        assign wr_in_eof[c]                 = s_wr_eof[c];
+      end
+    end
   endgenerate
 `undef RTM_DMA_RD_PARAMS
 `undef RTM_DMA_WR_PARAMS
+
+  assign m_rd_data = rd_stream_data;
+  assign m_rd_eol  = rd_stream_eol;
+  assign m_rd_eof  = rd_stream_eof;
+
+  // Register the copy select and the ID context. The sequencer changes both only while the
+  // channels they steer or tag are idle, so the cycle of delay reaches no beat and no burst.
+  // A change of context with a burst outstanding would turn its responses into strays.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_reg    <= 1'b0;
+      context_reg <= 1'b0;
+    end else begin
+      copy_reg    <= copy;
+      context_reg <= id_context;
+    end
+  end
 
   assign ch_busy = {wr_busy, rd_busy};
   assign m_spad_wr_data = wr_w_data;
@@ -350,28 +444,29 @@ module rtm_dma #(
       .ADDR_W  (ADDR_W),
       .LEN_W   (LEN_W)
   ) u_ar (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .allow  (~halt && (rd_out < MAX_RD_OUT[RD_OUT_W-1:0])),
-      .room   (1'b1),
-      .req    (rd_issue_req),
-      .addr   (rd_issue_addr),
-      .len    (rd_issue_len),
-      .cache  (cfg_attr[RTM_ATTR_ARCACHE_LSB+:CACHE_W]),
-      .prot   (cfg_attr[RTM_ATTR_ARPROT_LSB+:PROT_W]),
-      .take   (rd_issue_take),
-      .push   (ar_push),
-      .m_id   (m_axi_arid),
-      .m_addr (m_axi_araddr),
-      .m_len  (m_axi_arlen),
-      .m_size (m_axi_arsize),
-      .m_burst(m_axi_arburst),
-      .m_lock (m_axi_arlock),
-      .m_cache(m_axi_arcache),
-      .m_prot (m_axi_arprot),
-      .m_qos  (m_axi_arqos),
-      .m_valid(m_axi_arvalid),
-      .m_ready(m_axi_arready)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .allow     (~halt && (rd_out < MAX_RD_OUT[RD_OUT_W-1:0])),
+      .room      (1'b1),
+      .req       (rd_issue_req),
+      .addr      (rd_issue_addr),
+      .len       (rd_issue_len),
+      .cache     (cfg_attr[RTM_ATTR_ARCACHE_LSB+:CACHE_W]),
+      .prot      (cfg_attr[RTM_ATTR_ARPROT_LSB+:PROT_W]),
+      .id_context(context_reg),
+      .take      (rd_issue_take),
+      .push      (ar_push),
+      .m_id      (m_axi_arid),
+      .m_addr    (m_axi_araddr),
+      .m_len     (m_axi_arlen),
+      .m_size    (m_axi_arsize),
+      .m_burst   (m_axi_arburst),
+      .m_lock    (m_axi_arlock),
+      .m_cache   (m_axi_arcache),
+      .m_prot    (m_axi_arprot),
+      .m_qos     (m_axi_arqos),
+      .m_valid   (m_axi_arvalid),
+      .m_ready   (m_axi_arready)
   );
 
   // Arbitrate AW among write channels, with room in the W queue
@@ -381,28 +476,29 @@ module rtm_dma #(
       .ADDR_W  (ADDR_W),
       .LEN_W   (LEN_W)
   ) u_aw (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .allow  (~halt && (wr_out < MAX_WR_OUT[WR_OUT_W-1:0])),
-      .room   (wq_ready),
-      .req    (wr_issue_req),
-      .addr   (wr_issue_addr),
-      .len    (wr_issue_len),
-      .cache  (cfg_attr[RTM_ATTR_AWCACHE_LSB+:CACHE_W]),
-      .prot   (cfg_attr[RTM_ATTR_AWPROT_LSB+:PROT_W]),
-      .take   (wr_issue_take),
-      .push   (aw_push),
-      .m_id   (m_axi_awid),
-      .m_addr (m_axi_awaddr),
-      .m_len  (m_axi_awlen),
-      .m_size (m_axi_awsize),
-      .m_burst(m_axi_awburst),
-      .m_lock (m_axi_awlock),
-      .m_cache(m_axi_awcache),
-      .m_prot (m_axi_awprot),
-      .m_qos  (m_axi_awqos),
-      .m_valid(m_axi_awvalid),
-      .m_ready(m_axi_awready)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .allow     (~halt && (wr_out < MAX_WR_OUT[WR_OUT_W-1:0])),
+      .room      (wq_ready),
+      .req       (wr_issue_req),
+      .addr      (wr_issue_addr),
+      .len       (wr_issue_len),
+      .cache     (cfg_attr[RTM_ATTR_AWCACHE_LSB+:CACHE_W]),
+      .prot      (cfg_attr[RTM_ATTR_AWPROT_LSB+:PROT_W]),
+      .id_context(context_reg),
+      .take      (wr_issue_take),
+      .push      (aw_push),
+      .m_id      (m_axi_awid),
+      .m_addr    (m_axi_awaddr),
+      .m_len     (m_axi_awlen),
+      .m_size    (m_axi_awsize),
+      .m_burst   (m_axi_awburst),
+      .m_lock    (m_axi_awlock),
+      .m_cache   (m_axi_awcache),
+      .m_prot    (m_axi_awprot),
+      .m_qos     (m_axi_awqos),
+      .m_valid   (m_axi_awvalid),
+      .m_ready   (m_axi_awready)
   );
 
   // Send W beats in AW order
@@ -449,6 +545,7 @@ module rtm_dma #(
       .abort        (abort),
       .clear        (clear),
       .count_clear  (count_clear),
+      .id_context   (context_reg),
       .halt         (halt),
       .err_valid    (err_valid),
       .err_channel  (err_channel),
@@ -466,14 +563,14 @@ module rtm_dma #(
       .r_data       (r_data),
       .rd_ret_take  (rd_ret_take),
       .wr_ret_take  (wr_ret_take),
-      .m_axi_awid   (m_axi_awid),
+      .aw_channel   (m_axi_awid[RTM_CH_W-1:0]),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
+      .ar_channel   (m_axi_arid[RTM_CH_W-1:0]),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),

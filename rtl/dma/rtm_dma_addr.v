@@ -17,11 +17,12 @@ module rtm_dma_addr #(
     input  wire [ CHANNELS*LEN_W-1:0] len,
     input  wire [                3:0] cache,
     input  wire [                2:0] prot,
+    input  wire                       id_context,
     output wire [       CHANNELS-1:0] take,
     output wire                       push,
 
     // AXI4 address channel
-    output wire [       3:0] m_id,
+    output wire [       4:0] m_id,
     output wire [ADDR_W-1:0] m_addr,
     output wire [       7:0] m_len,
     output wire [       2:0] m_size,
@@ -34,7 +35,8 @@ module rtm_dma_addr #(
     input  wire              m_ready
 );
 
-  localparam integer ID_W = 4;
+  localparam integer CH_W = 4;
+  localparam integer ID_W = CH_W + 1;
   localparam integer CACHE_W = 4;
   localparam integer PROT_W = 3;
   localparam integer AX_W = ID_W + ADDR_W + LEN_W + CACHE_W + PROT_W;
@@ -67,7 +69,12 @@ module rtm_dma_addr #(
     for (k = 0; k < CHANNELS; k = k + 1) begin
       if (grant[k]) begin
         payload = {
-          ID_BASE[ID_W-1:0] + k[ID_W-1:0], addr[k*ADDR_W+:ADDR_W], len[k*LEN_W+:LEN_W], cache, prot
+          id_context,
+          ID_BASE + k[CH_W-1:0],
+          addr[k*ADDR_W+:ADDR_W],
+          len[k*LEN_W+:LEN_W],
+          cache,
+          prot
         };
       end
     end

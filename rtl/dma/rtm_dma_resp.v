@@ -20,12 +20,13 @@ module rtm_dma_resp #(
     /* verilator lint_on SYMRSVDWORD */
     input  wire        clear,
     input  wire        count_clear,
+    input  wire        id_context,
     output wire        halt,
     output wire        err_valid,
     output wire [ 3:0] err_channel,
     output wire [31:0] err_addr,
     output wire [ 1:0] err_resp,
-    output wire        stray_pulse,
+    output wire [ 1:0] stray_pulse,
     output wire [31:0] rd_bytes,
 
     // Outstanding bursts
@@ -43,17 +44,17 @@ module rtm_dma_resp #(
     output wire [       NUM_WR-1:0] wr_ret_take,
 
     // AXI4 handshakes and responses
-    input  wire [       3:0] m_axi_awid,
+    input  wire [       3:0] aw_channel,
     input  wire              m_axi_awvalid,
     input  wire              m_axi_awready,
-    input  wire [       3:0] m_axi_bid,
+    input  wire [       4:0] m_axi_bid,
     input  wire [       1:0] m_axi_bresp,
     input  wire              m_axi_bvalid,
     output wire              m_axi_bready,
-    input  wire [       3:0] m_axi_arid,
+    input  wire [       3:0] ar_channel,
     input  wire              m_axi_arvalid,
     input  wire              m_axi_arready,
-    input  wire [       3:0] m_axi_rid,
+    input  wire [       4:0] m_axi_rid,
     input  wire [DATA_W-1:0] m_axi_rdata,
     input  wire [       1:0] m_axi_rresp,
     input  wire              m_axi_rlast,
@@ -67,6 +68,8 @@ module rtm_dma_resp #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ID_W = RTM_AXI_ID_W;
+  localparam integer CH_W = RTM_CH_W;
+  localparam integer CTX_BIT = RTM_AXI_ID_CTX_BIT;
   localparam integer WR_IDX_W = 2;
   localparam integer AXI_RESP_ERR_BIT = 1;
 
@@ -75,10 +78,10 @@ module rtm_dma_resp #(
   // Status registers
   reg                    halt_reg;
   reg                    err_valid_reg;
-  reg     [    ID_W-1:0] err_channel_reg;
+  reg     [    CH_W-1:0] err_channel_reg;
   reg     [  ADDR_W-1:0] err_addr_reg;
   reg     [         1:0] err_resp_reg;
-  reg                    stray_reg;
+  reg     [         1:0] stray_reg;
   reg     [        31:0] rd_bytes_reg;
   reg                    rready_reg;
   reg                    bready_reg;
@@ -89,9 +92,9 @@ module rtm_dma_resp #(
   reg     [WR_OUT_W-1:0] wr_out_reg;
   reg     [WR_OUT_W-1:0] wr_cnt_reg                              [0:NUM_WR-1];
   reg                    ar_fire_reg;
-  reg     [    ID_W-1:0] ar_id_reg;
+  reg     [    CH_W-1:0] ar_channel_reg;
   reg                    aw_fire_reg;
-  reg     [    ID_W-1:0] aw_id_reg;
+  reg     [    CH_W-1:0] aw_channel_reg;
 
   // Registered R and B inputs
   reg                    r_valid_reg;
@@ -118,14 +121,14 @@ module rtm_dma_resp #(
   genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
-      assign rd_ar_fire[c] = ar_fire && (m_axi_arid == c);
-      assign rd_ar_last[c] = ar_fire_reg && (ar_id_reg == c);
+      assign rd_ar_fire[c] = ar_fire && (ar_channel == c);
+      assign rd_ar_last[c] = ar_fire_reg && (ar_channel_reg == c);
       assign rd_has_out[c] = (rd_cnt_reg[c] > {{(RD_OUT_W - 1) {1'b0}}, rd_ar_last[c]});
     end
 
     for (c = 0; c < NUM_WR; c = c + 1) begin : g_wr
-      assign wr_aw_fire[c] = aw_fire && (m_axi_awid == RTM_CH_WR0 + c);
-      assign wr_aw_last[c] = aw_fire_reg && (aw_id_reg == RTM_CH_WR0 + c);
+      assign wr_aw_fire[c] = aw_fire && (aw_channel == RTM_CH_WR0 + c);
+      assign wr_aw_last[c] = aw_fire_reg && (aw_channel_reg == RTM_CH_WR0 + c);
       assign wr_has_out[c] = (wr_cnt_reg[c] > {{(WR_OUT_W - 1) {1'b0}}, wr_aw_last[c]});
     end
   endgenerate
@@ -157,18 +160,22 @@ module rtm_dma_resp #(
   assign m_axi_rready = rready_reg;
   assign m_axi_bready = bready_reg;
 
-  // Match responses to outstanding bursts, anything else is stray
-  wire [         2:0] r_idx = r_id_reg[2:0];
-  wire                r_is_rd = (r_id_reg < NUM_RD[ID_W-1:0]);
+  // Match responses to outstanding bursts of the running context, anything else is stray
+  wire [    CH_W-1:0] r_channel = r_id_reg[CH_W-1:0];
+  wire [         2:0] r_idx = r_channel[2:0];
+  wire                r_is_rd = (r_channel < NUM_RD[CH_W-1:0]);
+  wire                r_here = (r_id_reg[CTX_BIT] == id_context);
   wire [         7:0] rd_has_out_pad = {{(8 - NUM_RD) {1'b0}}, rd_has_out};
-  wire                r_ok = r_valid_reg && r_is_rd && rd_has_out_pad[r_idx];
+  wire                r_ok = r_valid_reg && r_is_rd && r_here && rd_has_out_pad[r_idx];
   wire                r_stray = r_valid_reg && !r_ok;
   wire                r_err = r_ok && r_resp_reg[AXI_RESP_ERR_BIT];
   wire                r_done = r_ok && r_last_reg;
 
-  wire [WR_IDX_W-1:0] b_idx = b_id_reg[WR_IDX_W-1:0] - RTM_CH_WR0[WR_IDX_W-1:0];
-  wire                b_is_wr = (b_id_reg >= RTM_CH_WR0) && (b_id_reg <= RTM_CH_WR3);
-  wire                b_ok = b_valid_reg && b_is_wr && wr_has_out[b_idx];
+  wire [    CH_W-1:0] b_channel = b_id_reg[CH_W-1:0];
+  wire [WR_IDX_W-1:0] b_idx = b_channel[WR_IDX_W-1:0] - RTM_CH_WR0[WR_IDX_W-1:0];
+  wire                b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR3);
+  wire                b_here = (b_id_reg[CTX_BIT] == id_context);
+  wire                b_ok = b_valid_reg && b_is_wr && b_here && wr_has_out[b_idx];
   wire                b_stray = b_valid_reg && !b_ok;
   wire                b_err = b_ok && b_resp_reg[AXI_RESP_ERR_BIT];
 
@@ -186,11 +193,11 @@ module rtm_dma_resp #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_fire_reg <= 1'b0;
-      ar_id_reg   <= {ID_W{1'b0}};
+      ar_channel_reg <= {CH_W{1'b0}};
       aw_fire_reg <= 1'b0;
-      aw_id_reg   <= {ID_W{1'b0}};
-      rd_out_reg  <= {RD_OUT_W{1'b0}};
-      wr_out_reg  <= {WR_OUT_W{1'b0}};
+      aw_channel_reg <= {CH_W{1'b0}};
+      rd_out_reg <= {RD_OUT_W{1'b0}};
+      wr_out_reg <= {WR_OUT_W{1'b0}};
       for (k = 0; k < NUM_RD; k = k + 1) begin
         rd_cnt_reg[k] <= {RD_OUT_W{1'b0}};
       end
@@ -199,9 +206,9 @@ module rtm_dma_resp #(
       end
     end else begin
       ar_fire_reg <= ar_fire;
-      ar_id_reg <= m_axi_arid;
+      ar_channel_reg <= ar_channel;
       aw_fire_reg <= aw_fire;
-      aw_id_reg <= m_axi_awid;
+      aw_channel_reg <= aw_channel;
       rd_out_reg <= rd_out_reg + {{(RD_OUT_W - 1) {1'b0}}, ar_push} -
           {{(RD_OUT_W - 1) {1'b0}}, r_done};
       wr_out_reg <= wr_out_reg + {{(WR_OUT_W - 1) {1'b0}}, aw_push} -
@@ -235,26 +242,27 @@ module rtm_dma_resp #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_channel_reg <= {ID_W{1'b0}};
+      err_channel_reg <= {CH_W{1'b0}};
       err_addr_reg    <= {ADDR_W{1'b0}};
       err_resp_reg    <= 2'd0;
     end else if (!err_valid_reg && r_err) begin
-      err_channel_reg <= r_id_reg;
+      err_channel_reg <= r_channel;
       err_addr_reg    <= rd_ret_addr[r_idx*ADDR_W+:ADDR_W];
       err_resp_reg    <= r_resp_reg;
     end else if (!err_valid_reg && b_err) begin
-      err_channel_reg <= b_id_reg;
+      err_channel_reg <= b_channel;
       err_addr_reg    <= wr_ret_addr[b_idx*ADDR_W+:ADDR_W];
       err_resp_reg    <= b_resp_reg;
     end
   end
 
-  // Byte counter and stray flag
+  // Byte counter and stray flags, one per context bit of the ID
   always @(posedge clk) begin
     if (!rst_n) begin
-      stray_reg <= 1'b0;
+      stray_reg <= 2'd0;
     end else begin
-      stray_reg <= r_stray | b_stray;
+      stray_reg[0] <= (r_stray && !r_id_reg[CTX_BIT]) || (b_stray && !b_id_reg[CTX_BIT]);
+      stray_reg[1] <= (r_stray && r_id_reg[CTX_BIT]) || (b_stray && b_id_reg[CTX_BIT]);
     end
   end
 

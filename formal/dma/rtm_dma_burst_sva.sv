@@ -21,7 +21,10 @@ module rtm_dma_burst_sva #(
     /* verilator lint_on SYMRSVDWORD */
     input wire        clear,
 
-    input wire [ 3:0] m_axi_awid,
+    // The context bit of the ID is checked by the protocol checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 4:0] m_axi_awid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [31:0] m_axi_awaddr,
     input wire [ 7:0] m_axi_awlen,
     input wire        m_axi_awvalid,
@@ -36,12 +39,12 @@ module rtm_dma_burst_sva #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        m_axi_bvalid,
     input wire        m_axi_bready,
-    input wire [ 3:0] m_axi_arid,
+    input wire [ 4:0] m_axi_arid,
     input wire [31:0] m_axi_araddr,
     input wire [ 7:0] m_axi_arlen,
     input wire        m_axi_arvalid,
     input wire        m_axi_arready,
-    input wire [ 3:0] m_axi_rid,
+    input wire [ 4:0] m_axi_rid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 1:0] m_axi_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -57,6 +60,7 @@ module rtm_dma_burst_sva #(
   localparam integer BURST_BEATS = 16;
   localparam integer PAGE_BEATS = 128;
   localparam integer AW_QUEUE_D = 64;
+  localparam integer IDS = 32;
 
   // Beats of the next burst of a row, cut at 16, at the row end and at 4 KiB
   function automatic integer burst_beats(input [6:0] page_beat, input integer beats_left);
@@ -74,7 +78,7 @@ module rtm_dma_burst_sva #(
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
   // Read bursts outstanding, stray responses left out
-  integer rd_id_out[0:15];
+  integer rd_id_out[0:IDS-1];
   integer rd_out;
   integer id;
 
@@ -82,12 +86,12 @@ module rtm_dma_burst_sva #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (id = 0; id < 16; id = id + 1) rd_id_out[id] <= 0;
+      for (id = 0; id < IDS; id = id + 1) rd_id_out[id] <= 0;
       rd_out <= 0;
     end else begin
-      for (id = 0; id < 16; id = id + 1) begin
-        rd_id_out[id] <= rd_id_out[id] + ((ar_fire && {28'd0, m_axi_arid} == id) ? 1 : 0) -
-            ((r_done && {28'd0, m_axi_rid} == id) ? 1 : 0);
+      for (id = 0; id < IDS; id = id + 1) begin
+        rd_id_out[id] <= rd_id_out[id] + ((ar_fire && {27'd0, m_axi_arid} == id) ? 1 : 0) -
+            ((r_done && {27'd0, m_axi_rid} == id) ? 1 : 0);
       end
       rd_out <= rd_out + (ar_fire ? 1 : 0) - (r_done ? 1 : 0);
     end
@@ -98,12 +102,13 @@ module rtm_dma_burst_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_out >= MAX_RD_OUT && !r_done |-> !m_axi_arvalid);
 
-  // Read bursts carry a read channel's ID and write bursts a write channel's
+  // Read bursts carry a read channel's number in their ID and write bursts a write channel's
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> integer'(m_axi_arid) < NUM_RD);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> integer'(m_axi_arid[3:0]) < NUM_RD);
   a_aw_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid |-> m_axi_awid >= CH_WR0 && m_axi_awid <= CH_WR3);
+      m_axi_awvalid |-> m_axi_awid[3:0] >= CH_WR0 && m_axi_awid[3:0] <= CH_WR3);
 
   // Transfers may stop short after an abort or an error response
   reg stopped_reg;
@@ -128,7 +133,7 @@ module rtm_dma_burst_sva #(
       aw_head <= 0;
       aw_held <= 0;
     end else begin
-      if (aw_fire) aw_queue[(aw_head+aw_held)%AW_QUEUE_D] <= m_axi_awid;
+      if (aw_fire) aw_queue[(aw_head+aw_held)%AW_QUEUE_D] <= m_axi_awid[3:0];
       if (w_fire && m_axi_wlast && w_known) aw_head <= (aw_head + 1) % AW_QUEUE_D;
       aw_held <= aw_held + (aw_fire ? 1 : 0) - ((w_fire && m_axi_wlast && w_known) ? 1 : 0);
     end
@@ -147,7 +152,8 @@ module rtm_dma_burst_sva #(
       wire start = rst_n && cmd_valid && cmd_channel == c && !ch_busy[c] &&
           (!cmd_target || SPAD_EN != 0);
       wire is_read = c < NUM_RD;
-      wire here = is_read ? m_axi_arvalid && m_axi_arid == c : m_axi_awvalid && m_axi_awid == c;
+      wire here = is_read ? m_axi_arvalid && m_axi_arid[3:0] == c :
+          m_axi_awvalid && m_axi_awid[3:0] == c;
       wire fire = here && (is_read ? m_axi_arready : m_axi_awready);
       wire [31:0] addr = is_read ? m_axi_araddr : m_axi_awaddr;
       wire [7:0] len = is_read ? m_axi_arlen : m_axi_awlen;

@@ -25,10 +25,11 @@ module rtm_dma_path_sva #(
     input wire        halt,
 
     input wire [   5:0] m_rd_valid,
-    input wire [   5:0] m_rd_ready,
-    input wire [1535:0] m_rd_data,
-    input wire [   5:0] m_rd_eol,
     input wire [   3:0] s_wr_ready,
+    input wire [   5:0] rd_stream_valid,
+    input wire [   5:0] rd_stream_ready,
+    input wire [1535:0] rd_stream_data,
+    input wire [   5:0] rd_stream_eol,
 
     input wire [      5:0] m_spad_rd_valid,
     input wire [      5:0] m_spad_rd_ready,
@@ -37,20 +38,20 @@ module rtm_dma_path_sva #(
     input wire [      3:0] m_spad_wr_valid,
     input wire [ 4*14-1:0] m_spad_wr_addr,
 
-    input wire [ 3:0] m_axi_awid,
+    input wire [ 4:0] m_axi_awid,
     input wire [31:0] m_axi_awaddr,
     input wire [ 7:0] m_axi_awlen,
     input wire        m_axi_awvalid,
     input wire        m_axi_awready,
     input wire        m_axi_wvalid,
-    input wire [ 3:0] m_axi_bid,
+    input wire [ 4:0] m_axi_bid,
     input wire        m_axi_bvalid,
     input wire        m_axi_bready,
-    input wire [ 3:0] m_axi_arid,
+    input wire [ 4:0] m_axi_arid,
     input wire        m_axi_arvalid,
     input wire        m_axi_arready,
 
-    input wire [  3:0] m_axi_rid,
+    input wire [  4:0] m_axi_rid,
     input wire [255:0] m_axi_rdata,
     // Only the error bit is read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -68,6 +69,7 @@ module rtm_dma_path_sva #(
   localparam integer SPAD_ADDR_W = 14;
   localparam longint BEAT_BYTES = 32;
   localparam integer QUEUE_DEPTH = 256;
+  localparam integer IDS = 32;
   localparam longint SPAD_BYTES = longint'(SPAD_KIB) * 1024;
 
   // Burst of len_bytes at addr inside one row of the window. The row with the
@@ -103,8 +105,8 @@ module rtm_dma_path_sva #(
 
   // Bursts outstanding per ID from the address handshake to the last beat or the
   // response. A response in the handshake cycle of the only burst of its ID is stray.
-  integer rd_id_out[0:15];
-  integer wr_id_out[0:15];
+  integer rd_id_out[0:IDS-1];
+  integer wr_id_out[0:IDS-1];
   integer rd_total;
   integer wr_total;
   integer id;
@@ -114,18 +116,18 @@ module rtm_dma_path_sva #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (id = 0; id < 16; id = id + 1) begin
+      for (id = 0; id < IDS; id = id + 1) begin
         rd_id_out[id] <= 0;
         wr_id_out[id] <= 0;
       end
       rd_total <= 0;
       wr_total <= 0;
     end else begin
-      for (id = 0; id < 16; id = id + 1) begin
-        rd_id_out[id] <= rd_id_out[id] + ((ar_fire && {28'd0, m_axi_arid} == id) ? 1 : 0) -
-            ((r_legal && m_axi_rlast && {28'd0, m_axi_rid} == id) ? 1 : 0);
-        wr_id_out[id] <= wr_id_out[id] + ((aw_fire && {28'd0, m_axi_awid} == id) ? 1 : 0) -
-            ((b_legal && {28'd0, m_axi_bid} == id) ? 1 : 0);
+      for (id = 0; id < IDS; id = id + 1) begin
+        rd_id_out[id] <= rd_id_out[id] + ((ar_fire && {27'd0, m_axi_arid} == id) ? 1 : 0) -
+            ((r_legal && m_axi_rlast && {27'd0, m_axi_rid} == id) ? 1 : 0);
+        wr_id_out[id] <= wr_id_out[id] + ((aw_fire && {27'd0, m_axi_awid} == id) ? 1 : 0) -
+            ((b_legal && {27'd0, m_axi_bid} == id) ? 1 : 0);
       end
       rd_total <= rd_total + (ar_fire ? 1 : 0) - ((r_legal && m_axi_rlast) ? 1 : 0);
       wr_total <= wr_total + (aw_fire ? 1 : 0) - (b_legal ? 1 : 0);
@@ -163,7 +165,7 @@ module rtm_dma_path_sva #(
 
   always @(posedge clk) begin
     beat_valid_reg <= rst_n && r_legal;
-    beat_id_reg    <= m_axi_rid;
+    beat_id_reg    <= m_axi_rid[3:0];
     beat_data_reg  <= m_axi_rdata;
     beat_err_reg   <= m_axi_rresp[1];
   end
@@ -182,7 +184,7 @@ module rtm_dma_path_sva #(
       wire start = rst_n && cmd_valid && cmd_channel == CH_WR0 + c && !ch_busy[CH_WR0+c] &&
           (!cmd_target || SPAD_EN != 0);
       wire [SPAD_ADDR_W-1:0] spad_addr = m_spad_wr_addr[c*SPAD_ADDR_W+:SPAD_ADDR_W];
-      wire aw_here = m_axi_awvalid && m_axi_awid == CH_WR0 + c;
+      wire aw_here = m_axi_awvalid && m_axi_awid[3:0] == CH_WR0 + c;
       wire aw_inside = in_window(longint'(m_axi_awaddr), (longint'(m_axi_awlen) + 1) * BEAT_BYTES,
                                  base_reg, stride_reg, rows_reg, row_bytes_reg);
       wire spad_inside = in_window(longint'(spad_addr) * BEAT_BYTES, BEAT_BYTES, base_reg,
@@ -211,8 +213,8 @@ module rtm_dma_path_sva #(
           m_spad_wr_valid[c] |-> valid_reg && spad_reg && spad_inside);
     end
 
-    // Every read beat reaches the stream of its ID, in order, unless the DMA
-    // halted or memory answered with an error
+    // Every read beat leaves the channel of its ID, to the datapath or the copy
+    // path, in order, unless the DMA halted or memory answered with an error
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_route
       reg     [DATA_W-1:0] queue_reg     [0:QUEUE_DEPTH-1];
       integer              head;
@@ -230,7 +232,7 @@ module rtm_dma_path_sva #(
       wire spad_ret = m_spad_rd_resp[c] && spad_out > 0;
       wire axi_push = beat_valid_reg && beat_id_reg == c && !beat_err_reg && !halt;
       wire spad_push = spad_ret_reg && !halt;
-      wire fire = m_rd_valid[c] && m_rd_ready[c];
+      wire fire = rd_stream_valid[c] && rd_stream_ready[c];
       wire queued = head != tail;
 
       // Keep the expected beat a signal of its own, so that the assertion
@@ -242,7 +244,7 @@ module rtm_dma_path_sva #(
       // Clear the bytes past the row on the last beat of a row
       always @(*) begin
         for (byte_index = 0; byte_index < DATA_W / 8; byte_index = byte_index + 1) begin
-          mask[byte_index*8+:8] = (!m_rd_eol[c] || tail_bytes_reg == 5'd0 ||
+          mask[byte_index*8+:8] = (!rd_stream_eol[c] || tail_bytes_reg == 5'd0 ||
                                    byte_index < tail_bytes_reg) ? 8'hff : 8'h00;
         end
       end
@@ -274,7 +276,7 @@ module rtm_dma_path_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) !(axi_push && spad_push));
       a_route_data :
       assert property (@(posedge clk) disable iff (!rst_n)
-          fire |-> queued && m_rd_data[c*DATA_W+:DATA_W] == expected);
+          fire |-> queued && rd_stream_data[c*DATA_W+:DATA_W] == expected);
     end
   endgenerate
 
@@ -298,10 +300,11 @@ bind rtm_dma rtm_dma_path_sva #(
     .drained        (drained),
     .halt           (halt),
     .m_rd_valid     (m_rd_valid),
-    .m_rd_ready     (m_rd_ready),
-    .m_rd_data      (m_rd_data),
-    .m_rd_eol       (m_rd_eol),
     .s_wr_ready     (s_wr_ready),
+    .rd_stream_valid(rd_stream_valid),
+    .rd_stream_ready(rd_stream_ready),
+    .rd_stream_data (rd_stream_data),
+    .rd_stream_eol  (rd_stream_eol),
     .m_spad_rd_valid(m_spad_rd_valid),
     .m_spad_rd_ready(m_spad_rd_ready),
     .m_spad_rd_resp (m_spad_rd_resp),

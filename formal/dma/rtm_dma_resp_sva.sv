@@ -4,31 +4,34 @@ module rtm_dma_resp_sva #(
     parameter integer MAX_RD_OUT = 16,
     parameter integer MAX_WR_OUT = 16
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [5:0] m_rd_valid,
-    input wire [5:0] m_rd_ready,
-    input wire [5:0] m_spad_rd_valid,
-    input wire [5:0] m_spad_rd_ready,
-    input wire [3:0] m_axi_awid,
-    input wire       m_axi_awvalid,
-    input wire       m_axi_awready,
-    input wire       m_axi_wlast,
-    input wire       m_axi_wvalid,
-    input wire       m_axi_wready,
-    input wire [3:0] m_axi_bid,
-    input wire       m_axi_bvalid,
-    input wire       m_axi_bready,
-    input wire [3:0] m_axi_arid,
-    input wire       m_axi_arvalid,
-    input wire       m_axi_arready,
-    input wire [3:0] m_axi_rid,
-    input wire       m_axi_rlast,
-    input wire       m_axi_rvalid,
-    input wire       m_axi_rready
+    input wire        clk,
+    input wire        rst_n,
+    input wire        count_clear,
+    input wire [31:0] rd_bytes,
+    input wire [ 5:0] rd_stream_valid,
+    input wire [ 5:0] rd_stream_ready,
+    input wire [ 5:0] m_spad_rd_valid,
+    input wire [ 5:0] m_spad_rd_ready,
+    input wire [ 4:0] m_axi_awid,
+    input wire        m_axi_awvalid,
+    input wire        m_axi_awready,
+    input wire        m_axi_wlast,
+    input wire        m_axi_wvalid,
+    input wire        m_axi_wready,
+    input wire [ 4:0] m_axi_bid,
+    input wire        m_axi_bvalid,
+    input wire        m_axi_bready,
+    input wire [ 4:0] m_axi_arid,
+    input wire        m_axi_arvalid,
+    input wire        m_axi_arready,
+    input wire [ 4:0] m_axi_rid,
+    input wire        m_axi_rlast,
+    input wire        m_axi_rvalid,
+    input wire        m_axi_rready
 );
 
-  localparam integer IDS = 16;
+  localparam integer IDS = 32;
+  localparam [31:0] BEAT_BYTES = 32;
   localparam integer AW_QUEUE_D = 64;
 
   wire ar_fire = m_axi_arvalid & m_axi_arready;
@@ -40,7 +43,7 @@ module rtm_dma_resp_sva #(
   // Count bursts per ID as the memory sees them, ignoring stray responses
   integer rd_id_out[0:IDS-1];
   integer b_wait[0:IDS-1];
-  reg [3:0] aw_queue[0:AW_QUEUE_D-1];
+  reg [4:0] aw_queue[0:AW_QUEUE_D-1];
   integer aw_head;
   integer aw_held;
   integer rd_out;
@@ -51,19 +54,23 @@ module rtm_dma_resp_sva #(
   integer id;
   integer delivered_now;
   integer spad_now;
+  reg legal_reg;
+  reg [31:0] legal_bytes;
 
   wire r_legal = r_fire && rd_id_out[m_axi_rid] > 0;
   wire r_done = r_legal && m_axi_rlast;
   wire w_done = w_fire && m_axi_wlast && aw_held > 0;
-  wire [3:0] w_id = aw_queue[aw_head];
+  wire [4:0] w_id = aw_queue[aw_head];
   wire b_legal = b_fire && b_wait[m_axi_bid] > 0;
 
-  // Count stream beats out and scratchpad reads accepted
+  // Count beats out of the read channels, to a stream or the copy path, and scratchpad reads
+  // accepted
   always @(*) begin
     delivered_now = 0;
     spad_now = 0;
     for (channel = 0; channel < 6; channel = channel + 1) begin
-      delivered_now = delivered_now + ((m_rd_valid[channel] && m_rd_ready[channel]) ? 1 : 0);
+      delivered_now = delivered_now +
+          ((rd_stream_valid[channel] && rd_stream_ready[channel]) ? 1 : 0);
       spad_now = spad_now + ((m_spad_rd_valid[channel] && m_spad_rd_ready[channel]) ? 1 : 0);
     end
   end
@@ -82,10 +89,10 @@ module rtm_dma_resp_sva #(
       delivered   <= 0;
     end else begin
       for (id = 0; id < IDS; id = id + 1) begin
-        rd_id_out[id] <= rd_id_out[id] + ((ar_fire && {28'd0, m_axi_arid} == id) ? 1 : 0) -
-            ((r_done && {28'd0, m_axi_rid} == id) ? 1 : 0);
-        b_wait[id] <= b_wait[id] + ((w_done && {28'd0, w_id} == id) ? 1 : 0) -
-            ((b_legal && {28'd0, m_axi_bid} == id) ? 1 : 0);
+        rd_id_out[id] <= rd_id_out[id] + ((ar_fire && {27'd0, m_axi_arid} == id) ? 1 : 0) -
+            ((r_done && {27'd0, m_axi_rid} == id) ? 1 : 0);
+        b_wait[id] <= b_wait[id] + ((w_done && {27'd0, w_id} == id) ? 1 : 0) -
+            ((b_legal && {27'd0, m_axi_bid} == id) ? 1 : 0);
       end
       if (aw_fire) begin
         aw_queue[(aw_head+aw_held)%AW_QUEUE_D] <= m_axi_awid;
@@ -111,6 +118,25 @@ module rtm_dma_resp_sva #(
   a_stray_kept_out :
   assert property (@(posedge clk) disable iff (!rst_n) delivered <= legal_beats);
 
+  // Count the bytes of the R beats of a burst outstanding, one cycle later as the DMA
+  // registers R
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      legal_reg <= 1'b0;
+    end else begin
+      legal_reg <= r_legal;
+    end
+    if (!rst_n || count_clear) begin
+      legal_bytes <= 32'd0;
+    end else if (legal_reg) begin
+      legal_bytes <= legal_bytes + BEAT_BYTES;
+    end
+  end
+
+  // Check the read byte count takes no stray beat
+  a_rd_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_bytes == legal_bytes);
+
 endmodule
 
 bind rtm_dma rtm_dma_resp_sva #(
@@ -119,8 +145,10 @@ bind rtm_dma rtm_dma_resp_sva #(
 ) u_dma_resp_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .m_rd_valid     (m_rd_valid),
-    .m_rd_ready     (m_rd_ready),
+    .count_clear    (count_clear),
+    .rd_bytes       (rd_bytes),
+    .rd_stream_valid(rd_stream_valid),
+    .rd_stream_ready(rd_stream_ready),
     .m_spad_rd_valid(m_spad_rd_valid),
     .m_spad_rd_ready(m_spad_rd_ready),
     .m_axi_awid     (m_axi_awid),

@@ -29,21 +29,29 @@ module rtm_dma_sva #(
     input wire        abort,
     /* verilator lint_on SYMRSVDWORD */
     input wire        clear,
+    input wire        copy,
+    input wire        id_context,
     input wire        drained,
     input wire        halt,
 
     input wire [   5:0] m_rd_valid,
+    // Only the channels with a register slice are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [   5:0] m_rd_ready,
-    input wire [1535:0] m_rd_data,
-    input wire [   5:0] m_rd_eol,
-    input wire [   5:0] m_rd_eof,
-    input wire [   3:0] s_wr_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [   3:0] s_wr_ready,
-    input wire [1023:0] s_wr_data,
-    input wire [   3:0] s_wr_eol,
-    input wire [   3:0] s_wr_eof,
+    input wire [   5:0] rd_stream_valid,
+    input wire [   5:0] rd_stream_ready,
+    input wire [1535:0] rd_stream_data,
+    input wire [   5:0] rd_stream_eol,
+    input wire [   5:0] rd_stream_eof,
+    input wire [   3:0] wr_in_valid,
+    input wire [   3:0] wr_in_ready,
+    input wire [1023:0] wr_in_data,
+    input wire [   3:0] wr_in_eol,
+    input wire [   3:0] wr_in_eof,
 
-    input wire [  3:0] m_axi_awid,
+    input wire [  4:0] m_axi_awid,
     input wire [ 31:0] m_axi_awaddr,
     input wire [  7:0] m_axi_awlen,
     input wire [  2:0] m_axi_awsize,
@@ -58,7 +66,7 @@ module rtm_dma_sva #(
     input wire         m_axi_wvalid,
     input wire         m_axi_wready,
     input wire         m_axi_bready,
-    input wire [  3:0] m_axi_arid,
+    input wire [  4:0] m_axi_arid,
     input wire [ 31:0] m_axi_araddr,
     input wire [  7:0] m_axi_arlen,
     input wire [  2:0] m_axi_arsize,
@@ -115,6 +123,9 @@ module rtm_dma_sva #(
   localparam integer SPAD_RD_LAT = 3;
   localparam integer SPAD_OUT_W = 3;
   localparam integer SLICES = 4;
+  localparam [9:0] COPY_CHANNELS = 10'b00_1111_0000;
+  localparam [5:0] COPY_SOURCES = 6'b11_0000;
+  localparam [3:0] COPY_TARGETS = 4'b0011;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -295,16 +306,18 @@ module rtm_dma_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> drained);
 
   // Scratchpad requests never reach AXI
+  wire [3:0] ar_channel = m_axi_arid[3:0];
+  wire [3:0] aw_channel = m_axi_awid[3:0];
   wire [7:0] ar_spad_mode = {2'b00, rd_spad_mode};
   wire [3:0] aw_spad_mode = wr_spad_mode;
-  wire [1:0] aw_index = m_axi_awid[1:0] - 2'd2;
+  wire [1:0] aw_index = aw_channel[1:0] - 2'd2;
 
   a_spad_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && m_axi_arid < 4'd8 |-> !ar_spad_mode[m_axi_arid[2:0]]);
+      m_axi_arvalid && ar_channel < 4'd8 |-> !ar_spad_mode[ar_channel[2:0]]);
   a_spad_no_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && m_axi_awid >= 4'd6 && m_axi_awid < 4'd10 |-> !aw_spad_mode[aw_index]);
+      m_axi_awvalid && aw_channel >= 4'd6 && aw_channel < 4'd10 |-> !aw_spad_mode[aw_index]);
 
   // Scratchpad quiet in reset, after abort and without the scratchpad
   a_spad_reset_quiet :
@@ -318,6 +331,101 @@ module rtm_dma_sva #(
   a_spad_drained :
   assert property (@(posedge clk) disable iff (!rst_n) drained |-> rd_spad_pending == 6'd0);
 
+  // Sequencer obligations on the ID context and the copy select. Each changes only after a
+  // cycle in which the channels it affects were idle and took no command, or the DMA was halted.
+  reg copy_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_q <= 1'b0;
+    end else begin
+      copy_q <= copy;
+    end
+  end
+
+  wire cmd_copy = cmd_valid && (cmd_channel >= 4'd4) && (cmd_channel <= 4'd7);
+  wire context_free = drained && (halt || (ch_busy == 10'd0 && !cmd_valid));
+  wire copy_free = halt || ((ch_busy & COPY_CHANNELS) == 10'd0 && !cmd_copy);
+
+  a_context_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) id_context != $past(
+      id_context
+  ) |-> $past(
+      context_free
+  ));
+  a_copy_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) copy != $past(copy) |-> $past(copy_free));
+
+  // Every burst carries the context of the pass in the top bit of its ID
+  a_ar_context :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid[4] == id_context);
+  a_aw_context :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid[4] == id_context);
+
+  // While copy is set the datapath sees no beat on RD4 and RD5 and no ready on WR0 and WR1
+  a_copy_rd_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_q || (copy && !halt) |-> (m_rd_valid & COPY_SOURCES) == 6'd0);
+  a_copy_wr_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_q || (copy && !halt) |-> (s_wr_ready & COPY_TARGETS) == 4'd0);
+
+  // Copy path: RD5 into WR0 and RD4 into WR1, in order and unchanged, through a slice of two
+  // beats that keeps one beat a clock
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_copy
+      localparam integer SOURCE = (c == 0) ? 5 : 4;
+      localparam integer TARGET = c;
+
+      reg [DATA_W+1:0] queue_reg[0:3];
+      reg [2:0] head_reg;
+      reg [2:0] tail_reg;
+
+      wire [2:0] held = tail_reg - head_reg;
+      wire take = copy_q && rd_stream_valid[SOURCE] && rd_stream_ready[SOURCE];
+      wire give = copy_q && wr_in_valid[TARGET] && wr_in_ready[TARGET];
+      wire [DATA_W+1:0] given = {
+        wr_in_data[TARGET*DATA_W+:DATA_W], wr_in_eol[TARGET], wr_in_eof[TARGET]
+      };
+
+      // Queue the beats taken from the read channel
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          head_reg <= 3'd0;
+          tail_reg <= 3'd0;
+        end else begin
+          if (take) begin
+            queue_reg[tail_reg[1:0]] <= {
+              rd_stream_data[SOURCE*DATA_W+:DATA_W], rd_stream_eol[SOURCE], rd_stream_eof[SOURCE]
+            };
+            tail_reg <= tail_reg + 3'd1;
+          end
+          if (give) begin
+            head_reg <= head_reg + 3'd1;
+          end
+        end
+      end
+
+      a_order :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          give |-> held != 3'd0 && given == queue_reg[head_reg[1:0]]);
+      a_depth :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) held <= 3'd2);
+      a_valid :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          copy_q |-> wr_in_valid[TARGET] == (held != 3'd0));
+      a_ready :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          copy_q |-> rd_stream_ready[SOURCE] == (held != 3'd2));
+      a_rate :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          copy_q && copy && wr_in_ready[TARGET] |=> held != 3'd2);
+      a_flushed :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          copy_q && !copy && !halt |-> held == 3'd0);
+    end
+  endgenerate
+
   // Builds without the scratchpad take no scratchpad command and drive no request
   generate
     if (SPAD_EN == 0) begin : g_no_spad
@@ -328,7 +436,7 @@ module rtm_dma_sva #(
     end
   endgenerate
 
-  // Stream checkers on every read and write stream
+  // Stream checkers on every read and write stream of a channel, the copy path included
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_spad_rd
       wire fire = m_spad_rd_valid[c] && m_spad_rd_ready[c];
@@ -385,11 +493,11 @@ module rtm_dma_sva #(
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),
-          .valid    (m_rd_valid[c]),
-          .ready    (m_rd_ready[c]),
-          .data     (m_rd_data[c*DATA_W+:DATA_W]),
-          .eol      (m_rd_eol[c]),
-          .eof      (m_rd_eof[c]),
+          .valid    (rd_stream_valid[c]),
+          .ready    (rd_stream_ready[c]),
+          .data     (rd_stream_data[c*DATA_W+:DATA_W]),
+          .eol      (rd_stream_eol[c]),
+          .eof      (rd_stream_eof[c]),
           .row_items(rd_row_beats[c*DIM_W+:DIM_W]),
           .rows     (rd_rows[c*DIM_W+:DIM_W])
       );
@@ -403,11 +511,11 @@ module rtm_dma_sva #(
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),
-          .valid    (s_wr_valid[c]),
-          .ready    (s_wr_ready[c]),
-          .data     (s_wr_data[c*DATA_W+:DATA_W]),
-          .eol      (s_wr_eol[c]),
-          .eof      (s_wr_eof[c]),
+          .valid    (wr_in_valid[c]),
+          .ready    (wr_in_ready[c]),
+          .data     (wr_in_data[c*DATA_W+:DATA_W]),
+          .eol      (wr_in_eol[c]),
+          .eof      (wr_in_eof[c]),
           .row_items(wr_row_beats[c*DIM_W+:DIM_W]),
           .rows     (wr_rows[c*DIM_W+:DIM_W])
       );
@@ -435,18 +543,23 @@ bind rtm_dma rtm_dma_sva #(
     .ch_busy        (ch_busy),
     .abort          (abort),
     .clear          (clear),
+    .copy           (copy),
+    .id_context     (id_context),
     .drained        (drained),
     .halt           (halt),
     .m_rd_valid     (m_rd_valid),
     .m_rd_ready     (m_rd_ready),
-    .m_rd_data      (m_rd_data),
-    .m_rd_eol       (m_rd_eol),
-    .m_rd_eof       (m_rd_eof),
-    .s_wr_valid     (s_wr_valid),
     .s_wr_ready     (s_wr_ready),
-    .s_wr_data      (s_wr_data),
-    .s_wr_eol       (s_wr_eol),
-    .s_wr_eof       (s_wr_eof),
+    .rd_stream_valid(rd_stream_valid),
+    .rd_stream_ready(rd_stream_ready),
+    .rd_stream_data (rd_stream_data),
+    .rd_stream_eol  (rd_stream_eol),
+    .rd_stream_eof  (rd_stream_eof),
+    .wr_in_valid    (wr_in_valid),
+    .wr_in_ready    (wr_in_ready),
+    .wr_in_data     (wr_in_data),
+    .wr_in_eol      (wr_in_eol),
+    .wr_in_eof      (wr_in_eof),
     .m_axi_awid     (m_axi_awid),
     .m_axi_awaddr   (m_axi_awaddr),
     .m_axi_awlen    (m_axi_awlen),

@@ -24,6 +24,7 @@ module rtm_dma_tb #(
   localparam int IDLE = 0;
   localparam int RUNNING = 1;
   localparam int FINISHING = 2;
+  localparam int COPYING = 3;
 
   bit clk;
   always #5 clk = ~clk;
@@ -41,12 +42,14 @@ module rtm_dma_tb #(
   logic          abort;
   logic          clear;
   logic          count_clear;
+  logic          copy;
+  logic          id_context;
   logic          drained;
   logic          err_valid;
   logic [   3:0] err_channel;
   logic [  31:0] err_addr;
   logic [   1:0] err_resp;
-  logic          stray_pulse;
+  logic [   1:0] stray_pulse;
   logic [  31:0] rd_bytes;
   logic [  31:0] wr_bytes;
   logic [  15:0] cfg_attr;
@@ -60,7 +63,7 @@ module rtm_dma_tb #(
   logic [1023:0] s_wr_data;
   logic [   3:0] s_wr_eol;
   logic [   3:0] s_wr_eof;
-  logic [   3:0] m_axi_awid;
+  logic [   4:0] m_axi_awid;
   logic [  31:0] m_axi_awaddr;
   logic [   7:0] m_axi_awlen;
   logic [   2:0] m_axi_awsize;
@@ -76,11 +79,11 @@ module rtm_dma_tb #(
   logic          m_axi_wlast;
   logic          m_axi_wvalid;
   logic          m_axi_wready;
-  logic [   3:0] m_axi_bid;
+  logic [   4:0] m_axi_bid;
   logic [   1:0] m_axi_bresp;
   logic          m_axi_bvalid;
   logic          m_axi_bready;
-  logic [   3:0] m_axi_arid;
+  logic [   4:0] m_axi_arid;
   logic [  31:0] m_axi_araddr;
   logic [   7:0] m_axi_arlen;
   logic [   2:0] m_axi_arsize;
@@ -91,7 +94,7 @@ module rtm_dma_tb #(
   logic [   3:0] m_axi_arqos;
   logic          m_axi_arvalid;
   logic          m_axi_arready;
-  logic [   3:0] m_axi_rid;
+  logic [   4:0] m_axi_rid;
   logic [ 255:0] m_axi_rdata;
   logic [   1:0] m_axi_rresp;
   logic          m_axi_rlast;
@@ -124,6 +127,8 @@ module rtm_dma_tb #(
       .abort          (abort),
       .clear          (clear),
       .count_clear    (count_clear),
+      .copy           (copy),
+      .id_context     (id_context),
       .drained        (drained),
       .err_valid      (err_valid),
       .err_channel    (err_channel),
@@ -201,10 +206,15 @@ module rtm_dma_tb #(
   longint cycle_count = 0;
   longint case_start = 0;
   longint reset_release = -1;
-  longint stray_seen = 0;
+  longint stray_seen[2] = '{0, 0};
   longint err_fired = -1;
   longint abort_cycle = -1;
   bit chan_spad[NUM_CH];
+  bit chan_copy[NUM_CH];
+  bit copy_level = 0;
+  bit copy_intrude = 0;
+  beat_t intruder[2];
+  bit context_level = 0;
   int spad_next_free;
   string case_list[$];
   bit case_matched[string];
@@ -305,6 +315,18 @@ module rtm_dma_tb #(
       s_wr_eof[w] = producer[w].eof;
     end
 
+    // Offer a beat of the datapath on each copy target, held from the cycle after copy rises
+    // to the cycle it falls. Neither may ever be taken.
+    if (copy_intrude && copy_level && copy) begin
+      for (int w = 0; w < 2; w++) begin
+        s_wr_valid[w] = 1;
+        s_wr_data[w*256+:256] = intruder[w];
+      end
+    end
+    copy = copy_level;
+    id_context = context_level;
+    mem.run_ctx = context_level;
+
     // Apply requests queued by the test
     if (reset_request) begin
       rst_n = 0;
@@ -342,15 +364,23 @@ module rtm_dma_tb #(
       cmd_stride = d.stride;
       cmd_target = d.target;
       chan_spad[d.channel] = d.target;
+      chan_copy[d.channel] = d.copy;
       if (d.target) begin
         spad.start(d);
         mem.desc[d.channel] = null;
       end else begin
         mem.start(d);
       end
-      if (d.channel < NUM_RD) consumer[d.channel].start(d);
-      else producer[d.channel-FIRST_WR].start(d);
-      busy_state[d.channel] = RUNNING;
+      if (d.copy) begin
+        if (d.channel < NUM_RD) consumer[d.channel].reset();
+        else producer[d.channel-FIRST_WR].reset();
+        if (d.channel >= FIRST_WR) expect_copy(d);
+      end else if (d.channel < NUM_RD) begin
+        consumer[d.channel].start(d);
+      end else begin
+        producer[d.channel-FIRST_WR].start(d);
+      end
+      busy_state[d.channel] = (d.copy && d.channel < NUM_RD) ? COPYING : RUNNING;
       busy_from[d.channel]  = cycle_count;
     end
   endtask
@@ -373,7 +403,16 @@ module rtm_dma_tb #(
     if (cycle_count > reset_release && (m_axi_rready !== 1'b1 || m_axi_bready !== 1'b1))
       fail($sformatf("RREADY or BREADY low at cycle %0d", cycle_count));
 
-    if (stray_pulse === 1'b1) stray_seen++;
+    for (int k = 0; k < 2; k++) if (stray_pulse[k] === 1'b1) stray_seen[k]++;
+
+    // While copy is set the datapath sees no beat on RD4 and RD5 and no ready on WR0 and WR1
+    if (copy === 1'b1 && (m_rd_valid[5:4] !== 2'b00 || s_wr_ready[1:0] !== 2'b00))
+      fail($sformatf(
+           "copy set at cycle %0d with m_rd_valid %b or s_wr_ready %b open to the datapath",
+           cycle_count,
+           m_rd_valid,
+           s_wr_ready
+           ));
 
     // Nothing outstanding in the DUT means nothing outstanding in memory
     if (drained === 1'b1 && (!mem.quiet() || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid))
@@ -403,6 +442,14 @@ module rtm_dma_tb #(
         end
       end
       if (busy_state[c] == FINISHING && cycle_count >= busy_until[c]) busy_state[c] = IDLE;
+
+      // A read channel feeding the copy path is idle once its last beat has left it
+      if (busy_state[c] == COPYING) begin
+        if (cycle_count == busy_from[c] + 1 && ch_busy[c] !== 1'b1)
+          fail($sformatf("ch_busy[%0d] low after its copy command at cycle %0d", c, cycle_count));
+        if (cycle_count > busy_from[c] && ch_busy[c] === 1'b0) busy_state[c] = IDLE;
+        continue;
+      end
       if (cycle_count > busy_from[c]) begin
         if (busy_state[c] == IDLE && ch_busy[c] !== 1'b0)
           fail($sformatf("ch_busy[%0d] high while idle at cycle %0d", c, cycle_count));
@@ -431,7 +478,7 @@ module rtm_dma_tb #(
       busy_from[c]  = cycle_count + 1;
     end
     err_fired  = -1;
-    stray_seen = 0;
+    stray_seen = '{0, 0};
     run_cycles(cycles);
     release_request = 1;
   endtask
@@ -471,6 +518,9 @@ module rtm_dma_tb #(
   // Done once the stream or the responses are complete and ch_busy has had time to fall
   function automatic bit channel_done(int c);
     if (busy_state[c] != IDLE) return 0;
+    if (chan_copy[c] && c < NUM_RD) return 1;
+    if (chan_copy[c] && chan_spad[c]) return spad.write_done_cycle[c-FIRST_WR] >= 0;
+    if (chan_copy[c]) return mem.write_done_cycle[c-FIRST_WR] >= 0;
     if (c < NUM_RD) return consumer[c].done;
     if (chan_spad[c]) return producer[c-FIRST_WR].done && spad.write_done_cycle[c-FIRST_WR] >= 0;
     return producer[c-FIRST_WR].done && mem.write_done_cycle[c-FIRST_WR] >= 0;
@@ -509,9 +559,16 @@ module rtm_dma_tb #(
       fail($sformatf("rd_bytes %0d, memory returned %0d beats", rd_bytes, mem.r_beats));
     if (wr_bytes !== 32'(mem.w_bytes))
       fail($sformatf("wr_bytes %0d, memory took %0d strobed bytes", wr_bytes, mem.w_bytes));
-    if (stray_seen != mem.stray_cycles)
-      fail($sformatf(
-           "stray_pulse high %0d cycles, %0d stray cycles injected", stray_seen, mem.stray_cycles));
+    for (int k = 0; k < 2; k++) begin
+      if (stray_seen[k] != mem.stray_cycles_ctx[k])
+        fail($sformatf(
+             "stray_pulse[%0d] high %0d cycles, %0d stray cycles of context %0d injected",
+             k,
+             stray_seen[k],
+             mem.stray_cycles_ctx[k],
+             k
+             ));
+    end
   endtask
 
   // Start transfers on a random set of channels and check them to the end
@@ -577,10 +634,12 @@ module rtm_dma_tb #(
         check_counters();
         clear_counters();
       end
+      context_level = rng.chance(50);
       random_round('1, rng.range(3, 7), max_row_bytes, 20);
       mem.check_writes(1);
     end
     check_counters();
+    context_level = 0;
     end_case();
   endtask
 
@@ -716,7 +775,7 @@ module rtm_dma_tb #(
     mem.written.delete();
     mem.expected.delete();
     err_fired = -1;
-    stray_seen = 0;
+    stray_seen = '{0, 0};
     count_clear_request = 1;
     run_cycles(2);
     random_round('1, 3, 3000, 8);
@@ -786,7 +845,8 @@ module rtm_dma_tb #(
     wait_channels(10'b00_1100_0011, CASE_CYCLES);
     run_cycles(20);
     if (mem.stray_cycles == 0) fail("no stray response was delivered");
-    $display("  %0d stray cycles injected, %0d pulses seen", mem.stray_cycles, stray_seen);
+    $display("  %0d stray cycles injected, %0d pulses seen", mem.stray_cycles,
+             stray_seen[0] + stray_seen[1]);
     mem.check_writes(1);
     check_counters();
     end_case();
@@ -913,7 +973,7 @@ module rtm_dma_tb #(
       end
     end
     $display("  %0d AW handshakes, %0d stray B placed, %0d delivered, %0d stray pulses", accepted,
-             mem.stray_b_placed, mem.stray_cycles, stray_seen);
+             mem.stray_b_placed, mem.stray_cycles, stray_seen[0] + stray_seen[1]);
     if (mem.stray_b_placed != count) fail("a stray B did not meet the AW of its only burst");
     if (u_dut.wr_out !== 5'(accepted))
       fail($sformatf(
@@ -1487,6 +1547,283 @@ module rtm_dma_tb #(
     end_case();
   endtask
 
+
+  // Expected contents of a copy target, the source beat at the same row and column
+  function automatic void expect_copy(rtm_dma_desc d);
+    rtm_dma_desc from = d.source;
+    for (int y = 0; y < d.rows; y++) begin
+      for (int x = 0; x < d.beats_per_row(); x++) begin
+        bit [31:0] src = from.beat_addr(y, x);
+        bit [31:0] dst = d.beat_addr(y, x);
+        beat_t beat = from.target ? spad.read_image(int'(src >> 5)) : mem.read_image(src >> 5);
+        if (d.target) spad.expected[int'(dst>>5)] = beat;
+        else for (int i = 0; i < BEAT_BYTES; i++) mem.expected[dst+i] = beat[i*8+:8];
+      end
+    end
+  endfunction
+
+  // One copy segment: the read channel, and the write channel that takes its beats
+  function automatic rtm_dma_desc copy_pair(int segment, bit src_spad, bit dst_spad, int beats,
+                                            int rows, output rtm_dma_desc wr);
+    rtm_dma_desc rd = new;
+    int stride = 32 * (beats + rng.range(0, 3));
+    rd.channel = (segment == 0) ? COPY_BLOCK_RD : COPY_FLOW_RD;
+    rd.target = src_spad;
+    rd.copy = 1;
+    rd.row_bytes = 32 * beats;
+    rd.rows = rows;
+    rd.stride = stride;
+    rd.base = src_spad ? spad_alloc(rows * stride) : plane_alloc(rows * stride);
+    wr = new;
+    wr.channel = (segment == 0) ? COPY_BLOCK_WR : COPY_FLOW_WR;
+    wr.target = dst_spad;
+    wr.copy = 1;
+    wr.row_bytes = rd.row_bytes;
+    wr.rows = rows;
+    wr.stride = stride;
+    wr.base = dst_spad ? spad_alloc(rows * stride) : plane_alloc(rows * stride);
+    wr.source = rd;
+    return rd;
+  endfunction
+
+  // Copy the chosen segments with copy set, then clear it once every channel is idle
+  task automatic copy_round(bit [1:0] segments, bit src_spad, bit dst_spad, int max_beats,
+                            int max_rows);
+    bit [NUM_CH-1:0] channels = '0;
+    copy_level = 1;
+    for (int k = 0; k < 2; k++) begin
+      if (segments[k]) begin
+        rtm_dma_desc wr;
+        rtm_dma_desc rd = copy_pair(
+            k, src_spad, dst_spad, rng.range(1, max_beats), rng.range(1, max_rows), wr
+        );
+        $display("  copy %s", rd.image());
+        $display("    to %s", wr.image());
+        repeat (rng.range(0, 2)) cmd_q.push_back(null);
+        if (rng.chance(50)) begin
+          cmd_q.push_back(rd);
+          cmd_q.push_back(wr);
+        end else begin
+          cmd_q.push_back(wr);
+          cmd_q.push_back(rd);
+        end
+        channels[rd.channel] = 1;
+        channels[wr.channel] = 1;
+      end
+    end
+    wait_channels(channels, CASE_CYCLES);
+    copy_level = 0;
+    run_cycles(2);
+    if (dst_spad) spad.check_writes(1);
+    else mem.check_writes(1);
+  endtask
+
+  // Copies between the scratchpad and memory, one or both segments, with the datapath
+  // offering beats on the copy targets in some rounds
+  task automatic case_copy(string name, bit to_axi);
+    begin_case(name);
+    set_traffic(30, 24, 60);
+    set_spad_traffic(60);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int r = 0; r < 6; r++) begin
+      bit [1:0] segments = (r < 2) ? 2'(1 << r) : 2'b11;
+      context_level = rng.chance(50);
+      copy_intrude = (r % 2 == 1);
+      intruder = '{rng.beat(), rng.beat()};
+      if (copy_intrude)
+        $display(
+            "  round %0d, context %0d, datapath beats offered on WR0 and WR1", r, context_level
+        );
+      else $display("  round %0d, context %0d", r, context_level);
+      copy_round(segments, !to_axi, to_axi ? 0 : 1, 150, 12);
+    end
+    copy_intrude  = 0;
+    context_level = 0;
+    if (to_axi && spad.written.size() != 0) fail("a copy to memory wrote the scratchpad");
+    if (!to_axi && mem.aw_fires != 0) fail("a copy to the scratchpad issued AW");
+    check_counters();
+    end_case();
+  endtask
+
+  // Rate of the copy path: one beat a clock between scratchpad ends, and the rate of the
+  // memory side when memory does not stall
+  task automatic case_copy_rate();
+    rtm_dma_desc rd[2];
+    rtm_dma_desc wr[2];
+    real rate;
+    longint span;
+    begin_case("copy_rate");
+    set_traffic(0, 1, 100);
+    set_spad_traffic(100);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+
+    // Both segments from scratchpad to scratchpad at once
+    copy_level = 1;
+    for (int k = 0; k < 2; k++) begin
+      rd[k] = copy_pair(k, 1, 1, 128, 16, wr[k]);
+      cmd_q.push_back(rd[k]);
+      cmd_q.push_back(wr[k]);
+    end
+    wait_channels(10'b00_1111_0000, CASE_CYCLES);
+    copy_level = 0;
+    run_cycles(2);
+    for (int k = 0; k < 2; k++) begin
+      int c = wr[k].channel;
+      span = spad.last_fire[c] - spad.first_fire[c] + 1;
+      $display("  WR%0d took %0d beats from RD%0d in %0d cycles (%0.3f beats/clock)", c - FIRST_WR,
+               spad.fires[c], rd[k].channel, span, real'(spad.fires[c]) / real'(span));
+      if (spad.fires[c] != longint'(wr[k].total_beats()))
+        fail($sformatf(
+             "WR%0d wrote %0d beats of %0d", c - FIRST_WR, spad.fires[c], wr[k].total_beats()));
+      if (spad.fires[c] != span)
+        fail($sformatf("copy into WR%0d below one beat a clock", c - FIRST_WR));
+    end
+    spad.check_writes(1);
+
+    // Scratchpad to memory, one segment
+    next_free = (next_free + 2 * PAGE_BYTES) & ~32'(PAGE_BYTES - 1);
+    copy_level = 1;
+    rd[0] = copy_pair(0, 1, 0, 128, 16, wr[0]);
+    cmd_q.push_back(rd[0]);
+    cmd_q.push_back(wr[0]);
+    wait_channels(10'b00_0110_0000, CASE_CYCLES);
+    copy_level = 0;
+    run_cycles(2);
+    rate = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
+    $display("  scratchpad to memory: W %0d beats at %0.3f beats/clock", mem.w_fires, rate);
+    if (mem.w_fires != longint'(wr[0].total_beats())) fail("W beat count does not match the copy");
+    if (rate < MIN_RATE) fail($sformatf("W rate %0.3f below %0.2f", rate, MIN_RATE));
+    mem.check_writes(1);
+
+    // Memory to scratchpad, one segment
+    spad.fires[COPY_FLOW_WR] = 0;
+    spad.first_fire[COPY_FLOW_WR] = -1;
+    spad.last_fire[COPY_FLOW_WR] = -1;
+    copy_level = 1;
+    rd[1] = copy_pair(1, 0, 1, 128, 16, wr[1]);
+    cmd_q.push_back(rd[1]);
+    cmd_q.push_back(wr[1]);
+    wait_channels(10'b00_1001_0000, CASE_CYCLES);
+    copy_level = 0;
+    run_cycles(2);
+    span = spad.last_fire[wr[1].channel] - spad.first_fire[wr[1].channel] + 1;
+    rate = real'(spad.fires[wr[1].channel]) / real'(span);
+    $display("  memory to scratchpad: %0d beats written at %0.3f beats/clock",
+             spad.fires[wr[1].channel], rate);
+    if (rate < MIN_RATE) fail($sformatf("scratchpad write rate %0.3f below %0.2f", rate, MIN_RATE));
+    spad.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // Abort in the middle of a copy to memory, then clear and copy both ways again
+  task automatic case_copy_abort();
+    rtm_dma_desc wr;
+    rtm_dma_desc rd;
+    longint ar_mark;
+    longint aw_mark;
+    longint start;
+    begin_case("copy_abort");
+    set_traffic(30, 40, 60);
+    set_spad_traffic(70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    copy_level = 1;
+    for (int k = 0; k < 2; k++) begin
+      rd = copy_pair(k, 1, 0, 60 + rng.range(0, 60), 12, wr);
+      cmd_q.push_back(rd);
+      cmd_q.push_back(wr);
+    end
+
+    // Abort once memory has taken some of the copied beats
+    start = cycle_count;
+    while (mem.w_fires < 40 && cycle_count - start < 5000) cycle();
+    $display("  abort after %0d W beats, %0d write bursts in flight", mem.w_fires,
+             mem.aw_q.size() + mem.b_q.size());
+    if (mem.w_fires < 40) fail("the copy wrote too little before the abort");
+    abort_request = 1;
+    cycle();
+    cycle();
+    ar_mark = mem.ar_fires;
+    aw_mark = mem.aw_fires;
+    wait_drained(CASE_CYCLES);
+    run_cycles(50);
+    if (!mem.quiet()) fail("memory model still holds bursts after drained");
+    if (mem.ar_fires != ar_mark) fail("the copy from the scratchpad issued AR");
+    if (mem.aw_fires > aw_mark + 2)
+      fail($sformatf("new AW after the abort: %0d->%0d", aw_mark, mem.aw_fires));
+    if (mem.write_done_cycle[0] >= 0 && mem.write_done_cycle[1] >= 0)
+      fail("both copies completed despite the abort");
+    mem.check_writes(0);
+    check_counters();
+
+    // Clear, drop copy, and copy both ways
+    clear_request = 1;
+    cycle();
+    cycle();
+    copy_level = 0;
+    cycle();
+    if (ch_busy !== '0) fail($sformatf("ch_busy %b after clear", ch_busy));
+    mem.reset();
+    mem.written.delete();
+    mem.expected.delete();
+    stray_seen = '{0, 0};
+    count_clear_request = 1;
+    run_cycles(2);
+    copy_round(2'b11, 0, 1, 80, 8);
+    copy_round(2'b11, 1, 0, 80, 8);
+    random_round('1, 3, 3000, 8);
+    mem.check_writes(1);
+    check_counters();
+    end_case();
+  endtask
+
+  // Responses whose ID names a channel with bursts outstanding but the other context are
+  // stray, in both contexts
+  task automatic case_stray_wrong_context();
+    begin_case("stray_wrong_context");
+    set_traffic(20, 16, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      int other = 16 * (1 - ctx);
+      longint on_open = mem.stray_on_open;
+      context_level = 1'(ctx);
+      run_cycles(2);
+      mem.b_stall = 85;
+      cmd_q.push_back(fixed_desc(1, 2500, 10));
+      cmd_q.push_back(fixed_desc(3, 700, 14));
+      cmd_q.push_back(fixed_desc(7, 1800, 8));
+      cmd_q.push_back(fixed_desc(9, 96, 12));
+      run_cycles(80);
+      mem.inject_stray_r(other + 1, 3);
+      mem.inject_stray_b(other + 7);
+      run_cycles(30);
+      mem.inject_stray_r(other + 3, 1);
+      mem.inject_stray_b(other + 9);
+      mem.inject_stray_r(16 * ctx + 5, 2);
+      run_cycles(30);
+      mem.inject_stray_b(other + 7);
+      mem.inject_stray_r(other + 1, 16);
+      mem.b_stall = 20;
+      wait_channels(10'b10_1000_1010, CASE_CYCLES);
+      run_cycles(20);
+      $display("  context %0d: %0d stray cycles so far of context 0 and %0d of context 1", ctx,
+               mem.stray_cycles_ctx[0], mem.stray_cycles_ctx[1]);
+      $display("  %0d strays of context %0d met a burst outstanding on their channel",
+               mem.stray_on_open - on_open, 1 - ctx);
+      if (mem.stray_on_open - on_open < 2)
+        fail("fewer than two strays of the other context met a burst outstanding on their channel");
+      if (err_valid !== 1'b0) fail("err_valid after stray responses");
+      mem.check_writes(1);
+      check_counters();
+    end
+    context_level = 0;
+    end_case();
+  endtask
+
   initial begin
     void'($value$plusargs("SEED=%d", seed));
     $display("rtm_dma unit test, seed %0d", seed);
@@ -1523,7 +1860,12 @@ module rtm_dma_tb #(
     m_spad_rd_resp = '0;
     m_spad_rd_data = '0;
     m_spad_wr_ready = '0;
-    for (int c = 0; c < NUM_CH; c++) chan_spad[c] = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      chan_spad[c] = 0;
+      chan_copy[c] = 0;
+    end
+    copy = 0;
+    id_context = 0;
     parse_cases();
 
     if (want("random_light")) case_random("random_light", 10, 8, 90, 3000);
@@ -1556,6 +1898,11 @@ module rtm_dma_tb #(
     if (want("stripe_rows_cross_4k")) case_stripe_cross_4k();
     if (want("stripe_plane_axi")) case_stripe_plane("stripe_plane_axi", 0);
     if (want("stripe_plane_spad")) case_stripe_plane("stripe_plane_spad", 1);
+    if (want("stray_wrong_context")) case_stray_wrong_context();
+    if (want("copy_spad_to_axi")) case_copy("copy_spad_to_axi", 1);
+    if (want("copy_axi_to_spad")) case_copy("copy_axi_to_spad", 0);
+    if (want("copy_rate")) case_copy_rate();
+    if (want("copy_abort")) case_copy_abort();
     check_case_names();
 
     $display("%0d passed, %0d failed", passed, failed);

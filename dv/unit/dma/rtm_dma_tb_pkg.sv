@@ -19,6 +19,10 @@ package rtm_dma_tb_pkg;
   localparam int MAX_REPORTS = 40;
   localparam int SPAD_BYTES = 512 * 1024;
   localparam int SPAD_RD_LAT = 3;
+  localparam int COPY_BLOCK_RD = 5;
+  localparam int COPY_BLOCK_WR = 6;
+  localparam int COPY_FLOW_RD = 4;
+  localparam int COPY_FLOW_WR = 7;
 
   typedef bit [255:0] beat_t;
 
@@ -100,6 +104,8 @@ package rtm_dma_tb_pkg;
   class rtm_dma_desc;
     int channel;
     bit target;
+    bit copy;
+    rtm_dma_desc source;
     bit [31:0] base;
     int row_bytes;
     int rows;
@@ -123,8 +129,9 @@ package rtm_dma_tb_pkg;
 
     function string image();
       return $sformatf(
-          "ch%0d %s base=%h row_bytes=%0d rows=%0d stride=%0d",
+          "ch%0d %s%s base=%h row_bytes=%0d rows=%0d stride=%0d",
           channel,
+          copy ? "copy " : "",
           target ? "spad" : "axi",
           base,
           row_bytes,
@@ -137,6 +144,7 @@ package rtm_dma_tb_pkg;
   // One AXI burst inside the memory model
   class rtm_dma_burst;
     int id;
+    bit ctx;
     bit [31:0] addr;
     int len;
     int beat;
@@ -160,6 +168,7 @@ package rtm_dma_tb_pkg;
     int r_stall = 20;
     int b_stall = 20;
     bit allow_zero_strobe = 0;
+    bit run_ctx;
     bit [NUM_CH-1:0] later_errors = '0;
     bit [NUM_CH-1:0] later_hit = '0;
     bit [15:0] attr;
@@ -213,6 +222,8 @@ package rtm_dma_tb_pkg;
     longint w_bytes;
     longint stray_fired;
     longint stray_cycles;
+    longint stray_cycles_ctx[2];
+    longint stray_on_open;
     longint err_fired_cycle;
     longint ar_fires;
     longint aw_fires;
@@ -227,7 +238,7 @@ package rtm_dma_tb_pkg;
 
     // Manager outputs, copied in before each step
     bit ar_valid;
-    bit [3:0] ar_id;
+    bit [4:0] ar_id;
     bit [31:0] ar_addr;
     bit [7:0] ar_len;
     bit [2:0] ar_size;
@@ -237,7 +248,7 @@ package rtm_dma_tb_pkg;
     bit [2:0] ar_prot;
     bit [3:0] ar_qos;
     bit aw_valid;
-    bit [3:0] aw_id;
+    bit [4:0] aw_id;
     bit [31:0] aw_addr;
     bit [7:0] aw_len;
     bit [2:0] aw_size;
@@ -258,12 +269,12 @@ package rtm_dma_tb_pkg;
     bit aw_ready;
     bit w_ready;
     bit r_valid;
-    bit [3:0] r_id;
+    bit [4:0] r_id;
     beat_t r_data;
     bit [1:0] r_resp;
     bit r_last;
     bit b_valid;
-    bit [3:0] b_id;
+    bit [4:0] b_id;
     bit [1:0] b_resp;
 
     function new(bit [63:0] seed);
@@ -323,6 +334,8 @@ package rtm_dma_tb_pkg;
       w_bytes = 0;
       stray_fired = 0;
       stray_cycles = 0;
+      stray_cycles_ctx = '{0, 0};
+      stray_on_open = 0;
       err_fired_cycle = -1;
       ar_fires = 0;
       aw_fires = 0;
@@ -356,9 +369,11 @@ package rtm_dma_tb_pkg;
       return (aw_q.size() == 0) && (b_q.size() == 0);
     endfunction
 
+    // Stray responses take a whole ID, the context in bit 4
     function void inject_stray_r(int id, int beats);
       rtm_dma_burst b = new;
-      b.id = id;
+      b.id = id % 16;
+      b.ctx = id[4];
       b.addr = 32'h0;
       b.len = beats - 1;
       b.beat = 0;
@@ -371,7 +386,8 @@ package rtm_dma_tb_pkg;
 
     function void inject_stray_b(int id);
       rtm_dma_burst b = new;
-      b.id = id;
+      b.id = id % 16;
+      b.ctx = id[4];
       b.due = now;
       b.err_beat = -1;
       b.stray = 1;
@@ -443,11 +459,12 @@ package rtm_dma_tb_pkg;
 
     // Pick the oldest burst of a random ID among those that are due
     function int pick(ref rtm_dma_burst q[$], input bit hold_errors);
-      bit [15:0] seen = '0;
+      bit [31:0] seen = '0;
       int candidates[$];
       foreach (q[i]) begin
-        if (!seen[q[i].id]) begin
-          seen[q[i].id] = 1;
+        int full_id = q[i].id + 16 * int'(q[i].ctx);
+        if (!seen[full_id]) begin
+          seen[full_id] = 1;
           if (q[i].due <= now && !(hold_errors && q[i].held)) candidates.push_back(i);
         end
       end
@@ -461,17 +478,24 @@ package rtm_dma_tb_pkg;
       int tail;
       int index;
       bit stray_now = 0;
+      bit [1:0] stray_ctx = '0;
 
       // Read address
       ar_ready = !rng.chance(ar_stall);
       if (ar_valid && ar_ready) begin
         rtm_dma_burst b = new;
+        int ar_ch = int'(ar_id[3:0]);
         ar_fires++;
+        if (ar_id[4] != run_ctx)
+          fail($sformatf(
+               "AR id %0d carries context %0d, the pass runs context %0d", ar_id, ar_id[4], run_ctx
+               ));
         check_shape("AR", ar_addr, ar_len, ar_size, ar_burst, ar_lock, ar_cache, ar_prot, ar_qos,
                     attr[3:0], attr[6:4]);
-        if (ar_id >= NUM_RD) fail($sformatf("AR with write id %0d", ar_id));
-        else void'(follow(ar_id, ar_addr, ar_len, "AR", row_end, tail));
-        b.id = ar_id;
+        if (ar_ch >= NUM_RD) fail($sformatf("AR with write id %0d", ar_ch));
+        else void'(follow(ar_ch, ar_addr, ar_len, "AR", row_end, tail));
+        b.id = ar_ch;
+        b.ctx = ar_id[4];
         b.addr = ar_addr;
         b.len = ar_len;
         b.beat = 0;
@@ -480,20 +504,20 @@ package rtm_dma_tb_pkg;
         b.stray = 0;
         b.row_end = row_end;
         b.held = 0;
-        if (ar_id < NUM_CH && later_errors[ar_id] && !later_hit[ar_id]) begin
+        if (ar_ch < NUM_CH && later_errors[ar_ch] && !later_hit[ar_ch]) begin
           b.err_beat = 0;
           b.err_resp = 2'd3;
           b.held = 1;
-          later_hit[ar_id] = 1;
+          later_hit[ar_ch] = 1;
         end
-        if (inject_rd_id == ar_id && !inject_rd_hit && bursts_seen[ar_id] >= inject_rd_nth &&
+        if (inject_rd_id == ar_ch && !inject_rd_hit && bursts_seen[ar_ch] >= inject_rd_nth &&
             (!inject_rd_row_end || row_end)) begin
           b.err_beat = (inject_rd_beat < 0) ? b.len : ((inject_rd_beat > b.len) ? b.len :
                                                         inject_rd_beat);
           b.err_resp = inject_rd_resp;
           inject_rd_hit = 1;
         end
-        if (ar_id < NUM_CH) bursts_seen[ar_id]++;
+        if (ar_ch < NUM_CH) bursts_seen[ar_ch]++;
         read_q.push_back(b);
       end
 
@@ -501,17 +525,23 @@ package rtm_dma_tb_pkg;
       aw_ready = !rng.chance(aw_stall);
       if (aw_valid && aw_ready) begin
         rtm_dma_burst b = new;
+        int aw_ch = int'(aw_id[3:0]);
         aw_fires++;
+        if (aw_id[4] != run_ctx)
+          fail($sformatf(
+               "AW id %0d carries context %0d, the pass runs context %0d", aw_id, aw_id[4], run_ctx
+               ));
         check_shape("AW", aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot, aw_qos,
                     attr[11:8], attr[14:12]);
         row_end = 0;
         tail = BEAT_BYTES;
-        if (aw_id < FIRST_WR || aw_id >= NUM_CH) fail($sformatf("AW with read id %0d", aw_id));
+        if (aw_ch < FIRST_WR || aw_ch >= NUM_CH) fail($sformatf("AW with read id %0d", aw_ch));
         else begin
-          void'(follow(aw_id, aw_addr, aw_len, "AW", row_end, tail));
-          write_open[aw_id-FIRST_WR]++;
+          void'(follow(aw_ch, aw_addr, aw_len, "AW", row_end, tail));
+          write_open[aw_ch-FIRST_WR]++;
         end
-        b.id = aw_id;
+        b.id = aw_ch;
+        b.ctx = aw_id[4];
         b.addr = aw_addr;
         b.len = aw_len;
         b.beat = 0;
@@ -521,30 +551,32 @@ package rtm_dma_tb_pkg;
         b.row_end = row_end;
         b.tail_bytes = tail;
         b.held = 0;
-        if (aw_id < NUM_CH && later_errors[aw_id] && !later_hit[aw_id]) begin
+        if (aw_ch < NUM_CH && later_errors[aw_ch] && !later_hit[aw_ch]) begin
           b.err_resp = 2'd3;
           b.held = 1;
-          later_hit[aw_id] = 1;
+          later_hit[aw_ch] = 1;
         end
-        if (inject_wr_id == aw_id && !inject_wr_hit && bursts_seen[aw_id] >= inject_wr_nth &&
+        if (inject_wr_id == aw_ch && !inject_wr_hit && bursts_seen[aw_ch] >= inject_wr_nth &&
             (!inject_wr_row_end || row_end)) begin
           b.err_beat = 0;
           b.err_resp = inject_wr_resp;
           inject_wr_hit = 1;
         end
-        if (aw_id < NUM_CH) bursts_seen[aw_id]++;
+        if (aw_ch < NUM_CH) bursts_seen[aw_ch]++;
         aw_q.push_back(b);
-        if (aw_id >= FIRST_WR && aw_id < NUM_CH && stray_b_on_aw[aw_id] &&
-            write_open[aw_id-FIRST_WR] == 1) begin
+        if (aw_ch >= FIRST_WR && aw_ch < NUM_CH && stray_b_on_aw[aw_ch] &&
+            write_open[aw_ch-FIRST_WR] == 1) begin
           rtm_dma_burst sb = new;
-          sb.id = aw_id;
+          sb.id = aw_ch;
+          sb.ctx = aw_id[4];
+          b.ctx = aw_id[4];
           sb.due = now;
           sb.err_beat = -1;
           sb.err_resp = 0;
           sb.stray = 1;
           sb.held = 0;
           if (b_cur != null || b_next != null)
-            fail($sformatf("stray B for AW id %0d not placed, a response is already held", aw_id));
+            fail($sformatf("stray B for AW id %0d not placed, a response is already held", aw_ch));
           else begin
             b_next = sb;
             stray_b_placed++;
@@ -594,7 +626,7 @@ package rtm_dma_tb_pkg;
       end
       r_valid = (r_cur != null);
       if (r_cur != null) begin
-        r_id   = r_cur.id[3:0];
+        r_id   = {r_cur.ctx, r_cur.id[3:0]};
         r_last = (r_cur.beat == r_cur.len);
         r_resp = (r_cur.beat == r_cur.err_beat) ? r_cur.err_resp : 2'd0;
         r_data = r_cur.stray ? rng.beat() : read_image((r_cur.addr >> 5) + r_cur.beat);
@@ -609,6 +641,13 @@ package rtm_dma_tb_pkg;
           if (r_cur.stray) begin
             stray_fired++;
             stray_now = 1;
+            stray_ctx[r_cur.ctx] = 1;
+            foreach (read_q[i]) begin
+              if (!read_q[i].stray && read_q[i].id == r_cur.id) begin
+                stray_on_open++;
+                break;
+              end
+            end
           end else begin
             r_beats++;
             if (r_cur.id < NUM_CH) begin
@@ -642,7 +681,7 @@ package rtm_dma_tb_pkg;
       end
       b_valid = (b_cur != null);
       if (b_cur != null) begin
-        b_id   = b_cur.id[3:0];
+        b_id   = {b_cur.ctx, b_cur.id[3:0]};
         b_resp = b_cur.err_resp;
         if (b_ready) begin
           if (b_resp != 0 && err_fired_cycle < 0) begin
@@ -655,6 +694,9 @@ package rtm_dma_tb_pkg;
           if (b_cur.stray) begin
             stray_fired++;
             stray_now = 1;
+            stray_ctx[b_cur.ctx] = 1;
+            if (b_cur.id >= FIRST_WR && b_cur.id < NUM_CH && write_open[b_cur.id-FIRST_WR] != 0)
+              stray_on_open++;
           end else if (b_cur.id >= FIRST_WR && b_cur.id < NUM_CH) begin
             int w = b_cur.id - FIRST_WR;
             write_open[w]--;
@@ -672,6 +714,7 @@ package rtm_dma_tb_pkg;
         end
       end
       if (stray_now) stray_cycles++;
+      for (int k = 0; k < 2; k++) if (stray_ctx[k]) stray_cycles_ctx[k]++;
     endfunction
 
     // Written bytes against the producers' record

@@ -11,6 +11,7 @@ module rtm_dma_burst_fv #(
     parameter integer MAX_ROWS      = 3,
     parameter integer LIMIT_MASK    = 6'b100001,
     parameter integer LIMIT_REACH   = 0,
+    parameter integer STRAY_CONTEXT = 1,
     parameter integer WALK_STRB     = 1
 ) (
     input wire clk,
@@ -24,6 +25,7 @@ module rtm_dma_burst_fv #(
     input wire [11:0] cmd_rows,
     input wire [31:0] cmd_stride,
     input wire        abort_in,
+    input wire        id_context,
     input wire [ 5:0] m_rd_ready,
     input wire [ 3:0] s_wr_valid,
 
@@ -31,7 +33,7 @@ module rtm_dma_burst_fv #(
     input wire       m_axi_awready,
     input wire       m_axi_wready,
     input wire       m_axi_arready,
-    input wire [3:0] m_axi_rid,
+    input wire [4:0] m_axi_rid,
     input wire [1:0] m_axi_rresp,
     input wire       m_axi_rlast,
     input wire       m_axi_rvalid
@@ -80,7 +82,7 @@ module rtm_dma_burst_fv #(
   wire [   3:0] err_channel;
   wire [  31:0] err_addr;
   wire [   1:0] err_resp;
-  wire          stray_pulse;
+  wire [   1:0] stray_pulse;
   wire [  31:0] rd_bytes;
   wire [  31:0] wr_bytes;
   wire [   5:0] m_rd_valid;
@@ -88,7 +90,7 @@ module rtm_dma_burst_fv #(
   wire [   5:0] m_rd_eol;
   wire [   5:0] m_rd_eof;
   wire [   3:0] s_wr_ready;
-  wire [   3:0] m_axi_awid;
+  wire [   4:0] m_axi_awid;
   wire [  31:0] m_axi_awaddr;
   wire [   7:0] m_axi_awlen;
   wire [   2:0] m_axi_awsize;
@@ -103,7 +105,7 @@ module rtm_dma_burst_fv #(
   wire          m_axi_wlast;
   wire          m_axi_wvalid;
   wire          m_axi_bready;
-  wire [   3:0] m_axi_arid;
+  wire [   4:0] m_axi_arid;
   wire [  31:0] m_axi_araddr;
   wire [   7:0] m_axi_arlen;
   wire [   2:0] m_axi_arsize;
@@ -142,6 +144,8 @@ module rtm_dma_burst_fv #(
       .abort          (abort_in),
       .clear          (1'b0),
       .count_clear    (1'b0),
+      .copy           (1'b0),
+      .id_context     (id_context),
       .drained        (drained),
       .err_valid      (err_valid),
       .err_channel    (err_channel),
@@ -186,7 +190,7 @@ module rtm_dma_burst_fv #(
       .m_axi_wlast    (m_axi_wlast),
       .m_axi_wvalid   (m_axi_wvalid),
       .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (4'd0),
+      .m_axi_bid      (5'd0),
       .m_axi_bresp    (2'd0),
       .m_axi_bvalid   (1'b0),
       .m_axi_bready   (m_axi_bready),
@@ -218,7 +222,7 @@ module rtm_dma_burst_fv #(
 
   // Hold R while it waits, as AXI requires
   reg       r_stall_reg;
-  reg [3:0] r_id_reg;
+  reg [4:0] r_id_reg;
   reg       r_last_reg;
   reg [1:0] r_resp_reg;
   always @(posedge clk) begin
@@ -236,6 +240,18 @@ module rtm_dma_burst_fv #(
     end
   end
 
+  // Change the ID context only after a cycle with nothing outstanding, no channel busy and no
+  // command, as the sequencer does between passes
+  reg context_prev_reg;
+  reg context_free_reg;
+  always @(posedge clk) begin
+    context_prev_reg <= id_context;
+    context_free_reg <= drained && ch_busy == 10'd0 && !cmd_valid;
+  end
+  always @(*) begin
+    if (running && id_context != context_prev_reg) assume (context_free_reg);
+  end
+
 `ifdef RTM_FV_LIMIT
   // Read bursts outstanding per ID and in total, and the beat count of the
   // oldest burst of each ID. Every burst of a command has the beats of a row,
@@ -246,9 +262,13 @@ module rtm_dma_burst_fv #(
   reg [OUT_W-1:0] rd_out_reg;
   reg             stop_reg;
 
-  wire            r_is_rd = m_axi_rid < NUM_RD;
+  // Beats of the running context are real, beats of the other context stray
+  wire            r_here = m_axi_rid[4] == id_context;
+  wire            r_is_rd = m_axi_rid[3:0] < NUM_RD;
   wire [      2:0] r_idx = m_axi_rid[2:0];
-  wire            r_done = r_fire & m_axi_rlast;
+  wire            r_legal = r_fire & r_here;
+  wire            r_done = r_legal & m_axi_rlast;
+  reg             r_legal_reg;
 
   integer id;
   always @(posedge clk) begin
@@ -262,19 +282,20 @@ module rtm_dma_burst_fv #(
       stop_reg   <= 1'b0;
     end else begin
       for (id = 0; id < NUM_RD; id = id + 1) begin
-        id_out_reg[id] <= id_out_reg[id] + {{(OUT_W - 1) {1'b0}}, ar_fire && m_axi_arid == id} -
-            {{(OUT_W - 1) {1'b0}}, r_done && m_axi_rid == id};
+        id_out_reg[id] <= id_out_reg[id] + {{(OUT_W - 1) {1'b0}}, ar_fire && m_axi_arid[3:0] == id} -
+            {{(OUT_W - 1) {1'b0}}, r_done && m_axi_rid[3:0] == id};
         if (cmd_valid && cmd_channel == id) id_len_reg[id] <= 4'(cmd_beats - 12'd1);
       end
-      if (r_fire) id_beat_reg[r_idx] <= m_axi_rlast ? 4'd0 : id_beat_reg[r_idx] + 4'd1;
+      if (r_legal) id_beat_reg[r_idx] <= m_axi_rlast ? 4'd0 : id_beat_reg[r_idx] + 4'd1;
       rd_out_reg <= rd_out_reg + {{(OUT_W - 1) {1'b0}}, ar_fire} -
           {{(OUT_W - 1) {1'b0}}, r_done};
-      if (abort_in || (r_fire && m_axi_rresp[1])) stop_reg <= 1'b1;
+      if (abort_in || (r_legal && m_axi_rresp[1])) stop_reg <= 1'b1;
     end
   end
 
   // Read commands on idle channels with nothing outstanding, none after an
-  // abort or an error, and R only for an ID with a burst outstanding
+  // abort or an error, and R of the running context only for an ID with a
+  // burst outstanding. R of the other context may carry any channel.
   always @(*) begin
     if (cmd_valid) begin
       assume (cmd_is_rd && LIMIT_MASK[cmd_channel] && !ch_busy[cmd_channel] &&
@@ -284,9 +305,14 @@ module rtm_dma_burst_fv #(
       assume (cmd_row_bytes != 16'd0 && {16'd0, cmd_row_bytes} <= MAX_ROW_BYTES);
       assume (cmd_base[8:0] == 9'd0 && cmd_stride[8:0] == 9'd0);
     end
+    // Keep one context for the whole run, so that the induction needs no pass boundary
+    if (running) assume (id_context == context_prev_reg);
     if (m_axi_rvalid) begin
-      assume (r_is_rd && id_out_reg[r_idx] != 0);
-      assume (m_axi_rlast == (id_beat_reg[r_idx] == id_len_reg[r_idx]));
+      assume (r_here || STRAY_CONTEXT != 0);
+      if (r_here) begin
+        assume (r_is_rd && id_out_reg[r_idx] != 0);
+        assume (m_axi_rlast == (id_beat_reg[r_idx] == id_len_reg[r_idx]));
+      end
     end
     assume (!s_wr_valid);
   end
@@ -332,13 +358,21 @@ module rtm_dma_burst_fv #(
   // inductive. The DMA counts a burst from arbitration, so the AR skid buffer
   // holds bursts that memory has not taken yet, and it counts an R last one
   // cycle late, from its registered R beat.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_legal_reg <= 1'b0;
+    end else begin
+      r_legal_reg <= r_legal;
+    end
+  end
+
   wire ar_out_valid = u_dma.u_ar.u_skid.out_valid_reg;
   wire ar_skid_valid = u_dma.u_ar.u_skid.skid_valid_reg;
-  wire [3:0] ar_out_id = u_dma.u_ar.u_skid.out_data_reg[AX_ID_LSB+:4];
-  wire [3:0] ar_skid_id = u_dma.u_ar.u_skid.skid_data_reg[AX_ID_LSB+:4];
+  wire [4:0] ar_out_id = u_dma.u_ar.u_skid.out_data_reg[AX_ID_LSB+:5];
+  wire [4:0] ar_skid_id = u_dma.u_ar.u_skid.skid_data_reg[AX_ID_LSB+:5];
   wire r_held = u_dma.u_resp.r_valid_reg;
-  wire [3:0] r_held_id = u_dma.u_resp.r_id_reg;
-  wire r_held_last = r_held && u_dma.u_resp.r_last_reg;
+  wire [3:0] r_held_id = u_dma.u_resp.r_id_reg[3:0];
+  wire r_held_last = r_legal_reg && u_dma.u_resp.r_last_reg;
   wire [OUT_W-1:0] dma_out = u_dma.u_resp.rd_out_reg;
   wire [OUT_W:0] port_out = {1'b0, rd_out_reg} + {{OUT_W{1'b0}}, ar_out_valid} +
       {{OUT_W{1'b0}}, ar_skid_valid} + {{OUT_W{1'b0}}, r_held_last};
@@ -359,9 +393,12 @@ module rtm_dma_burst_fv #(
       a_dma_out_limit : assert (dma_out <= MAX_RD_OUT);
       a_dma_out : assert ({1'b0, dma_out} == port_out);
       a_id_out_sum : assert (id_out_sum == {3'd0, rd_out_reg});
-      a_ar_out_id : assert (!ar_out_valid || ar_out_id < NUM_RD);
-      a_ar_skid_id : assert (!ar_skid_valid || ar_skid_id < NUM_RD);
-      a_r_held : assert (!r_held || u_dma.u_resp.r_ok);
+      a_context : assert (!running || u_dma.context_reg == id_context);
+      a_ar_out_id : assert (!ar_out_valid || (ar_out_id[3:0] < NUM_RD &&
+                                              ar_out_id[4] == u_dma.context_reg));
+      a_ar_skid_id : assert (!ar_skid_valid || (ar_skid_id[3:0] < NUM_RD &&
+                                                ar_skid_id[4] == u_dma.context_reg));
+      a_r_held : assert (u_dma.u_resp.r_ok == r_legal_reg);
     end
   end
 
@@ -439,7 +476,7 @@ module rtm_dma_burst_fv #(
   wire        walk_start = cmd_valid && cmd_channel == WALK_ID;
   wire        here = WALK_READ ? m_axi_arvalid : m_axi_awvalid;
   wire        fire = WALK_READ ? ar_fire : aw_fire;
-  wire [ 3:0] burst_id = WALK_READ ? m_axi_arid : m_axi_awid;
+  wire [ 4:0] burst_id = WALK_READ ? m_axi_arid : m_axi_awid;
   wire [31:0] burst_addr = WALK_READ ? m_axi_araddr : m_axi_awaddr;
   wire [ 7:0] burst_len = WALK_READ ? m_axi_arlen : m_axi_awlen;
   wire        row_end = expected_beats == beats_left_reg;
@@ -474,7 +511,7 @@ module rtm_dma_burst_fv #(
   // Every burst is the next one of the walk, inside its 4 KiB page
   always @(*) begin
     if (running) begin
-      a_walk : assert (!here || (burst_id == WALK_ID && walking && burst_addr == addr_reg &&
+      a_walk : assert (!here || (burst_id == {id_context, WALK_ID} && walking && burst_addr == addr_reg &&
                                  burst_len == 8'(expected_beats - 12'd1)));
       a_page : assert (!here || (burst_len[7:4] == 4'd0 &&
                                  {1'b0, burst_addr[11:5]} + {4'd0, burst_len[3:0]} < 8'(PAGE_BEATS)));
@@ -546,6 +583,7 @@ module rtm_dma_burst_fv #(
   // One command in the whole run, on any channel, and no response
   reg       cmd_seen_reg;
   reg [3:0] channel_reg;
+  reg       context_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -553,6 +591,7 @@ module rtm_dma_burst_fv #(
     end else if (cmd_valid) begin
       cmd_seen_reg <= 1'b1;
       channel_reg  <= cmd_channel;
+      context_reg  <= id_context;
     end
   end
 
@@ -566,12 +605,12 @@ module rtm_dma_burst_fv #(
     assume (!abort_in && !m_axi_rvalid);
   end
 
-  // Every burst carries the channel number of the command as its ID
+  // Every burst carries the context and the channel number of the command as its ID
   always @(*) begin
     if (running) begin
-      a_ar_id : assert (!m_axi_arvalid || (cmd_seen_reg && m_axi_arid == channel_reg &&
+      a_ar_id : assert (!m_axi_arvalid || (cmd_seen_reg && m_axi_arid == {context_reg, channel_reg} &&
                                            channel_reg < NUM_RD));
-      a_aw_id : assert (!m_axi_awvalid || (cmd_seen_reg && m_axi_awid == channel_reg &&
+      a_aw_id : assert (!m_axi_awvalid || (cmd_seen_reg && m_axi_awid == {context_reg, channel_reg} &&
                                            channel_reg >= RTM_CH_WR0));
     end
   end
@@ -581,11 +620,19 @@ module rtm_dma_burst_fv #(
     for (c = 0; c <= RTM_CH_WR3; c = c + 1) begin : g_id
       always @(*) begin
         if (running) begin
-          c_id : cover ((m_axi_arvalid && m_axi_arid == c) || (m_axi_awvalid && m_axi_awid == c));
+          c_id : cover ((m_axi_arvalid && m_axi_arid[3:0] == c) || (m_axi_awvalid && m_axi_awid[3:0] == c));
         end
       end
     end
   endgenerate
+
+  // Reach a burst of each context
+  always @(*) begin
+    if (running) begin
+      c_context0 : cover ((m_axi_arvalid && !m_axi_arid[4]) || (m_axi_awvalid && !m_axi_awid[4]));
+      c_context1 : cover ((m_axi_arvalid && m_axi_arid[4]) || (m_axi_awvalid && m_axi_awid[4]));
+    end
+  end
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module rtm_dma_fv #(
     input wire        abort_in,
     input wire        clear,
     input wire        count_clear,
+    input wire        id_context,
     input wire [15:0] cfg_attr,
     input wire [ 5:0] m_rd_ready,
     input wire [ 3:0] s_wr_valid,
@@ -39,11 +40,11 @@ module rtm_dma_fv #(
     // Memory side
     input wire       m_axi_awready,
     input wire       m_axi_wready,
-    input wire [3:0] m_axi_bid,
+    input wire [4:0] m_axi_bid,
     input wire [1:0] m_axi_bresp,
     input wire       m_axi_bvalid,
     input wire       m_axi_arready,
-    input wire [3:0] m_axi_rid,
+    input wire [4:0] m_axi_rid,
     input wire [1:0] m_axi_rresp,
     input wire       m_axi_rlast,
     input wire       m_axi_rvalid
@@ -162,7 +163,7 @@ module rtm_dma_fv #(
   wire [   3:0] err_channel;
   wire [  31:0] err_addr;
   wire [   1:0] err_resp;
-  wire          stray_pulse;
+  wire [   1:0] stray_pulse;
   wire [  31:0] rd_bytes;
   wire [  31:0] wr_bytes;
   wire [   5:0] m_rd_valid;
@@ -170,7 +171,7 @@ module rtm_dma_fv #(
   wire [   5:0] m_rd_eol;
   wire [   5:0] m_rd_eof;
   wire [   3:0] s_wr_ready;
-  wire [   3:0] m_axi_awid;
+  wire [   4:0] m_axi_awid;
   wire [  31:0] m_axi_awaddr;
   wire [   7:0] m_axi_awlen;
   wire [   2:0] m_axi_awsize;
@@ -185,7 +186,7 @@ module rtm_dma_fv #(
   wire          m_axi_wlast;
   wire          m_axi_wvalid;
   wire          m_axi_bready;
-  wire [   3:0] m_axi_arid;
+  wire [   4:0] m_axi_arid;
   wire [  31:0] m_axi_araddr;
   wire [   7:0] m_axi_arlen;
   wire [   2:0] m_axi_arsize;
@@ -227,6 +228,8 @@ module rtm_dma_fv #(
       .abort          (abort_in),
       .clear          (clear),
       .count_clear    (count_clear),
+      .copy           (1'b0),
+      .id_context     (id_context),
       .drained        (drained),
       .err_valid      (err_valid),
       .err_channel    (err_channel),
@@ -313,6 +316,18 @@ module rtm_dma_fv #(
     if (clear) assume (drained && u_dma.halt);
   end
 
+  // Change the ID context only after a cycle with nothing outstanding, no channel busy and no
+  // command, as the sequencer does between passes
+  reg context_prev_reg;
+  reg context_free_reg;
+  always @(posedge clk) begin
+    context_prev_reg <= id_context;
+    context_free_reg <= drained && ch_busy == 10'd0 && !cmd_valid;
+  end
+  always @(*) begin
+    if (running && id_context != context_prev_reg) assume (context_free_reg);
+  end
+
   wire ar_fire = m_axi_arvalid & m_axi_arready;
   wire aw_fire = m_axi_awvalid & m_axi_awready;
   wire w_fire = m_axi_wvalid & m_axi_wready;
@@ -328,8 +343,10 @@ module rtm_dma_fv #(
   reg  [           3:0] rd_len_reg       [0:RD_IDS*RD_Q_D-1];
   reg  [     OUT_W-1:0] rd_out_reg;
 
-  wire                  r_is_rd = (m_axi_rid < NUM_RD);
-  wire [           2:0] r_idx = m_axi_rid[2:0];
+  // A response of the other context is stray whatever its channel
+  wire [           3:0] r_channel = m_axi_rid[3:0];
+  wire                  r_is_rd = (r_channel < NUM_RD) && (m_axi_rid[4] == id_context);
+  wire [           2:0] r_idx = r_channel[2:0];
   wire [     OUT_W-1:0] r_id_out = r_is_rd ? rd_id_out_reg[r_idx] : {OUT_W{1'b0}};
   wire [           3:0] r_head_len = rd_len_reg[{r_idx, rd_id_head_reg[r_idx]}];
   wire                  r_known = (r_id_out != {OUT_W{1'b0}});
@@ -348,7 +365,7 @@ module rtm_dma_fv #(
       end
       rd_out_reg <= {OUT_W{1'b0}};
     end else begin
-      if (ar_fire && m_axi_arid < NUM_RD) begin
+      if (ar_fire && m_axi_arid[3:0] < NUM_RD) begin
         rd_len_reg[{m_axi_arid[2:0], rd_id_tail_reg[m_axi_arid[2:0]]}] <= m_axi_arlen[3:0];
         rd_id_tail_reg[m_axi_arid[2:0]] <= rd_id_tail_reg[m_axi_arid[2:0]] + 1'b1;
       end
@@ -360,8 +377,8 @@ module rtm_dma_fv #(
       end
       for (id = 0; id < RD_IDS; id = id + 1) begin
         rd_id_out_reg[id] <= rd_id_out_reg[id] +
-            {{(OUT_W - 1) {1'b0}}, ar_fire && m_axi_arid == id} -
-            {{(OUT_W - 1) {1'b0}}, r_done && m_axi_rid == id};
+            {{(OUT_W - 1) {1'b0}}, ar_fire && m_axi_arid[3:0] == id} -
+            {{(OUT_W - 1) {1'b0}}, r_done && r_channel == id};
       end
       rd_out_reg <= rd_out_reg + {{(OUT_W - 1) {1'b0}}, ar_fire} - {{(OUT_W - 1) {1'b0}}, r_done};
     end
@@ -378,8 +395,10 @@ module rtm_dma_fv #(
   wire                  aw_queued = (aw_head_reg != aw_tail_reg);
   wire [           3:0] w_id = aw_id_reg[aw_head_reg[WR_Q_W-1:0]];
   wire                  w_done = w_fire & m_axi_wlast & aw_queued;
-  wire                  b_is_wr = (m_axi_bid >= RTM_CH_WR0) && (m_axi_bid <= RTM_CH_WR3);
-  wire [           1:0] b_idx = m_axi_bid[1:0] - RTM_CH_WR0[1:0];
+  wire [           3:0] b_channel = m_axi_bid[3:0];
+  wire                  b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR3) &&
+      (m_axi_bid[4] == id_context);
+  wire [           1:0] b_idx = b_channel[1:0] - RTM_CH_WR0[1:0];
   wire                  b_known = b_is_wr && (b_wait_reg[b_idx] != {OUT_W{1'b0}});
   wire                  b_busy = b_is_wr && (wr_id_out_reg[b_idx] != {OUT_W{1'b0}});
   wire                  b_legal = b_fire & b_known;
@@ -395,7 +414,7 @@ module rtm_dma_fv #(
       wr_out_reg <= {OUT_W{1'b0}};
     end else begin
       if (aw_fire) begin
-        aw_id_reg[aw_tail_reg[WR_Q_W-1:0]] <= m_axi_awid;
+        aw_id_reg[aw_tail_reg[WR_Q_W-1:0]] <= m_axi_awid[3:0];
         aw_tail_reg <= aw_tail_reg + 1'b1;
       end
       if (w_done) begin
@@ -406,7 +425,7 @@ module rtm_dma_fv #(
             {{(OUT_W - 1) {1'b0}}, w_done && w_id == RTM_CH_WR0 + id} -
             {{(OUT_W - 1) {1'b0}}, b_legal && b_idx == id};
         wr_id_out_reg[id] <= wr_id_out_reg[id] +
-            {{(OUT_W - 1) {1'b0}}, aw_fire && m_axi_awid == RTM_CH_WR0 + id} -
+            {{(OUT_W - 1) {1'b0}}, aw_fire && m_axi_awid[3:0] == RTM_CH_WR0 + id} -
             {{(OUT_W - 1) {1'b0}}, b_legal && b_idx == id};
       end
       wr_out_reg <= wr_out_reg + {{(OUT_W - 1) {1'b0}}, aw_fire} - {{(OUT_W - 1) {1'b0}}, b_legal};
@@ -415,11 +434,11 @@ module rtm_dma_fv #(
 
   // Answer with legal responses, a stray ID may carry anything
   reg       r_stall_reg;
-  reg [3:0] r_id_reg;
+  reg [4:0] r_id_reg;
   reg       r_last_reg;
   reg [1:0] r_resp_reg;
   reg       b_stall_reg;
-  reg [3:0] b_id_reg;
+  reg [4:0] b_id_reg;
   reg [1:0] b_resp_reg;
   always @(posedge clk) begin
     r_stall_reg <= rst_n & m_axi_rvalid & ~m_axi_rready;
@@ -800,7 +819,7 @@ module rtm_dma_fv #(
                         beats_reg)));
 
           // Every AW burst and every scratchpad write inside the window
-          a_aw_window : assert (!(m_axi_awvalid && m_axi_awid == RTM_CH_WR0 + c) ||
+          a_aw_window : assert (!(m_axi_awvalid && m_axi_awid[3:0] == RTM_CH_WR0 + c) ||
               (valid_reg && m_axi_awlen[7:4] == 4'd0 &&
                in_window(m_axi_awaddr, {1'b0, m_axi_awlen[3:0]} + 5'd1, base_reg, stride_reg,
                          rows_reg, beats_reg)));

@@ -77,23 +77,36 @@ module rtm_top #(
 
   localparam integer BEAT_W = RTM_AXI_DATA_W;
 
-  // Queues between registers and sequencer
-  wire                       desc_valid;
-  wire                       desc_ready;
-  wire [     RTM_DESC_W-1:0] desc_data;
-  wire                       cmpl_valid;
-  wire                       cmpl_ready;
-  wire [     RTM_CMPL_W-1:0] cmpl_data;
-  wire                       abort_cmd;
-  wire                       err_clear_cmd;
-  wire                       seq_busy;
-  wire                       seq_halted;
-  wire                       seq_aborting;
-  wire                       seq_err_valid;
-  wire [                7:0] seq_err_code;
-  wire [       RTM_CH_W-1:0] seq_err_channel;
-  wire [                1:0] seq_err_resp;
-  wire [ RTM_AXI_ADDR_W-1:0] seq_err_addr;
+  localparam integer NUM_CTX = RTM_NUM_CTX;
+
+  // Queues between registers and sequencer, one of each per context
+  wire [               NUM_CTX-1:0] desc_valid;
+  wire [               NUM_CTX-1:0] desc_ready;
+  wire [    NUM_CTX*RTM_DESC_W-1:0] desc_data;
+  wire [                       7:0] desc_count;
+  wire [               NUM_CTX-1:0] cmpl_valid;
+  wire [               NUM_CTX-1:0] cmpl_ready;
+  wire [    NUM_CTX*RTM_CMPL_W-1:0] cmpl_data;
+
+  // Commands and status per context, and the scheduler's global state
+  wire [               NUM_CTX-1:0] abort_cmd;
+  wire [               NUM_CTX-1:0] err_clear_cmd;
+  wire [                       1:0] sched_mode;
+  wire [               NUM_CTX-1:0] seq_busy;
+  wire [               NUM_CTX-1:0] seq_halted;
+  wire [               NUM_CTX-1:0] seq_aborting;
+  wire [               NUM_CTX-1:0] seq_preempted;
+  wire [               NUM_CTX-1:0] seq_saved;
+  wire [               NUM_CTX-1:0] seq_drained;
+  wire                              seq_gdrained;
+  wire                              seq_running;
+  wire                              seq_run_ctx;
+  wire [                       1:0] seq_mode;
+  wire [               NUM_CTX-1:0] seq_err_valid;
+  wire [             NUM_CTX*8-1:0] seq_err_code;
+  wire [      NUM_CTX*RTM_CH_W-1:0] seq_err_channel;
+  wire [             NUM_CTX*2-1:0] seq_err_resp;
+  wire [NUM_CTX*RTM_AXI_ADDR_W-1:0] seq_err_addr;
 
   // DMA programming and status
   wire                       ch_cmd_valid;
@@ -107,12 +120,13 @@ module rtm_top #(
   wire                       dma_abort;
   wire                       dma_clear;
   wire                       dma_count_clear;
+  wire                       dma_copy;
   wire                       dma_drained;
   wire                       dma_err_valid;
   wire [       RTM_CH_W-1:0] dma_err_channel;
   wire [ RTM_AXI_ADDR_W-1:0] dma_err_addr;
   wire [                1:0] dma_err_resp;
-  wire                       dma_stray;
+  wire [        NUM_CTX-1:0] dma_stray;
   wire [               31:0] dma_rd_bytes;
   wire [               31:0] dma_wr_bytes;
   wire [               15:0] dma_attr;
@@ -248,35 +262,31 @@ module rtm_top #(
       .m_desc_valid (desc_valid),
       .m_desc_ready (desc_ready),
       .m_desc_data  (desc_data),
+      .m_desc_count (desc_count),
       .s_cmpl_valid (cmpl_valid),
       .s_cmpl_ready (cmpl_ready),
       .s_cmpl_data  (cmpl_data),
       .abort_cmd    (abort_cmd),
       .err_clear_cmd(err_clear_cmd),
+      .sched_mode   (sched_mode),
       .seq_busy     (seq_busy),
       .seq_halted   (seq_halted),
       .seq_aborting (seq_aborting),
-      .dma_drained  (dma_drained),
+      .seq_preempted(seq_preempted),
+      .seq_saved    (seq_saved),
+      .seq_drained  (seq_drained),
+      .seq_gdrained (seq_gdrained),
+      .seq_running  (seq_running),
+      .seq_run_ctx  (seq_run_ctx),
+      .seq_mode     (seq_mode),
       .err_valid    (seq_err_valid),
       .err_code     (seq_err_code),
       .err_channel  (seq_err_channel),
       .err_resp     (seq_err_resp),
       .err_addr     (seq_err_addr),
       .stray_pulse  (dma_stray),
-      .irq          (csr_irq)
+      .irq          (irq)
   );
-
-  // Context of the AXI IDs. Only context 0 runs jobs so far, and a response
-  // for context 1 is passed to the DMA as an ID with nothing outstanding.
-  wire [3:0] dma_awid;
-  wire [3:0] dma_arid;
-  wire [3:0] dma_bid = m_axi_bid[4] ? 4'hF : m_axi_bid[3:0];
-  wire [3:0] dma_rid = m_axi_rid[4] ? 4'hF : m_axi_rid[3:0];
-  wire csr_irq;
-
-  assign m_axi_awid = {1'b0, dma_awid};
-  assign m_axi_arid = {1'b0, dma_arid};
-  assign irq = {1'b0, csr_irq};
 
   rtm_seq #(
       .STAGES (STAGES),
@@ -295,11 +305,20 @@ module rtm_top #(
       .m_cmpl_valid    (cmpl_valid),
       .m_cmpl_ready    (cmpl_ready),
       .m_cmpl_data     (cmpl_data),
+      .desc_count      (desc_count),
       .abort_cmd       (abort_cmd),
       .err_clear_cmd   (err_clear_cmd),
+      .sched_mode      (sched_mode),
       .busy            (seq_busy),
       .halted          (seq_halted),
       .aborting        (seq_aborting),
+      .preempted       (seq_preempted),
+      .saved           (seq_saved),
+      .drained         (seq_drained),
+      .gdrained        (seq_gdrained),
+      .running         (seq_running),
+      .run_ctx         (seq_run_ctx),
+      .mode            (seq_mode),
       .err_valid       (seq_err_valid),
       .err_code        (seq_err_code),
       .err_channel     (seq_err_channel),
@@ -316,6 +335,7 @@ module rtm_top #(
       .dma_abort       (dma_abort),
       .dma_clear       (dma_clear),
       .dma_count_clear (dma_count_clear),
+      .dma_copy        (dma_copy),
       .dma_drained     (dma_drained),
       .dma_err_valid   (dma_err_valid),
       .dma_err_channel (dma_err_channel),
@@ -350,6 +370,8 @@ module rtm_top #(
       .abort          (dma_abort),
       .clear          (dma_clear),
       .count_clear    (dma_count_clear),
+      .copy           (dma_copy),
+      .id_context     (seq_run_ctx),
       .drained        (dma_drained),
       .err_valid      (dma_err_valid),
       .err_channel    (dma_err_channel),
@@ -369,7 +391,7 @@ module rtm_top #(
       .s_wr_data      (wr_data),
       .s_wr_eol       (wr_eol),
       .s_wr_eof       (wr_eof),
-      .m_axi_awid     (dma_awid),
+      .m_axi_awid     (m_axi_awid),
       .m_axi_awaddr   (m_axi_awaddr),
       .m_axi_awlen    (m_axi_awlen),
       .m_axi_awsize   (m_axi_awsize),
@@ -385,11 +407,11 @@ module rtm_top #(
       .m_axi_wlast    (m_axi_wlast),
       .m_axi_wvalid   (m_axi_wvalid),
       .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (dma_bid),
+      .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (dma_arid),
+      .m_axi_arid     (m_axi_arid),
       .m_axi_araddr   (m_axi_araddr),
       .m_axi_arlen    (m_axi_arlen),
       .m_axi_arsize   (m_axi_arsize),
@@ -400,7 +422,7 @@ module rtm_top #(
       .m_axi_arqos    (m_axi_arqos),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
-      .m_axi_rid      (dma_rid),
+      .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),

@@ -7,13 +7,15 @@ module rtm_gls_xstart_tb;
   parameter integer RESET_CYCLES = 16;
   parameter integer IDLE_CYCLES = 200;
   localparam integer APB_TIMEOUT = 32;
-  localparam integer CONTROL_W = 8;
+  localparam integer CONTROL_W = 9;
   localparam integer REPORT_LIMIT = 20;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_BUILD_STAGES = 12'h004;
   localparam [11:0] REG_STATUS = 12'h014;
   localparam [11:0] REG_IRQ_RAW = 12'h020;
+  localparam [11:0] REG_GSTATUS = 12'h1C4;
+  localparam [11:0] PAGE_STRIDE = 12'h200;
   localparam [31:0] ID_VALUE = 32'h5254_4D41;
 
   reg          clk;
@@ -30,7 +32,7 @@ module rtm_gls_xstart_tb;
   wire         s_apb_pready;
   wire         s_apb_pslverr;
 
-  wire [  3:0] m_axi_awid;
+  wire [  4:0] m_axi_awid;
   wire [ 31:0] m_axi_awaddr;
   wire [  7:0] m_axi_awlen;
   wire [  2:0] m_axi_awsize;
@@ -46,11 +48,11 @@ module rtm_gls_xstart_tb;
   wire         m_axi_wlast;
   wire         m_axi_wvalid;
   reg          m_axi_wready;
-  reg  [  3:0] m_axi_bid;
+  reg  [  4:0] m_axi_bid;
   reg  [  1:0] m_axi_bresp;
   reg          m_axi_bvalid;
   wire         m_axi_bready;
-  wire [  3:0] m_axi_arid;
+  wire [  4:0] m_axi_arid;
   wire [ 31:0] m_axi_araddr;
   wire [  7:0] m_axi_arlen;
   wire [  2:0] m_axi_arsize;
@@ -61,13 +63,13 @@ module rtm_gls_xstart_tb;
   wire [  3:0] m_axi_arqos;
   wire         m_axi_arvalid;
   reg          m_axi_arready;
-  reg  [  3:0] m_axi_rid;
+  reg  [  4:0] m_axi_rid;
   reg  [255:0] m_axi_rdata;
   reg  [  1:0] m_axi_rresp;
   reg          m_axi_rlast;
   reg          m_axi_rvalid;
   wire         m_axi_rready;
-  wire         irq;
+  wire [  1:0] irq;
 
   integer      checks;
   integer      failures;
@@ -154,14 +156,15 @@ module rtm_gls_xstart_tb;
     input integer index;
     begin
       case (index)
-        7: control_name = "s_apb_pready";
-        6: control_name = "s_apb_pslverr";
-        5: control_name = "m_axi_awvalid";
-        4: control_name = "m_axi_wvalid";
-        3: control_name = "m_axi_bready";
-        2: control_name = "m_axi_arvalid";
-        1: control_name = "m_axi_rready";
-        default: control_name = "irq";
+        8: control_name = "s_apb_pready";
+        7: control_name = "s_apb_pslverr";
+        6: control_name = "m_axi_awvalid";
+        5: control_name = "m_axi_wvalid";
+        4: control_name = "m_axi_bready";
+        3: control_name = "m_axi_arvalid";
+        2: control_name = "m_axi_rready";
+        1: control_name = "irq[1]";
+        default: control_name = "irq[0]";
       endcase
     end
   endfunction
@@ -209,11 +212,11 @@ module rtm_gls_xstart_tb;
       s_apb_pprot   = 3'd0;
       m_axi_awready = ready_level;
       m_axi_wready  = ready_level;
-      m_axi_bid     = 4'd0;
+      m_axi_bid     = 5'd0;
       m_axi_bresp   = 2'd0;
       m_axi_bvalid  = 1'b0;
       m_axi_arready = ready_level;
-      m_axi_rid     = 4'd0;
+      m_axi_rid     = 5'd0;
       m_axi_rdata   = 256'd0;
       m_axi_rresp   = 2'd0;
       m_axi_rlast   = 1'b0;
@@ -333,8 +336,12 @@ module rtm_gls_xstart_tb;
     $display("gls-xstart: APB reads after reset");
     apb_read(REG_STATUS, 1'b0, 32'd0);
     apb_read(REG_IRQ_RAW, 1'b0, 32'd0);
+    apb_read(PAGE_STRIDE + REG_STATUS, 1'b0, 32'd0);
+    apb_read(PAGE_STRIDE + REG_IRQ_RAW, 1'b0, 32'd0);
+    apb_read(REG_GSTATUS, 1'b0, 32'd0);
     apb_read(REG_BUILD_STAGES, 1'b0, 32'd0);
     apb_read(REG_ID, 1'b1, ID_VALUE);
+    apb_read(PAGE_STRIDE + REG_ID, 1'b1, ID_VALUE);
     idle_cycles(50);
 
     // Add the macro model check

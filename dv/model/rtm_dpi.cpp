@@ -76,18 +76,38 @@ class SparseMemory {
   uint8_t* cached_ = nullptr;
 };
 
+// A write beat, or a mark where the context lost the engine
 struct LoggedWrite {
-  uint32_t addr;
-  uint32_t strb;
-  uint8_t data[32];
+  uint32_t addr = 0;
+  uint32_t strb = 0;
+  uint8_t data[32] = {};
+  bool mark = false;
 };
 
+// One SPILL of a done job: the boundary it was matched to and its image
+struct SpillInfo {
+  int boundary = -1;  // index of the last pass before it
+  int kind = 0;
+  int level = 0;
+  int next_level = 0;
+  int segments = 0;  // bit 0 A(3), 1 A(4), 2 B(3), 3 B(4)
+  uint32_t bytes = 0;
+};
+
+// Each context has its own previous-pyramid record and write log, and the
+// job calls work on the context selected last
 struct DpiState {
   rtm::Build build;
-  std::unique_ptr<rtm::Engine> engine{new rtm::Engine(rtm::Build())};
+  std::unique_ptr<rtm::Engine> engines[2] = {std::unique_ptr<rtm::Engine>(new rtm::Engine(rtm::Build())),
+                                             std::unique_ptr<rtm::Engine>(new rtm::Engine(rtm::Build()))};
   SparseMemory memory;
-  std::vector<LoggedWrite> log;
+  std::vector<LoggedWrite> logs[2];
+  std::vector<SpillInfo> spills[2];
+  int ctx = 0;
   rtm::JobResult plan;
+
+  rtm::Engine& engine() { return *engines[ctx]; }
+  std::vector<LoggedWrite>& log() { return logs[ctx]; }
 };
 
 DpiState& state() {
@@ -288,6 +308,10 @@ void compare_job(Checker& check, const rtm::JobResult& result, const rtm::Comple
 int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rtm::StopPoint& stop, int occurrences,
                    int verbose);
 
+uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
+                      const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
+                      std::vector<SpillInfo>& spills);
+
 }  // namespace
 
 extern "C" {
@@ -302,17 +326,20 @@ void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int spad_ki
   build.post_en = post_en != 0;
   build.tri_en = tri_en != 0;
   state().build = build;
-  state().engine.reset(new rtm::Engine(build));
+  for (auto& engine : state().engines) engine.reset(new rtm::Engine(build));
+  state().ctx = 0;
 }
 
+void rtm_dpi_context(int ctx) { state().ctx = ctx & 1; }
+
 void rtm_dpi_engine_reset() {
-  state().engine->reset();
-  state().log.clear();
+  state().engine().reset();
+  state().log().clear();
 }
 
 void rtm_dpi_mem_clear() {
   state().memory.clear();
-  state().log.clear();
+  for (auto& log : state().logs) log.clear();
 }
 
 void rtm_dpi_mem_read_beat(unsigned int addr, unsigned int* data) {
@@ -325,6 +352,31 @@ void rtm_dpi_mem_read_beat(unsigned int addr, unsigned int* data) {
 }
 
 void rtm_dpi_mem_write_beat(unsigned int addr, const unsigned int* data, unsigned int strb) {
+  rtm_dpi_mem_write_beat_ctx(addr, data, strb, 0);
+}
+
+void rtm_dpi_log_mark(int ctx) {
+  LoggedWrite entry;
+  entry.mark = true;
+  state().logs[ctx & 1].push_back(entry);
+}
+
+int rtm_dpi_spill_count() { return int(state().spills[state().ctx].size()); }
+
+void rtm_dpi_spill_info(int index, int* boundary, int* kind, int* level, int* next_level, int* segments,
+                        int* bytes) {
+  const std::vector<SpillInfo>& spills = state().spills[state().ctx];
+  SpillInfo info;
+  if (index >= 0 && size_t(index) < spills.size()) info = spills[size_t(index)];
+  *boundary = info.boundary;
+  *kind = info.kind;
+  *level = info.level;
+  *next_level = info.next_level;
+  *segments = info.segments;
+  *bytes = int(info.bytes);
+}
+
+void rtm_dpi_mem_write_beat_ctx(unsigned int addr, const unsigned int* data, unsigned int strb, int ctx) {
   LoggedWrite entry;
   entry.addr = addr & ~31u;
   entry.strb = strb;
@@ -332,7 +384,7 @@ void rtm_dpi_mem_write_beat(unsigned int addr, const unsigned int* data, unsigne
     entry.data[i] = uint8_t(data[i / 4] >> (8 * (i % 4)));
     if ((strb >> i) & 1) state().memory.write_byte(entry.addr + uint32_t(i), entry.data[i]);
   }
-  state().log.push_back(entry);
+  state().logs[ctx & 1].push_back(entry);
 }
 
 int rtm_dpi_mem_load_file(const char* path, unsigned int base) {
@@ -417,7 +469,7 @@ int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int ve
       check.fail("error code 0x%02x on a valid descriptor, AXI_READ or AXI_WRITE expected", seen.err_code);
     }
     const std::vector<Region> regions = invalid ? std::vector<Region>() : job_regions(st.build, cfg);
-    for (const LoggedWrite& w : st.log) {
+    for (const LoggedWrite& w : st.log()) {
       for (int b = 0; b < 32; b++) {
         if (!((w.strb >> b) & 1)) continue;
         const uint32_t addr = w.addr + uint32_t(b);
@@ -432,10 +484,11 @@ int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int ve
     check.print();
     if (verbose || check.mismatches()) {
       std::printf("rtm_dpi_job_check: tag %u outcome %d, %zu writes checked against buffers, %d mismatches\n",
-                  cfg.tag, seen.outcome, st.log.size(), check.mismatches());
+                  cfg.tag, seen.outcome, st.log().size(), check.mismatches());
     }
-    st.engine->reset();
-    st.log.clear();
+    st.engine().reset();
+    st.log().clear();
+    st.spills[st.ctx].clear();
     return check.mismatches();
   }
 
@@ -461,7 +514,7 @@ int rtm_dpi_job_check_at(const unsigned int* desc, const unsigned int* cmpl, int
 int rtm_dpi_job_plan(const unsigned int* desc, int refuse) {
   DpiState& st = state();
   const rtm::JobCfg cfg = rtm::unpack_desc(desc);
-  rtm::Engine engine = *st.engine;
+  rtm::Engine engine = st.engine();
   rtm::StopPoint stop;
   stop.check = refuse;
   st.plan = rtm::JobResult();
@@ -515,7 +568,7 @@ namespace {
 int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rtm::StopPoint& stop, int occurrences,
                    int verbose) {
   DpiState& st = state();
-  const rtm::Engine before = *st.engine;
+  const rtm::Engine before = st.engine();
   int best = -1;
   size_t best_passes = 0;
   std::vector<std::string> best_messages;
@@ -526,27 +579,240 @@ int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rt
       result = engine.run_job(cfg, memory_reader(), stop, occurrence);
     } catch (const std::exception& error) {
       std::printf("rtm_dpi_job_check: tag %u: model error: %s\n", cfg.tag, error.what());
-      *st.engine = engine;
-      st.log.clear();
+      st.engine() = engine;
+      st.log().clear();
       return 1;
     }
     Checker check(cfg, &result);
-    compare_job(check, result, seen, st.log);
+    std::vector<LoggedWrite> passes_log;
+    std::vector<SpillInfo> spills;
+    const uint32_t image_bytes = check_spills(check, st.build, cfg, result, st.log(), passes_log, spills);
+    result.expect.rd_bytes += image_bytes;
+    result.expect.wr_bytes += image_bytes;
+    compare_job(check, result, seen, passes_log);
     if (best < 0 || check.mismatches() < best) {
       best = check.mismatches();
       best_passes = result.passes.size();
       best_messages = check.messages();
-      *st.engine = engine;
+      st.engine() = engine;
+      st.spills[st.ctx] = spills;
     }
   }
 
   for (const std::string& text : best_messages) std::printf("rtm_dpi_job_check: tag %u: %s\n", cfg.tag, text.c_str());
   if (verbose || best) {
     std::printf("rtm_dpi_job_check: tag %u: %zu passes, %zu writes logged, %d mismatches\n", cfg.tag, best_passes,
-                st.log.size(), best);
+                st.log().size(), best);
   }
-  st.log.clear();
+  st.log().clear();
   return best;
+}
+
+}  // namespace
+
+namespace {
+
+// A segment of the scratchpad image and its place in the work buffer
+struct ImageSegment {
+  int bit;
+  uint32_t work;
+  uint32_t spad;
+  uint32_t bytes;
+};
+
+bool spad_level(const rtm::Build& build, const rtm::JobCfg& cfg, int level) {
+  return build.spad_en && (level == 3 || level == 4) && level <= cfg.levels &&
+         rtm::spad_fits(cfg.width, cfg.height, uint32_t(build.spad_kib) * 1024u);
+}
+
+ImageSegment block_segment(const rtm::JobCfg& cfg, int level) {
+  const int w = rtm::level_width(cfg.width, level);
+  const uint32_t h = uint32_t(rtm::level_height(cfg.height, level));
+  return {level - 3, cfg.work_base + rtm::work_grad_offset(cfg.width, cfg.height, level),
+          rtm::spad_grad_offset(cfg.width, cfg.height, level), h * (rtm::grad_stride(w) + rtm::flow_stride(w))};
+}
+
+ImageSegment flow_segment(const rtm::JobCfg& cfg, int level) {
+  const int w = rtm::level_width(cfg.width, level);
+  const uint32_t h = uint32_t(rtm::level_height(cfg.height, level));
+  return {level - 1, cfg.work_base + rtm::work_du_offset(cfg.width, cfg.height, level),
+          rtm::spad_du_offset(cfg.width, cfg.height, level), h * rtm::flow_stride(w)};
+}
+
+// Live image at the boundary after pass `boundary`, from the level of the
+// pass that follows it (interface specification, Scratchpad image)
+std::vector<ImageSegment> live_image(const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
+                                     size_t boundary) {
+  std::vector<ImageSegment> image;
+  const int next = result.passes[boundary + 1].level;
+  bool started = false;
+  for (size_t p = 1; p <= boundary; p++) started = started || result.passes[p].level == next;
+  if (started && spad_level(build, cfg, next)) image.push_back(block_segment(cfg, next));
+  if (next + 1 <= cfg.levels && spad_level(build, cfg, next + 1)) image.push_back(flow_segment(cfg, next + 1));
+  return image;
+}
+
+bool in_image_area(const rtm::Build& build, const rtm::JobCfg& cfg, uint32_t addr) {
+  for (int level = 3; level <= 4; level++) {
+    if (!spad_level(build, cfg, level)) continue;
+    const ImageSegment area = block_segment(cfg, level);
+    if (addr >= area.work && uint64_t(addr) < uint64_t(area.work) + area.bytes) return true;
+  }
+  return false;
+}
+
+uint32_t axi_write_beats(const rtm::PassResult& pass) {
+  uint32_t beats = 0;
+  for (const rtm::PlaneWrite& plane : pass.writes) {
+    if (!plane.spad) beats += plane.rows * ((plane.row_bytes + 31u) / 32u);
+  }
+  return beats;
+}
+
+// Compare the SPILL beats of one preemption with an image: every beat of
+// every segment exactly once with all strobes, and every byte that the job
+// wrote to the scratchpad before the boundary equal. Returns a reason, or
+// an empty string.
+std::string match_image(const std::vector<ImageSegment>& image, const std::vector<const LoggedWrite*>& beats,
+                        const std::vector<uint8_t>& spad, const std::vector<uint8_t>& known) {
+  size_t expected = 0;
+  for (const ImageSegment& segment : image) expected += segment.bytes / 32u;
+  if (beats.size() != expected) {
+    return std::to_string(beats.size()) + " beats written, the image has " + std::to_string(expected);
+  }
+  std::unordered_map<uint32_t, int> seen;
+  for (const LoggedWrite* w : beats) {
+    const ImageSegment* home = nullptr;
+    for (const ImageSegment& segment : image) {
+      if (w->addr >= segment.work && uint64_t(w->addr) < uint64_t(segment.work) + segment.bytes) home = &segment;
+    }
+    char text[160];
+    if (!home) {
+      std::snprintf(text, sizeof text, "beat at 0x%08x lies outside the live segments", w->addr);
+      return text;
+    }
+    if (++seen[w->addr] > 1) {
+      std::snprintf(text, sizeof text, "beat at 0x%08x written twice", w->addr);
+      return text;
+    }
+    if (w->strb != 0xFFFFFFFFu) {
+      std::snprintf(text, sizeof text, "beat at 0x%08x has strobe 0x%08x", w->addr, w->strb);
+      return text;
+    }
+    const uint32_t from = home->spad + (w->addr - home->work);
+    for (uint32_t b = 0; b < 32; b++) {
+      if (from + b < known.size() && known[from + b] && spad[from + b] != w->data[b]) {
+        std::snprintf(text, sizeof text, "beat at 0x%08x byte %u: scratchpad byte 0x%05x is 0x%02x, written 0x%02x",
+                      w->addr, b, from + b, spad[from + b], w->data[b]);
+        return text;
+      }
+    }
+  }
+  return "";
+}
+
+// Split the write log of a done job at the marks of its preemptions. Beats
+// in the image area are SPILL beats: they must close their stretch of the
+// log and equal the live image at a boundary that the AXI writes before
+// them allow. The other beats go to passes_log for the pass comparison.
+// Returns the image bytes spilled, which RESTORE reads back.
+uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
+                      const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
+                      std::vector<SpillInfo>& spills) {
+  // AXI write beats of the passes up to each boundary
+  std::vector<uint64_t> written(result.passes.size(), 0);
+  uint64_t sum = 0;
+  for (size_t p = 0; p < result.passes.size(); p++) {
+    sum += axi_write_beats(result.passes[p]);
+    written[p] = sum;
+  }
+
+  uint32_t total = 0;
+  uint64_t pass_beats = 0;
+  int last_boundary = -1;
+  std::vector<const LoggedWrite*> image_beats;
+  bool image_seen = false;
+  for (size_t i = 0; i <= log.size(); i++) {
+    const bool end = i == log.size();
+    if (!end && !log[i].mark) {
+      if (in_image_area(build, cfg, log[i].addr)) {
+        image_beats.push_back(&log[i]);
+      } else {
+        if (!image_beats.empty() && !image_seen) {
+          check.fail("address 0x%08x: pass write after SPILL beats and before the engine changed context",
+                     log[i].addr);
+          image_seen = true;
+        }
+        passes_log.push_back(log[i]);
+        pass_beats++;
+      }
+      continue;
+    }
+    if (end) {
+      if (!image_beats.empty()) {
+        check.fail("%zu beats in the image area with no preemption after them, first at 0x%08x", image_beats.size(),
+                   image_beats[0]->addr);
+      }
+      break;
+    }
+
+    // Try every boundary that the writes so far allow, earliest first
+    std::string reason = "no pass boundary after " + std::to_string(pass_beats) + " AXI write beats of the passes";
+    bool matched = false;
+    bool repeat = false;
+    for (size_t b = 0; b + 1 < result.passes.size() && !matched; b++) {
+      if (written[b] != pass_beats) continue;
+      if (int(b) <= last_boundary) {
+        repeat = true;
+        continue;
+      }
+      std::vector<uint8_t> spad(size_t(build.spad_kib) * 1024u, 0), known(spad.size(), 0);
+      for (size_t p = 0; p <= b; p++) {
+        for (const rtm::PlaneWrite& plane : result.passes[p].writes) {
+          if (!plane.spad) continue;
+          for (uint32_t y = 0; y < plane.rows; y++) {
+            for (uint32_t x = 0; x < plane.row_bytes; x++) {
+              const size_t at = size_t(plane.base) + size_t(y) * plane.stride + x;
+              if (at >= spad.size()) continue;
+              spad[at] = plane.data[size_t(y) * plane.row_bytes + x];
+              known[at] = 1;
+            }
+          }
+        }
+      }
+      const std::vector<ImageSegment> image = live_image(build, cfg, result, b);
+      const std::string why = match_image(image, image_beats, spad, known);
+      if (!why.empty()) {
+        reason = "after pass " + std::to_string(b) + ": " + why;
+        continue;
+      }
+      SpillInfo info;
+      info.boundary = int(b);
+      info.kind = result.passes[b].kind;
+      info.level = result.passes[b].level;
+      info.next_level = result.passes[b + 1].level;
+      for (const ImageSegment& segment : image) {
+        info.segments |= 1 << segment.bit;
+        info.bytes += segment.bytes;
+      }
+      spills.push_back(info);
+      total += info.bytes;
+      last_boundary = int(b);
+      matched = true;
+    }
+    if (!matched) {
+      if (repeat && reason.rfind("no pass", 0) == 0) {
+        reason = "preempted again with no pass since the last preemption";
+      }
+      check.fail("preemption %zu: SPILL of %zu beats matches no live image (%s)", spills.size() + 1,
+                 image_beats.size(), reason.c_str());
+      SpillInfo unknown;
+      spills.push_back(unknown);
+    }
+    image_beats.clear();
+    image_seen = false;
+  }
+  return total;
 }
 
 }  // namespace

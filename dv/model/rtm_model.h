@@ -182,9 +182,25 @@ uint8_t confidence(uint32_t du, uint64_t g, uint32_t gain);
 extern "C" {
 void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int spad_kib, int post_en, int tri_en);
 void rtm_dpi_engine_reset();
+// Select the context whose previous-pyramid record and write log the job
+// calls below use. The memory is shared.
+void rtm_dpi_context(int ctx);
 void rtm_dpi_mem_clear();
 void rtm_dpi_mem_read_beat(unsigned int addr, unsigned int* data);
 void rtm_dpi_mem_write_beat(unsigned int addr, const unsigned int* data, unsigned int strb);
+// A write of a burst of context ctx, logged for that context's job check
+void rtm_dpi_mem_write_beat_ctx(unsigned int addr, const unsigned int* data, unsigned int strb, int ctx);
+// Mark where the context gave up the engine to the other one. A done job's
+// check takes the beats in its image area before each mark as the SPILL of
+// that preemption, and compares them with the live image of a boundary.
+void rtm_dpi_log_mark(int ctx);
+// The SPILLs matched by the last done-job check of the selected context: the
+// index, kind and level of the pass before each (index -1 where none
+// matched), the level of the pass after it, the segments (bit 0 A(3), 1 A(4),
+// 2 B(3), 3 B(4)) and the bytes
+int rtm_dpi_spill_count();
+void rtm_dpi_spill_info(int index, int* boundary, int* kind, int* level, int* next_level, int* segments,
+                        int* bytes);
 int rtm_dpi_mem_load_file(const char* path, unsigned int base);
 int rtm_dpi_case_frame(const char* path, unsigned int base, unsigned int stride, int width,
                        int height);

@@ -1,5 +1,18 @@
 // AXI4 memory model
 
+// Receives the port events that the memory takes, in the order it takes them
+class rtm_axi_observer;
+  virtual function void on_request(bit write, bit [4:0] id, bit [31:0] addr, int beats);
+  endfunction
+
+  virtual function void on_write_beat(bit [4:0] id, bit [31:0] addr, bit [31:0] strb);
+  endfunction
+
+  // R beats and B responses of an open burst, strays left out
+  virtual function void on_response(bit write, bit [4:0] id);
+  endfunction
+endclass
+
 class rtm_axi_mem;
   typedef struct {
     bit [4:0]    id;
@@ -29,9 +42,16 @@ class rtm_axi_mem;
   // Share of read beats that may switch to another ID mid-burst
   int unsigned interleave_pct = 100;
 
-  // Expected AxCACHE and AxPROT of the running job
-  bit          check_attr = 0;
-  bit [15:0]   attr = 16'h0303;
+  // Expected AxCACHE and AxPROT of the running job of each context
+  bit          check_attr[2] = '{0, 0};
+  bit [15:0]   attr[2] = '{16'h0303, 16'h0303};
+
+  // Stray responses drawn at random carry the IDs of contexts 0 to this one
+  int unsigned stray_ctx_max = 0;
+
+  // Requests of one context while the other has bursts outstanding fail
+  bit          check_one_context = 1;
+  rtm_axi_observer observer;
 
   // Error injection: beat addresses answered with SLVERR
   bit          err_rd_addr[bit [31:0]];
@@ -48,6 +68,8 @@ class rtm_axi_mem;
   longint      now = 0;
   longint      rd_bytes = 0;
   longint      wr_bytes = 0;
+  longint      ctx_rd_bytes[2] = '{0, 0};
+  longint      ctx_wr_bytes[2] = '{0, 0};
   longint      last_b_cycle = 0;
   int unsigned ar_count = 0;
   int unsigned aw_count = 0;
@@ -175,6 +197,18 @@ class rtm_axi_mem;
     return count;
   endfunction
 
+  // Bursts of one context: reads and writes from the request to the last
+  // R beat or the B response
+  function int ctx_outstanding(int ctx);
+    int count = 0;
+    foreach (aw_q[i]) if (aw_q[i].id[RTM_AXI_ID_CTX_BIT] == ctx[0]) count++;
+    for (int ch = 0; ch < 16; ch++) begin
+      count += rd_q[16*ctx+ch].size();
+      count += b_q[16*ctx+ch].size();
+    end
+    return count;
+  endfunction
+
   function int reads_outstanding();
     int count = 0;
     foreach (rd_q[i]) count += rd_q[i].size();
@@ -187,17 +221,22 @@ class rtm_axi_mem;
                               bit [2:0] prot, bit [3:0] qos, bit write);
     string what = $sformatf("%s id %0d addr 0x%08h len %0d", kind, id, addr, len);
     int unsigned bytes = (int'(len) + 1) * RTM_BEAT_BYTES;
+    bit [3:0] channel = id[RTM_CH_W-1:0];
+    int ctx = int'(id[RTM_AXI_ID_CTX_BIT]);
     if (size != 3'd5) rtm_report::fail($sformatf("%s: AxSIZE %0d, expected 5", what, size));
     if (burst != 2'b01) rtm_report::fail($sformatf("%s: AxBURST %0d, expected INCR", what, burst));
     if (len >= RTM_MAX_BURST) rtm_report::fail($sformatf("%s: burst over 16 beats", what));
     if (addr[4:0] != 0) rtm_report::fail($sformatf("%s: address not 32-byte aligned", what));
     if ((addr & 32'hFFF) + bytes > 4096) rtm_report::fail($sformatf("%s: crosses 4 KiB", what));
     if (lock || qos != 0) rtm_report::fail($sformatf("%s: AxLOCK or AxQOS not zero", what));
-    if (write ? (id < RTM_CH_WR0 || id > RTM_CH_WR3) : (id > RTM_CH_RD5))
+    if (write ? (channel < RTM_CH_WR0 || channel > RTM_CH_WR3) : (channel > RTM_CH_RD5))
       rtm_report::fail($sformatf("%s: ID is not a channel of this direction", what));
-    if (check_attr) begin
-      bit [3:0] want_cache = write ? attr[RTM_ATTR_AWCACHE_LSB+:4] : attr[RTM_ATTR_ARCACHE_LSB+:4];
-      bit [2:0] want_prot = write ? attr[RTM_ATTR_AWPROT_LSB+:3] : attr[RTM_ATTR_ARPROT_LSB+:3];
+    if (check_one_context && ctx_outstanding(1 - ctx) > 0)
+      rtm_report::fail($sformatf("%s: context %0d requests while context %0d has %0d bursts outstanding",
+                                 what, ctx, 1 - ctx, ctx_outstanding(1 - ctx)));
+    if (check_attr[ctx]) begin
+      bit [3:0] want_cache = write ? attr[ctx][RTM_ATTR_AWCACHE_LSB+:4] : attr[ctx][RTM_ATTR_ARCACHE_LSB+:4];
+      bit [2:0] want_prot = write ? attr[ctx][RTM_ATTR_AWPROT_LSB+:3] : attr[ctx][RTM_ATTR_ARPROT_LSB+:3];
       if (cache != want_cache || prot != want_prot)
         rtm_report::fail($sformatf("%s: cache %h prot %h, expected %h %h from AXI_ATTR", what,
                                    cache, prot, want_cache, want_prot));
@@ -323,6 +362,7 @@ class rtm_axi_mem;
       burst.err_resp = err_resp;
       rd_q[vif.arid].push_back(burst);
       ar_count++;
+      if (observer != null) observer.on_request(0, vif.arid, vif.araddr, int'(vif.arlen) + 1);
     end
 
     // Retire the read beat taken at this edge
@@ -332,6 +372,8 @@ class rtm_axi_mem;
         stray_sent++;
       end else begin
         rd_bytes += RTM_BEAT_BYTES;
+        ctx_rd_bytes[r_id[RTM_AXI_ID_CTX_BIT]] += RTM_BEAT_BYTES;
+        if (observer != null) observer.on_response(0, r_id);
         if (vif.rresp != 2'b00) err_responses++;
         if (rd_q[r_id][0].beat == rd_q[r_id][0].len) void'(rd_q[r_id].pop_front());
         else rd_q[r_id][0].beat++;
@@ -357,6 +399,7 @@ class rtm_axi_mem;
       end
       aw_q.push_back(burst);
       aw_count++;
+      if (observer != null) observer.on_request(1, vif.awid, vif.awaddr, int'(vif.awlen) + 1);
     end
 
     // Store write data in AW order
@@ -372,8 +415,10 @@ class rtm_axi_mem;
         if (!strobe_is_prefix(vif.wstrb))
           rtm_report::fail($sformatf("WSTRB 0x%08h at 0x%08h is not a run from lane 0",
                                      vif.wstrb, addr));
-        rtm_dpi_mem_write_beat(addr, vif.wdata, vif.wstrb);
+        if (observer != null) observer.on_write_beat(aw_q[0].id, addr, vif.wstrb);
+        rtm_dpi_mem_write_beat_ctx(addr, vif.wdata, vif.wstrb, int'(aw_q[0].id[RTM_AXI_ID_CTX_BIT]));
         wr_bytes += $countones(vif.wstrb);
+        ctx_wr_bytes[aw_q[0].id[RTM_AXI_ID_CTX_BIT]] += $countones(vif.wstrb);
         if (is_last) begin
           bresp_t response;
           response.id       = aw_q[0].id;
@@ -394,6 +439,7 @@ class rtm_axi_mem;
         stray_sent++;
       end else begin
         if (b_q[b_id][0].resp != 2'b00) err_responses++;
+        if (observer != null) observer.on_response(1, b_id);
         void'(b_q[b_id].pop_front());
         last_b_cycle = now;
       end
@@ -402,7 +448,7 @@ class rtm_axi_mem;
 
     // Random stray responses on idle IDs
     if (stray_pct != 0 && $urandom_range(0, 999) < stray_pct) begin
-      int id = $urandom_range(0, 15);
+      int id = $urandom_range(0, 16 * (stray_ctx_max + 1) - 1);
       if ($urandom_range(0, 1) && read_idle(id) && stray_r_id < 0) stray_r_id = id;
       else if (write_idle(id) && stray_b_id < 0) stray_b_id = id;
     end
@@ -412,13 +458,13 @@ class rtm_axi_mem;
       if (stray_r_id >= 0 && read_idle(stray_r_id)) begin
         r_active = 1;
         r_stray = 1;
-        r_id = 4'(stray_r_id);
+        r_id = 5'(stray_r_id);
         stray_r_id = -1;
       end else if (!stall()) begin
         int id = pick_read();
         if (id >= 0) begin
           r_active = 1;
-          r_id = 4'(id);
+          r_id = 5'(id);
           r_last_id = id;
         end
       end
@@ -429,13 +475,13 @@ class rtm_axi_mem;
       if (stray_b_id >= 0 && write_idle(stray_b_id)) begin
         b_active = 1;
         b_stray = 1;
-        b_id = 4'(stray_b_id);
+        b_id = 5'(stray_b_id);
         stray_b_id = -1;
       end else if (!stall()) begin
         int id = pick_bresp();
         if (id >= 0) begin
           b_active = 1;
-          b_id = 4'(id);
+          b_id = 5'(id);
         end
       end
     end

@@ -67,6 +67,41 @@ endgroup
 covergroup rtm_cg_early with function sample(int level);
   cp_level: coverpoint level {bins level[] = {[1:4]};}
 endgroup
+
+// Preemptions of done jobs: mode in effect, the low job's pass before the
+// boundary, and its scratchpad image (segments: bit 0 A(3), 1 A(4), 2 B(3), 3 B(4))
+covergroup rtm_cg_preempt with function sample(int mode, int kind, bit striped, int segments);
+  cp_mode: coverpoint mode {
+    bins context0_high = {RTM_SCHED_CTX0_HIGH};
+    bins context1_high = {RTM_SCHED_CTX1_HIGH};
+  }
+  cp_kind: coverpoint kind {
+    bins pyr = {RTM_PASS_PYR};
+    bins first_solve = {RTM_PASS_SOLVE0};
+    bins later_solve = {RTM_PASS_SOLVE};
+    bins final_pass = {RTM_PASS_FINAL};
+    bins prop = {RTM_PASS_PROP};
+    bins zero = {RTM_PASS_ZERO};
+  }
+  cp_striped: coverpoint striped {bins striped = {1};}
+  cp_image: coverpoint segments {
+    bins none = {0};
+    bins block = {1, 2};
+    bins flow = {4, 8};
+    bins both = {9};
+  }
+  mode_by_image: cross cp_mode, cp_image;
+endgroup
+
+covergroup rtm_cg_copy with function sample(bit spill, bit restore);
+  cp_spill: coverpoint spill {bins seen = {1};}
+  cp_restore: coverpoint restore {bins seen = {1};}
+endgroup
+
+covergroup rtm_cg_ctx_abort with function sample(bit global_abort, bit preempted);
+  cp_global: coverpoint global_abort {bins one_context = {0}; bins both = {1};}
+  cp_preempted: coverpoint preempted {bins running = {0}; bins preempted = {1};}
+endgroup
 `endif
 
 class rtm_coverage;
@@ -77,6 +112,9 @@ class rtm_coverage;
   rtm_cg_deadline deadline_cg = new();
   rtm_cg_queue    queue_cg = new();
   rtm_cg_early    early_cg = new();
+  rtm_cg_preempt  preempt_cg = new();
+  rtm_cg_copy     copy_cg = new();
+  rtm_cg_ctx_abort ctx_abort_cg = new();
 `endif
 
   // Sample a done record through its rebuilt pass list
@@ -107,6 +145,24 @@ class rtm_coverage;
   function void sample_queue(int count, bit refused);
 `ifdef RTM_COVERAGE
     queue_cg.sample(count, refused);
+`endif
+  endfunction
+
+  function void sample_preemption(int mode, int kind, int level, bit striped, int segments);
+`ifdef RTM_COVERAGE
+    preempt_cg.sample(mode, kind, striped, segments);
+`endif
+  endfunction
+
+  function void sample_copies(bit spill, bit restore);
+`ifdef RTM_COVERAGE
+    copy_cg.sample(spill, restore);
+`endif
+  endfunction
+
+  function void sample_abort(bit global_abort, bit preempted);
+`ifdef RTM_COVERAGE
+    ctx_abort_cg.sample(global_abort, preempted);
 `endif
   endfunction
 endclass

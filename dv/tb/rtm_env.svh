@@ -7,7 +7,18 @@ class rtm_env;
 
   rtm_apb_agent      apb;
   rtm_axi_mem        mem;
+
+  // One scoreboard per context; sb is context 0's
+  rtm_scoreboard     sbs[2];
   rtm_scoreboard     sb;
+  rtm_ctx_monitor    ctx_mon;
+
+  // Context that was active last at the port, -1 after reset
+  int                owner = -1;
+  int unsigned       switches = 0;
+
+  // SCHED.MODE as last written
+  bit [1:0]          sched_mode = RTM_SCHED_EQUAL;
 
   // Build parameters of the design under test
   int                stages;
@@ -40,8 +51,19 @@ class rtm_env;
     tri_en = build_tri;
     apb = new(apb_vif);
     mem = new(axi_vif);
-    sb = new(sys, axi_vif, mem);
-    sb.set_build(build_stages, build_line_w, build_chain_w, build_tri, build_post);
+    foreach (sbs[c]) begin
+      sbs[c] = new(sys, axi_vif, mem, c);
+      sbs[c].set_build(build_stages, build_line_w, build_chain_w, build_tri, build_post);
+      sbs[c].set_spad(build_spad, build_spad_kib);
+    end
+    sbs[1].cov = sbs[0].cov;
+    sb = sbs[0];
+    ctx_mon = new(sbs[0], sbs[1]);
+    ctx_mon.post_en = build_post;
+    ctx_mon.stages = build_stages;
+    ctx_mon.line_w = build_line_w;
+    ctx_mon.tri_en = build_tri;
+    mem.observer = ctx_mon;
     void'($value$plusargs("CASES=%s", cases_dir));
     rtm_dpi_build(stages, line_w, chain_w, int'(spad_en), spad_kib, int'(post_en), int'(tri_en));
     rtm_dpi_mem_clear();
@@ -51,10 +73,44 @@ class rtm_env;
     apb.idle();
     mem.set_reset(1);
     fork
-      mem.run();
-      sb.run();
+      watch();
     join_none
   endtask
+
+  // The memory, then both scoreboards, then the context switches, at every edge
+  task watch();
+    forever begin
+      @(posedge sys.clk);
+      ctx_mon.clear_edge();
+      mem.step();
+      foreach (sbs[c]) sbs[c].step();
+      if (sys.rst_n === 1'b1) follow_contexts();
+    end
+  endtask
+
+  // Find the switches of the engine between contexts from the port. A
+  // context is active in a cycle of one of its requests, responses or queue
+  // handshakes. The engine serves one context at a time, so activity of the
+  // other context while a job is in progress is a preemption of that job.
+  function void follow_contexts();
+    bit active[2];
+    int order[2] = '{0, 1};
+    foreach (active[c])
+      active[c] = ctx_mon.active[c] || sys.desc_fire[c] === 1'b1 || sys.cmpl_fire[c] === 1'b1;
+    // A context that just ended its job goes first
+    if (sys.cmpl_fire[1] === 1'b1 && sys.cmpl_fire[0] !== 1'b1) order = '{1, 0};
+    foreach (order[i]) begin
+      int c = order[i];
+      if (!active[c]) continue;
+      if (owner >= 0 && owner != c) begin
+        switches++;
+        if (sbs[owner].in_progress()) sbs[owner].on_preempt(int'(sched_mode));
+        if (sbs[c].is_preempted()) sbs[c].on_resume(sbs[owner].last_activity);
+      end
+      owner = c;
+    end
+    foreach (active[c]) if (active[c]) sbs[c].last_activity = sbs[c].now;
+  endfunction
 
   task wait_cycles(int unsigned count);
     repeat (count) @(posedge sys.clk);
@@ -66,7 +122,9 @@ class rtm_env;
     if (with_memory) mem.set_reset(1);
     apb.idle();
     @(posedge sys.clk);
-    sb.on_reset();
+    foreach (sbs[c]) sbs[c].on_reset();
+    owner = -1;
+    sched_mode = RTM_SCHED_EQUAL;
     wait_cycles(cycles);
     mem.set_reset(0);
     sys.rst_n <= 1'b1;
@@ -134,28 +192,90 @@ class rtm_env;
     load_frame(width, height, frame, base, stride);
   endfunction
 
-  task submit(rtm_job job, bit expect_err = 0);
-    job.write_registers(apb);
-    push(job, expect_err);
+  // Register of a context's page; the global registers read the same from both
+  static function bit [11:0] page(int ctx, bit [11:0] offset);
+    return offset + 12'(ctx) * RTM_PAGE_STRIDE;
+  endfunction
+
+  task submit(rtm_job job, bit expect_err = 0, int ctx = 0);
+    job.write_registers(apb, ctx);
+    push(job, expect_err, ctx);
   endtask
 
-  task push(rtm_job job, bit expect_err = 0);
-    apb.write(RTM_REG_CMD, 32'd1 << RTM_CMD_PUSH, 4'hF, expect_err);
-    if (!expect_err) sb.pushed(job);
-    if (expect_err) rtm_report::note($sformatf("pushed %s, refusal expected", job.describe()));
-    else rtm_report::note($sformatf("pushed %s", job.describe()));
+  task push(rtm_job job, bit expect_err = 0, int ctx = 0);
+    apb.write(page(ctx, RTM_REG_CMD), 32'd1 << RTM_CMD_PUSH, 4'hF, expect_err);
+    if (!expect_err) sbs[ctx].pushed(job);
+    if (expect_err)
+      rtm_report::note($sformatf("pushed %s to context %0d, refusal expected", job.describe(), ctx));
+    else rtm_report::note($sformatf("pushed %s to context %0d", job.describe(), ctx));
   endtask
 
-  task read_status(output bit [31:0] status);
-    apb.read(RTM_REG_STATUS, status);
+  task read_status(output bit [31:0] status, input int ctx = 0);
+    apb.read(page(ctx, RTM_REG_STATUS), status);
   endtask
 
-  // Poll STATUS until the completion queue holds count records
-  task wait_records(int count, int unsigned timeout, string what);
+  task read_gstatus(output bit [31:0] status);
+    apb.read(RTM_REG_GSTATUS, status);
+  endtask
+
+  // Write SCHED.MODE; the engine takes it at its next pass boundary
+  task write_sched(bit [1:0] mode);
+    bit expect_err = mode == 2'd3;
+    apb.write(RTM_REG_SCHED, 32'(mode) << RTM_SCHED_MODE_LSB, 4'hF, expect_err);
+    if (!expect_err) sched_mode = mode;
+    rtm_report::note($sformatf("SCHED.MODE %0d written%s", mode, expect_err ? ", refusal expected" : ""));
+  endtask
+
+  // CMD.ABORT of one context; its queue is emptied
+  task abort(int ctx);
+    sb.cov.sample_abort(0, sbs[ctx].is_preempted());
+    apb.write(page(ctx, RTM_REG_CMD), 32'd1 << RTM_CMD_ABORT);
+    sbs[ctx].drop_pending();
+    rtm_report::note($sformatf("CMD.ABORT of context %0d%s", ctx,
+                               sbs[ctx].is_preempted() ? ", whose job is preempted" : ""));
+  endtask
+
+  // GCMD.ABORT: both contexts at once
+  task global_abort();
+    sb.cov.sample_abort(1, sbs[0].is_preempted() || sbs[1].is_preempted());
+    apb.write(RTM_REG_GCMD, 32'd1 << RTM_GCMD_ABORT);
+    foreach (sbs[c]) sbs[c].drop_pending();
+    rtm_report::note("GCMD.ABORT");
+  endtask
+
+  // Poll GSTATUS until the block is drained
+  task wait_gdrained(int unsigned timeout, string what);
     bit [31:0] status;
     longint deadline = sb.now + timeout;
     do begin
-      read_status(status);
+      read_gstatus(status);
+      if (status[RTM_GSTATUS_DRAINED]) break;
+      wait_cycles(16);
+    end while (sb.now < deadline);
+    rtm_report::check(status[RTM_GSTATUS_DRAINED] && mem.outstanding() == 0,
+                      $sformatf("%s: GSTATUS.DRAINED within %0d cycles (GSTATUS 0x%08h, %0d bursts at the memory)",
+                                what, timeout, status, mem.outstanding()));
+  endtask
+
+  // irq[ctx] follows the OR of the page's IRQ_STATUS one cycle later; call
+  // when nothing of the context changes
+  task check_irq(int ctx, string what);
+    bit [31:0] irq_status;
+    bit [1:0] pins;
+    apb.read(page(ctx, RTM_REG_IRQ_STATUS), irq_status);
+    wait_cycles(2);
+    pins = sys.irq;
+    rtm_report::check(pins[ctx] === (irq_status != 0),
+                      $sformatf("%s: irq[%0d] %b with IRQ_STATUS 0x%02h of context %0d", what, ctx,
+                                pins[ctx], irq_status, ctx));
+  endtask
+
+  // Poll STATUS until the completion queue holds count records
+  task wait_records(int count, int unsigned timeout, string what, int ctx = 0);
+    bit [31:0] status;
+    longint deadline = sb.now + timeout;
+    do begin
+      read_status(status, ctx);
       if (int'(status[RTM_STATUS_CQ_COUNT_LSB+:4]) >= count) break;
       wait_cycles(16);
     end while (sb.now < deadline);
@@ -165,34 +285,34 @@ class rtm_env;
   endtask
 
   // Read the head record through CQ_*, compare with the tap, and pop it
-  task pop_record(output bit [RTM_CMPL_W-1:0] record);
+  task pop_record(output bit [RTM_CMPL_W-1:0] record, input int ctx = 0);
     bit [31:0] word;
     bit [RTM_CMPL_W-1:0] expected;
     rtm_job job;
     popping = 1;
     for (int i = 0; i < RTM_CMPL_W / 32; i++) begin
-      apb.read(12'(RTM_REG_CQ_TAG + 4 * i), word);
+      apb.read(page(ctx, 12'(RTM_REG_CQ_TAG + 4 * i)), word);
       record[32*i+:32] = word;
     end
-    if (sb.records.size() == 0) begin
-      rtm_report::fail($sformatf("CQ registers show tag 0x%0h but no record was pushed",
-                                 record[31:0]));
+    if (sbs[ctx].records.size() == 0) begin
+      rtm_report::fail($sformatf("CQ registers of context %0d show tag 0x%0h but no record was pushed",
+                                 ctx, record[31:0]));
     end else begin
-      expected = sb.records.pop_front();
-      job = sb.record_jobs.pop_front();
+      expected = sbs[ctx].records.pop_front();
+      job = sbs[ctx].record_jobs.pop_front();
       rtm_report::check(record === expected,
-                        $sformatf("CQ registers of %s show the record pushed by the engine",
-                                  job.describe()));
+                        $sformatf("CQ registers of context %0d for %s show the record pushed by the engine",
+                                  ctx, job.describe()));
     end
-    apb.write(RTM_REG_CMD, 32'd1 << RTM_CMD_POP);
+    apb.write(page(ctx, RTM_REG_CMD), 32'd1 << RTM_CMD_POP);
     popping = 0;
   endtask
 
   // Wait for one record, pop it and check its outcome and error code
-  task expect_record(rtm_job job, int outcome, int err_code, int unsigned timeout);
+  task expect_record(rtm_job job, int outcome, int err_code, int unsigned timeout, int ctx = 0);
     bit [RTM_CMPL_W-1:0] record;
-    wait_records(1, timeout, job.describe());
-    pop_record(record);
+    wait_records(1, timeout, job.describe(), ctx);
+    pop_record(record, ctx);
     rtm_report::check_eq(record[RTM_CMPL_TAG_LSB+:32], job.tag, {job.describe(), " record tag"});
     rtm_report::check_eq(rtm_scoreboard::outcome_of(record), outcome,
                          {job.describe(), " outcome"});

@@ -128,31 +128,32 @@ class rtm_job;
     return value;
   endfunction
 
-  // Write every descriptor and configuration register
-  task write_registers(rtm_apb_agent apb);
-    apb.write(RTM_REG_DESC_TAG, tag);
-    apb.write(RTM_REG_DESC_FLAGS, {30'd0, flags});
-    apb.write(RTM_REG_IN_BASE, in_base);
-    apb.write(RTM_REG_IN_STRIDE, in_stride);
-    apb.write(RTM_REG_PYR_BASE, pyr_base);
-    apb.write(RTM_REG_PREV_BASE, prev_base);
-    apb.write(RTM_REG_PREV2_BASE, prev2_base);
-    apb.write(RTM_REG_WORK_BASE, work_base);
-    apb.write(RTM_REG_FLOW_BASE, flow_base);
-    apb.write(RTM_REG_FLOW_STRIDE, flow_stride);
-    apb.write(RTM_REG_CONF_BASE, conf_base);
-    apb.write(RTM_REG_CONF_STRIDE, conf_stride);
-    apb.write(RTM_REG_SIZE, size_reg());
-    apb.write(RTM_REG_MODE, mode_reg());
-    apb.write(RTM_REG_CAPS, caps_reg());
-    apb.write(RTM_REG_THRESH, {16'd0, thresh});
-    apb.write(RTM_REG_BUDGET, budget);
-    apb.write(RTM_REG_ALPHA2, {16'd0, alpha2});
-    apb.write(RTM_REG_PYR_KERNEL, kernel_reg());
-    apb.write(RTM_REG_PREFILTER, prefilter_reg());
-    apb.write(RTM_REG_DERIV, {16'd0, d1});
-    apb.write(RTM_REG_CONF_MAP, {16'd0, gain});
-    apb.write(RTM_REG_AXI_ATTR, {16'd0, attr});
+  // Write every descriptor and configuration register of a context's page
+  task write_registers(rtm_apb_agent apb, int ctx = 0);
+    bit [11:0] page = 12'(ctx) * RTM_PAGE_STRIDE;
+    apb.write(page + RTM_REG_DESC_TAG, tag);
+    apb.write(page + RTM_REG_DESC_FLAGS, {30'd0, flags});
+    apb.write(page + RTM_REG_IN_BASE, in_base);
+    apb.write(page + RTM_REG_IN_STRIDE, in_stride);
+    apb.write(page + RTM_REG_PYR_BASE, pyr_base);
+    apb.write(page + RTM_REG_PREV_BASE, prev_base);
+    apb.write(page + RTM_REG_PREV2_BASE, prev2_base);
+    apb.write(page + RTM_REG_WORK_BASE, work_base);
+    apb.write(page + RTM_REG_FLOW_BASE, flow_base);
+    apb.write(page + RTM_REG_FLOW_STRIDE, flow_stride);
+    apb.write(page + RTM_REG_CONF_BASE, conf_base);
+    apb.write(page + RTM_REG_CONF_STRIDE, conf_stride);
+    apb.write(page + RTM_REG_SIZE, size_reg());
+    apb.write(page + RTM_REG_MODE, mode_reg());
+    apb.write(page + RTM_REG_CAPS, caps_reg());
+    apb.write(page + RTM_REG_THRESH, {16'd0, thresh});
+    apb.write(page + RTM_REG_BUDGET, budget);
+    apb.write(page + RTM_REG_ALPHA2, {16'd0, alpha2});
+    apb.write(page + RTM_REG_PYR_KERNEL, kernel_reg());
+    apb.write(page + RTM_REG_PREFILTER, prefilter_reg());
+    apb.write(page + RTM_REG_DERIV, {16'd0, d1});
+    apb.write(page + RTM_REG_CONF_MAP, {16'd0, gain});
+    apb.write(page + RTM_REG_AXI_ATTR, {16'd0, attr});
   endtask
 
   function string describe();

@@ -61,3 +61,34 @@ endfunction
 function automatic int unsigned rtm_work_bytes(int width0, int height0, int levels);
   return rtm_work_grad_offset(width0, height0, levels + 1);
 endfunction
+
+// Scratchpad planes of levels 4 and 3 from offset 0: G(4), du(4), G(3), du(3)
+function automatic int unsigned rtm_spad_grad_offset(int width0, int height0, int level);
+  int unsigned offset = 0;
+  for (int l = 4; l > level; l--) begin
+    int width = rtm_level_width(width0, l);
+    offset += rtm_level_height(height0, l) * (rtm_grad_stride(width) + rtm_flow_stride(width));
+  end
+  return offset;
+endfunction
+
+function automatic int unsigned rtm_spad_du_offset(int width0, int height0, int level);
+  return rtm_spad_grad_offset(width0, height0, level) +
+      rtm_level_height(height0, level) * rtm_grad_stride(rtm_level_width(width0, level));
+endfunction
+
+function automatic bit rtm_spad_fits(int width0, int height0, int spad_kib);
+  longint last = longint'(rtm_spad_du_offset(width0, height0, 3)) +
+      longint'(rtm_level_height(height0, 3)) * rtm_flow_stride(rtm_level_width(width0, 3));
+  return last <= longint'(spad_kib) * 1024;
+endfunction
+
+// Image segments: A(l) holds G and du of a level, B(l) its du plane alone
+function automatic int unsigned rtm_image_block_bytes(int width0, int height0, int level);
+  int width = rtm_level_width(width0, level);
+  return rtm_level_height(height0, level) * (rtm_grad_stride(width) + rtm_flow_stride(width));
+endfunction
+
+function automatic int unsigned rtm_image_flow_bytes(int width0, int height0, int level);
+  return rtm_level_height(height0, level) * rtm_flow_stride(rtm_level_width(width0, level));
+endfunction

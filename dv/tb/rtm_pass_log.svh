@@ -17,14 +17,31 @@ class rtm_pass_log;
   bit        active = 0;
   int        strays = 0;
 
-  // Bursts outstanding per ID, so that stray responses stay out of the log
-  int        reads_open[16];
-  int        writes_open[16];
+  // Context whose passes are logged. Bursts in the image area of its job
+  // belong to SPILL and RESTORE and are counted apart.
+  int        ctx = 0;
+  bit [31:0] image_base[$];
+  longint    image_bytes[$];
+  longint    copy_read_beats = 0;
+  longint    copy_write_beats = 0;
+
+  // Bursts open per ID, each marked when it is logged, so that stray
+  // responses and other traffic stay out of the log
+  bit        reads_open[32][$];
+  bit        writes_open[32][$];
   longint    ar_since = -1;
   longint    aw_since = -1;
 
-  function new(virtual rtm_axi_if bus);
+  function new(virtual rtm_axi_if bus, int context_index = 0);
     axi = bus;
+    ctx = context_index;
+  endfunction
+
+  function bit in_image(bit [31:0] addr);
+    foreach (image_base[i])
+      if (addr >= image_base[i] && longint'(addr) < longint'(image_base[i]) + image_bytes[i])
+        return 1;
+    return 0;
   endfunction
 
   function void clear();
@@ -33,14 +50,18 @@ class rtm_pass_log;
     read_beats.delete();
     responses.delete();
     strays = 0;
+    copy_read_beats = 0;
+    copy_write_beats = 0;
   endfunction
 
   // Forget every burst, as a reset of the block and the memory does
   function void on_reset();
     clear();
     active = 0;
-    foreach (reads_open[i]) reads_open[i] = 0;
-    foreach (writes_open[i]) writes_open[i] = 0;
+    foreach (reads_open[i]) reads_open[i].delete();
+    foreach (writes_open[i]) writes_open[i].delete();
+    image_base.delete();
+    image_bytes.delete();
     ar_since = -1;
     aw_since = -1;
   endfunction
@@ -57,17 +78,17 @@ class rtm_pass_log;
 
     // Responses first, so that a response in the cycle of its own request is a stray
     if (axi.rvalid === 1'b1 && axi.rready === 1'b1) begin
-      if (reads_open[axi.rid] > 0) begin
-        if (active) read_beats.push_back(cycle);
-        if (axi.rlast === 1'b1) reads_open[axi.rid]--;
+      if (reads_open[axi.rid].size() > 0) begin
+        if (active && reads_open[axi.rid][0]) read_beats.push_back(cycle);
+        if (axi.rlast === 1'b1) void'(reads_open[axi.rid].pop_front());
       end else begin
         strays++;
       end
     end
     if (axi.bvalid === 1'b1 && axi.bready === 1'b1) begin
-      if (writes_open[axi.bid] > 0) begin
-        if (active) responses.push_back(cycle);
-        writes_open[axi.bid]--;
+      if (writes_open[axi.bid].size() > 0) begin
+        if (active && writes_open[axi.bid][0]) responses.push_back(cycle);
+        void'(writes_open[axi.bid].pop_front());
       end else begin
         strays++;
       end
@@ -77,8 +98,11 @@ class rtm_pass_log;
     if (axi.arvalid === 1'b1) begin
       if (ar_since < 0) ar_since = cycle;
       if (axi.arready === 1'b1) begin
-        if (active) reads.push_back('{ar_since, int'(axi.arlen) + 1});
-        reads_open[axi.arid]++;
+        bit mine = int'(axi.arid[RTM_AXI_ID_CTX_BIT]) == ctx;
+        bit copy = mine && in_image(axi.araddr);
+        if (active && mine && !copy) reads.push_back('{ar_since, int'(axi.arlen) + 1});
+        if (active && copy) copy_read_beats += int'(axi.arlen) + 1;
+        reads_open[axi.arid].push_back(mine && !copy);
         ar_since = -1;
       end
     end else begin
@@ -87,8 +111,11 @@ class rtm_pass_log;
     if (axi.awvalid === 1'b1) begin
       if (aw_since < 0) aw_since = cycle;
       if (axi.awready === 1'b1) begin
-        if (active) writes.push_back('{aw_since, int'(axi.awlen) + 1});
-        writes_open[axi.awid]++;
+        bit mine = int'(axi.awid[RTM_AXI_ID_CTX_BIT]) == ctx;
+        bit copy = mine && in_image(axi.awaddr);
+        if (active && mine && !copy) writes.push_back('{aw_since, int'(axi.awlen) + 1});
+        if (active && copy) copy_write_beats += int'(axi.awlen) + 1;
+        writes_open[axi.awid].push_back(mine && !copy);
         aw_since = -1;
       end
     end else begin

@@ -49,6 +49,10 @@ class rtm_plan;
   // Problems found while reading the record
   string     faults[$];
 
+  // Build options that decide the scratchpad image; none unless set
+  bit        spad_en = 0;
+  int        spad_kib = 512;
+
   // A chain of 0 pixels never stripes
   function new(int build_stages, rtm_job the_job, int build_chain_w = 0);
     stages = build_stages;
@@ -65,6 +69,7 @@ class rtm_plan;
       RTM_PASS_PROP:   return "PROP";
       RTM_PASS_ZERO:   return "ZERO";
       RTM_PASS_GRAD:   return "GRAD";
+      RTM_PASS_COPY:   return "COPY";
       default:         return "?";
     endcase
   endfunction
@@ -142,6 +147,50 @@ class rtm_plan;
       finest = level;
     end
     for (int l = finest; l >= 1; l--) total += nominal(RTM_PASS_ZERO, l);
+    return total;
+  endfunction
+
+  function void set_spad(bit build_spad, int build_spad_kib);
+    spad_en = build_spad;
+    spad_kib = build_spad_kib;
+  endfunction
+
+  // Levels 3 and 4 of a job that fits the scratchpad hold a live image
+  function bit spad_level(int level);
+    return spad_en && (level == 3 || level == 4) && level <= job.levels &&
+        rtm_spad_fits(job.width, job.height, spad_kib);
+  endfunction
+
+  // Beats of the image that a pass leaves live: G and du of its level while
+  // the level goes on, and the flow of the level above until its own ends
+  function longint image_beats_after(int kind, int level);
+    longint bytes = 0;
+    if (kind == RTM_PASS_PYR) return 0;
+    if (kind inside {RTM_PASS_FINAL, RTM_PASS_PROP, RTM_PASS_ZERO}) begin
+      if (spad_level(level)) bytes += rtm_image_flow_bytes(job.width, job.height, level);
+    end else begin
+      if (spad_level(level)) bytes += rtm_image_block_bytes(job.width, job.height, level);
+      if (spad_level(level + 1)) bytes += rtm_image_flow_bytes(job.width, job.height, level + 1);
+    end
+    return bytes / RTM_BEAT_BYTES;
+  endfunction
+
+  static function longint copy_nominal(longint beats);
+    return beats == 0 ? 0 : beats + beats / 2 + RTM_COPY_OVERHEAD;
+  endfunction
+
+  // SPILL and RESTORE reserved by the deadline check before a pass: of the
+  // image it leaves, and of the image each pass of its write-out leaves
+  function longint image_reserve(int kind, int level);
+    longint total = 2 * copy_nominal(image_beats_after(kind, level));
+    int finest = level - 1;
+    if (kind == RTM_PASS_SOLVE0 || kind == RTM_PASS_SOLVE)
+      total += 2 * copy_nominal(image_beats_after(RTM_PASS_PROP, level));
+    if (kind == RTM_PASS_GRAD) begin
+      if (level == job.levels) return total;
+      finest = level;
+    end
+    for (int l = finest; l >= 1; l--) total += 2 * copy_nominal(image_beats_after(RTM_PASS_ZERO, l));
     return total;
   endfunction
 

@@ -1,13 +1,63 @@
-// Job scoreboard against the reference model
+// Job scoreboard of one context against the reference model
 
 class rtm_scoreboard;
+  // A preemption of the running job: bounds on the cycles, counted from job
+  // start, in which the engine left it and came back
+  typedef struct {
+    longint leave_low;
+    longint leave_high;
+    longint back_low;
+    longint back_high;
+  } preemption_t;
+
   typedef struct {
     rtm_job job;
     longint start;
     longint last_b;
     longint start_rd_bytes;
     longint start_wr_bytes;
+    bit     preempted;
+    preemption_t preemptions[$];
+    int     modes[$];
   } running_t;
+
+  // A SPILL of a done job as the model matched it
+  typedef struct {
+    int boundary;
+    int kind;
+    int level;
+    int next_level;
+    int segments;
+    int bytes;
+  } spill_t;
+
+  // Context whose queues this scoreboard follows
+  int                ctx = 0;
+
+  // Every record pushed: its cycle and outcome
+  typedef struct {
+    longint at;
+    int     outcome;
+  } record_event_t;
+  record_event_t     record_log[$];
+
+  // Cycle of the last record, and the preemptions and SPILLs of the last job
+  longint            last_record_at = 0;
+  int                last_preemptions = 0;
+  spill_t            last_spills[$];
+
+  // Cycle of the last request, response or queue handshake of this context
+  longint            last_activity = 0;
+
+  // Build options that decide the scratchpad image
+  bit                spad_en = 1;
+  int                spad_kib = 512;
+
+  // Preemptions of done jobs, and SPILL and RESTORE traffic seen
+  int unsigned       preempted_jobs = 0;
+  int unsigned       preemptions_seen = 0;
+  int unsigned       spills_seen = 0;
+  int unsigned       restores_seen = 0;
 
   virtual rtm_sys_if sys;
   virtual rtm_axi_if axi;
@@ -53,11 +103,108 @@ class rtm_scoreboard;
   int unsigned       rule_either = 0;
   int unsigned       rule_either_jobs = 0;
 
-  function new(virtual rtm_sys_if sys_bus, virtual rtm_axi_if axi_bus, rtm_axi_mem memory);
+  function new(virtual rtm_sys_if sys_bus, virtual rtm_axi_if axi_bus, rtm_axi_mem memory,
+               int context_index = 0);
     sys = sys_bus;
     axi = axi_bus;
     mem = memory;
-    pass_log = new(axi_bus);
+    ctx = context_index;
+    pass_log = new(axi_bus, context_index);
+  endfunction
+
+  function void set_spad(bit build_spad, int build_spad_kib);
+    spad_en = build_spad;
+    spad_kib = build_spad_kib;
+  endfunction
+
+  // The model keeps a previous-pyramid record and a write log per context.
+  // Every call here selects this context and goes back to context 0, which
+  // the tests' own model calls use.
+  function void select_model();
+    rtm_dpi_context(ctx);
+  endfunction
+
+  function void release_model();
+    rtm_dpi_context(0);
+  endfunction
+
+  function string label();
+    return $sformatf("context %0d", ctx);
+  endfunction
+
+  function bit in_progress();
+    return running.size() > 0;
+  endfunction
+
+  function bit is_preempted();
+    return running.size() > 0 && running[0].preempted;
+  endfunction
+
+  function int preemptions();
+    return running.size() > 0 ? running[0].preemptions.size() : 0;
+  endfunction
+
+  // Image area of a job: A(3) and A(4) of its work buffer when both fit the scratchpad
+  function void image_area(rtm_job job, ref bit [31:0] bases[$], ref longint sizes[$]);
+    bases.delete();
+    sizes.delete();
+    if (!spad_en || !rtm_spad_fits(job.width, job.height, spad_kib)) return;
+    for (int l = 3; l <= 4; l++) begin
+      if (l > job.levels) continue;
+      bases.push_back(job.work_base + rtm_work_grad_offset(job.width, job.height, l));
+      sizes.push_back(longint'(rtm_image_block_bytes(job.width, job.height, l)));
+    end
+  endfunction
+
+  // The engine left the running job for the other context, whose first
+  // activity is now. The job's own last activity bounds the switch from below.
+  function void on_preempt(int mode);
+    preemption_t entry;
+    if (running.size() == 0 || running[0].preempted) return;
+    entry.leave_low = last_activity - running[0].start;
+    entry.leave_high = now - running[0].start;
+    entry.back_low = -1;
+    entry.back_high = -1;
+    running[0].preemptions.push_back(entry);
+    running[0].modes.push_back(mode);
+    running[0].preempted = 1;
+    preemptions_seen++;
+    rtm_dpi_log_mark(ctx);
+    rtm_report::note($sformatf("%s: %s preempted (%0d) at cycle %0d, its last activity at %0d",
+                               label(), running[0].job.describe(), running[0].preemptions.size(),
+                               now, last_activity));
+  endfunction
+
+  // The job's context is active again; other_last is the last activity of the other context
+  function void on_resume(longint other_last);
+    int k;
+    if (running.size() == 0 || !running[0].preempted) return;
+    k = running[0].preemptions.size() - 1;
+    running[0].preemptions[k].back_low = other_last - running[0].start;
+    running[0].preemptions[k].back_high = now - running[0].start;
+    running[0].preempted = 0;
+    rtm_report::note($sformatf("%s: %s resumed at cycle %0d", label(), running[0].job.describe(), now));
+  endfunction
+
+  // Least and most cycles of the job's preemptions ending by cycle `at` from job start
+  function longint preempted_low(running_t entry, longint at = -1);
+    longint total = 0;
+    foreach (entry.preemptions[k]) begin
+      preemption_t p = entry.preemptions[k];
+      if (p.back_high < 0 || (at >= 0 && p.back_high > at)) continue;
+      if (p.back_low > p.leave_high) total += p.back_low - p.leave_high;
+    end
+    return total;
+  endfunction
+
+  function longint preempted_high(running_t entry, longint at = -1);
+    longint total = 0;
+    foreach (entry.preemptions[k]) begin
+      preemption_t p = entry.preemptions[k];
+      if (p.back_high < 0 || (at >= 0 && p.back_high > at)) continue;
+      total += p.back_high - p.leave_low;
+    end
+    return total;
   endfunction
 
   function void set_build(int build_stages, int build_line_w, int build_chain_w, bit build_tri,
@@ -94,7 +241,9 @@ class rtm_scoreboard;
       int mismatches;
       record[RTM_CMPL_TAG_LSB+:32] = running[i].job.tag;
       record[RTM_CMPL_STATUS_LSB+RTM_CQS_OUTCOME_LSB+:2] = RTM_OUT_ABORTED;
+      select_model();
       mismatches = rtm_dpi_job_check(running[i].job.desc(), record, 1);
+      release_model();
       rtm_report::check(mismatches == 0,
                         $sformatf("%s cut by reset: %0d writes outside its buffers",
                                   running[i].job.describe(), mismatches));
@@ -103,8 +252,11 @@ class rtm_scoreboard;
     pending.delete();
     records.delete();
     record_jobs.delete();
+    record_log.delete();
     pass_log.on_reset();
+    select_model();
     rtm_dpi_engine_reset();
+    release_model();
   endfunction
 
   function void on_desc(bit [RTM_DESC_W-1:0] taken);
@@ -117,24 +269,29 @@ class rtm_scoreboard;
     entry.job = pending.pop_front();
     entry.start = now;
     entry.last_b = now;
-    entry.start_rd_bytes = mem.rd_bytes;
-    entry.start_wr_bytes = mem.wr_bytes;
+    entry.start_rd_bytes = mem.ctx_rd_bytes[ctx];
+    entry.start_wr_bytes = mem.ctx_wr_bytes[ctx];
+    entry.preempted = 0;
     rtm_report::check(taken === entry.job.desc(),
                       $sformatf("descriptor taken for %s equals the settings at its push",
                                 entry.job.describe()));
     if (taken !== entry.job.desc())
       $display("  seen     %h\n  expected %h", taken, entry.job.desc());
-    mem.attr = entry.job.attr;
-    mem.check_attr = 1;
+    if (running.size() > 0)
+      rtm_report::fail($sformatf("%s: descriptor of %s taken while %s is in progress", label(),
+                                 entry.job.describe(), running[0].job.describe()));
+    mem.attr[ctx] = entry.job.attr;
+    mem.check_attr[ctx] = 1;
     running.push_back(entry);
     pass_log.begin_job(now);
+    image_area(entry.job, pass_log.image_base, pass_log.image_bytes);
   endfunction
 
   // Every pushed job completed and every record was read
   function void final_checks();
     rtm_report::check(pending.size() == 0 && running.size() == 0 && records.size() == 0,
-                      $sformatf("scoreboard empty at the end: %0d queued, %0d running, %0d unread",
-                                pending.size(), running.size(), records.size()));
+                      $sformatf("%s: scoreboard empty at the end: %0d queued, %0d running, %0d unread",
+                                label(), pending.size(), running.size(), records.size()));
   endfunction
 
   function void on_cmpl(bit [RTM_CMPL_W-1:0] record);
@@ -149,6 +306,11 @@ class rtm_scoreboard;
     end
     entry = running.pop_front();
     elapsed = now - entry.start;
+    if (entry.preempted) begin
+      int k = entry.preemptions.size() - 1;
+      entry.preemptions[k].back_low = elapsed;
+      entry.preemptions[k].back_high = elapsed;
+    end
     rtm_report::check(record[RTM_CMPL_TAG_LSB+:32] == entry.job.tag,
                       $sformatf("record tag 0x%0h belongs to %s", record[RTM_CMPL_TAG_LSB+:32],
                                 entry.job.describe()));
@@ -156,8 +318,9 @@ class rtm_scoreboard;
     // Decide the deadline from the port, then compare every write and every
     // record field but cycles with the model refused where the engine refused
     pass_log.active = 0;
+    select_model();
     if (outcome_of(record) == RTM_OUT_DONE)
-      mismatches = time_job(entry.job, record, elapsed);
+      mismatches = time_job(entry, record, elapsed);
     else
       mismatches = rtm_dpi_job_check(entry.job.desc(), record, int'(verbose_check));
     rtm_report::check(mismatches == 0,
@@ -165,14 +328,18 @@ class rtm_scoreboard;
                                 entry.job.describe(), outcome_of(record), err_code_of(record),
                                 mismatches));
 
+    last_spills.delete();
+    last_preemptions = entry.preemptions.size();
+    last_record_at = now;
+    record_log.push_back('{now, outcome_of(record)});
+    if (outcome_of(record) == RTM_OUT_DONE) check_spills(entry, record);
+    release_model();
+
     // Check the counters of a done record against the bus
-    last_rd_bytes = mem.rd_bytes - entry.start_rd_bytes;
-    last_wr_bytes = mem.wr_bytes - entry.start_wr_bytes;
+    last_rd_bytes = mem.ctx_rd_bytes[ctx] - entry.start_rd_bytes;
+    last_wr_bytes = mem.ctx_wr_bytes[ctx] - entry.start_wr_bytes;
+    check_preemptions(entry, record, elapsed);
     if (outcome_of(record) == RTM_OUT_DONE) begin
-      rtm_report::check(cycles <= elapsed + cycle_slack &&
-                        cycles + cycle_slack >= entry.last_b - entry.start,
-                        $sformatf("%s cycle count %0d within [%0d, %0d] seen on the bus",
-                                  entry.job.describe(), cycles, entry.last_b - entry.start, elapsed));
       rtm_report::check(longint'(record[RTM_CMPL_RD_BYTES_LSB+:32]) == last_rd_bytes &&
                         longint'(record[RTM_CMPL_WR_BYTES_LSB+:32]) == last_wr_bytes,
                         $sformatf("%s byte counts %0d read, %0d written; bus shows %0d and %0d",
@@ -221,6 +388,7 @@ class rtm_scoreboard;
       rtm_pass_t pass = full.passes[k];
       if (pass.level == level && count == int'(status[RTM_CQS_DL_PASS_LSB+:8])) begin
         rtm_plan candidate = new(stages, job, chain_w);
+        candidate.set_spad(full.spad_en, full.spad_kib);
         if (candidate.from_model(k) && candidate.deadline && candidate.dl_level == level &&
             candidate.dl_pass == count && candidate.passes.size() > 0) begin
           rtm_pass_t copy[$] = candidate.passes;
@@ -242,7 +410,8 @@ class rtm_scoreboard;
   // whether the pass had to launch, had to be refused, or was within the
   // margin where either is right. Then check the job against the model,
   // refused where the engine refused. Returns the model's mismatches.
-  function int time_job(rtm_job job, bit [RTM_CMPL_W-1:0] record, longint elapsed);
+  function int time_job(running_t entry, bit [RTM_CMPL_W-1:0] record, longint elapsed);
+    rtm_job job = entry.job;
     rtm_plan full = new(stages, job, chain_w);
     rtm_plan actual;
     bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
@@ -254,6 +423,7 @@ class rtm_scoreboard;
     string problem;
     string what;
 
+    full.set_spad(spad_en, spad_kib);
     if (!full.from_model(0)) begin
       rtm_report::fail($sformatf("%s: model run for the pass list failed", job.describe()));
       return rtm_dpi_job_check(job.desc(), record, int'(verbose_check));
@@ -301,11 +471,14 @@ class rtm_scoreboard;
     last_check = refused > 0 ? refused : full.passes.size() - 1;
     for (int i = 1; i <= last_check; i++) begin
       rtm_pass_t pass = full.passes[i];
-      longint time_low = actual.passes[i-1].end_low - cycle_slack;
-      longint time_high = (i < actual.passes.size() ? actual.passes[i].start_high : elapsed) + cycle_slack;
+      longint wall_low = actual.passes[i-1].end_low;
+      longint wall_high = i < actual.passes.size() ? actual.passes[i].start_high : elapsed;
+      longint time_low = wall_low - preempted_high(entry, wall_low) - cycle_slack;
+      longint time_high = wall_high - preempted_low(entry, wall_high) + cycle_slack;
       longint length_low = pass.nominal;
       longint length_high = pass.nominal;
-      longint writeout = actual.writeout_after(pass.kind, pass.level);
+      longint writeout = actual.writeout_after(pass.kind, pass.level) +
+          actual.image_reserve(pass.kind, pass.level);
       longint sum_low, sum_high;
       rtm_rule_e rule;
       string step;
@@ -326,7 +499,7 @@ class rtm_scoreboard;
       else if (sum_low > budget) rule = RTM_RULE_REFUSE;
       else rule = RTM_RULE_EITHER;
       if (rule == RTM_RULE_REFUSE && expected == 0) expected = i;
-      step = $sformatf("check %0d, %s%0d: T %0d to %0d, N %0d to %0d, R %0d, sum %0d to %0d",
+      step = $sformatf("check %0d, %s%0d: T %0d to %0d, N %0d to %0d, R and S %0d, sum %0d to %0d",
                        i, rtm_plan::kind_name(pass.kind), pass.level, time_low, time_high,
                        length_low, length_high, writeout, sum_low, sum_high);
       rule_checks++;
@@ -377,18 +550,87 @@ class rtm_scoreboard;
     end
   endfunction
 
-  task run();
-    forever begin
-      @(posedge sys.clk);
-      now++;
-      if (sys.rst_n !== 1'b1) continue;
+  // One clock edge, called by the environment after the memory's
+  function void step();
+    now++;
+    if (sys.rst_n !== 1'b1) return;
 
-      // Note the last write response of the running job
-      if (axi.bvalid === 1'b1 && axi.bready === 1'b1 && running.size() > 0) running[0].last_b = now;
-      pass_log.sample(now);
+    // Note the last write response of the running job
+    if (axi.bvalid === 1'b1 && axi.bready === 1'b1 && running.size() > 0 &&
+        int'(axi.bid[RTM_AXI_ID_CTX_BIT]) == ctx)
+      running[0].last_b = now;
+    pass_log.sample(now);
 
-      if (sys.desc_fire === 1'b1) on_desc(sys.desc_data);
-      if (sys.cmpl_fire === 1'b1) on_cmpl(sys.cmpl_data);
+    if (sys.desc_fire[ctx] === 1'b1) on_desc(sys.desc_data[ctx*RTM_DESC_W+:RTM_DESC_W]);
+    if (sys.cmpl_fire[ctx] === 1'b1) on_cmpl(sys.cmpl_data[ctx*RTM_CMPL_W+:RTM_CMPL_W]);
+  endfunction
+
+  // Preemption fields of a record against the switches seen at the port
+  function void check_preemptions(running_t entry, bit [RTM_CMPL_W-1:0] record, longint elapsed);
+    int seen = entry.preemptions.size();
+    longint count = longint'(record[RTM_CMPL_PREEMPTS_LSB+:32]);
+    longint preempt_cycles = longint'(record[RTM_CMPL_PREEMPT_CYCLES_LSB+:32]);
+    longint cycles = longint'(record[RTM_CMPL_CYCLES_LSB+:32]);
+    longint low = preempted_low(entry);
+    longint high = preempted_high(entry);
+    longint slack = longint'(cycle_slack) * (seen + 1);
+    longint last_b = entry.last_b - entry.start;
+    string what = $sformatf("%s: %s", label(), entry.job.describe());
+
+    rtm_report::check(count == seen,
+                      $sformatf("%s: CQ_PREEMPTS %0d, the port shows %0d preemptions", what, count, seen));
+    if (outcome_of(record) != RTM_OUT_DONE) return;
+    if (seen == 0) begin
+      rtm_report::check(preempt_cycles == 0,
+                        $sformatf("%s: CQ_PREEMPT_CYCLES %0d of a job never preempted", what,
+                                  preempt_cycles));
+      rtm_report::check(cycles <= elapsed + cycle_slack && cycles + cycle_slack >= last_b,
+                        $sformatf("%s cycle count %0d within [%0d, %0d] seen on the bus", what,
+                                  cycles, last_b, elapsed));
+      return;
     end
-  endtask
+
+    // Engine time and preempted time add up to the wall time of the job
+    preempted_jobs++;
+    rtm_report::check(preempt_cycles + slack >= low && preempt_cycles <= high + slack,
+                      $sformatf("%s: CQ_PREEMPT_CYCLES %0d within [%0d, %0d] seen at the port over %0d preemptions",
+                                what, preempt_cycles, low, high, seen));
+    rtm_report::check(cycles + preempt_cycles <= elapsed + cycle_slack &&
+                      cycles + preempt_cycles + cycle_slack >= last_b,
+                      $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d within [%0d, %0d] of wall time",
+                                what, cycles, preempt_cycles, last_b, elapsed));
+    rtm_report::check(cycles + slack >= last_b - high && cycles <= elapsed - low + slack,
+                      $sformatf("%s: CQ_CYCLES %0d of engine time within [%0d, %0d]", what, cycles,
+                                last_b - high, elapsed - low));
+  endfunction
+
+  // SPILLs that the model matched to the job's preemptions, against the
+  // image traffic at the port; the model is selected
+  function void check_spills(running_t entry, bit [RTM_CMPL_W-1:0] record);
+    int count = rtm_dpi_spill_count();
+    longint spilled = 0;
+    if (entry.preemptions.size() == 0) return;
+    for (int k = 0; k < count; k++) begin
+      int boundary, kind, level, next_level, segments, bytes;
+      bit striped;
+      rtm_dpi_spill_info(k, boundary, kind, level, next_level, segments, bytes);
+      last_spills.push_back('{boundary, kind, level, next_level, segments, bytes});
+      striped = chain_w > 0 && level >= 1 && rtm_level_width(entry.job.width, level) > chain_w;
+      spilled += bytes;
+      cov.sample_preemption(k < entry.modes.size() ? entry.modes[k] : -1, kind, level, striped,
+                            segments);
+      rtm_report::note($sformatf("%s: %s preemption %0d after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d bytes",
+                                 label(), entry.job.describe(), k + 1, boundary,
+                                 rtm_plan::kind_name(kind), level, next_level, segments, bytes));
+    end
+    if (pass_log.copy_write_beats > 0) spills_seen++;
+    if (pass_log.copy_read_beats > 0) restores_seen++;
+    cov.sample_copies(pass_log.copy_write_beats > 0, pass_log.copy_read_beats > 0);
+    rtm_report::check(pass_log.copy_write_beats * RTM_BEAT_BYTES == spilled &&
+                      pass_log.copy_read_beats * RTM_BEAT_BYTES == spilled,
+                      $sformatf("%s: %s: SPILL wrote %0d and RESTORE read %0d image bytes at the port, the live images hold %0d",
+                                label(), entry.job.describe(),
+                                pass_log.copy_write_beats * RTM_BEAT_BYTES,
+                                pass_log.copy_read_beats * RTM_BEAT_BYTES, spilled));
+  endfunction
 endclass

@@ -7,9 +7,10 @@ interface rtm_sys_if (
   logic [  1:0] irq;
   logic [ 63:0] cycle;
 
-  // Descriptor and completion handshakes inside the top level
-  logic         desc_fire;
-  logic [582:0] desc_data;
-  logic         cmpl_fire;
-  logic [223:0] cmpl_data;
+  // Descriptor and completion handshakes inside the top level, one per
+  // context, context c at [c] and [c*583 +: 583] or [c*288 +: 288]
+  logic [   1:0] desc_fire;
+  logic [1165:0] desc_data;
+  logic [   1:0] cmpl_fire;
+  logic [ 575:0] cmpl_data;
 endinterface

@@ -91,17 +91,18 @@ module rtm_tb #(
   );
 
   // Tap the queue handshakes between registers and sequencer. The netlist
-  // splits the nets of the top into bits, so there the sequencer's ports are read.
+  // splits the nets of the top into bits, so there the sequencer's ports are
+  // read. The casts keep a top with one context in the build.
 `ifdef RTM_NETLIST
-  assign sys.desc_fire = u_dut.u_seq.s_desc_valid & u_dut.u_seq.s_desc_ready;
-  assign sys.desc_data = u_dut.u_seq.s_desc_data;
-  assign sys.cmpl_fire = u_dut.u_seq.m_cmpl_valid & u_dut.u_seq.m_cmpl_ready;
-  assign sys.cmpl_data = u_dut.u_seq.m_cmpl_data;
+  assign sys.desc_fire = 2'(u_dut.u_seq.s_desc_valid & u_dut.u_seq.s_desc_ready);
+  assign sys.desc_data = 1166'(u_dut.u_seq.s_desc_data);
+  assign sys.cmpl_fire = 2'(u_dut.u_seq.m_cmpl_valid & u_dut.u_seq.m_cmpl_ready);
+  assign sys.cmpl_data = 576'(u_dut.u_seq.m_cmpl_data);
 `else
-  assign sys.desc_fire = u_dut.desc_valid & u_dut.desc_ready;
-  assign sys.desc_data = u_dut.desc_data;
-  assign sys.cmpl_fire = u_dut.cmpl_valid & u_dut.cmpl_ready;
-  assign sys.cmpl_data = u_dut.cmpl_data;
+  assign sys.desc_fire = 2'(u_dut.desc_valid & u_dut.desc_ready);
+  assign sys.desc_data = 1166'(u_dut.desc_data);
+  assign sys.cmpl_fire = 2'(u_dut.cmpl_valid & u_dut.cmpl_ready);
+  assign sys.cmpl_data = 576'(u_dut.cmpl_data);
 `endif
 
   // Count cycles and report progress of long runs
@@ -164,7 +165,7 @@ module rtm_tb #(
     env.start();
     env.reset_block(10);
     test.run();
-    env.sb.final_checks();
+    foreach (env.sbs[c]) env.sbs[c].final_checks();
 
     if (rtm_report::summary()) begin
       $finish;

@@ -15,6 +15,7 @@ package rtm_tb_pkg;
     input int tri_en
   );
   import "DPI-C" function void rtm_dpi_engine_reset();
+  import "DPI-C" function void rtm_dpi_context(input int ctx);
   import "DPI-C" function void rtm_dpi_mem_clear();
   import "DPI-C" function void rtm_dpi_mem_read_beat(
     input int unsigned addr,
@@ -24,6 +25,23 @@ package rtm_tb_pkg;
     input int unsigned addr,
     input bit [255:0] data,
     input int unsigned strb
+  );
+  import "DPI-C" function void rtm_dpi_mem_write_beat_ctx(
+    input int unsigned addr,
+    input bit [255:0] data,
+    input int unsigned strb,
+    input int ctx
+  );
+  import "DPI-C" function void rtm_dpi_log_mark(input int ctx);
+  import "DPI-C" function int rtm_dpi_spill_count();
+  import "DPI-C" function void rtm_dpi_spill_info(
+    input int index,
+    output int boundary,
+    output int kind,
+    output int level,
+    output int next_level,
+    output int segments,
+    output int bytes
   );
   import "DPI-C" function int rtm_dpi_mem_load_file(
     input string path,
@@ -87,6 +105,7 @@ package rtm_tb_pkg;
   `include "rtm_job_random.svh"
   `include "rtm_coverage.svh"
   `include "rtm_scoreboard.svh"
+  `include "rtm_ctx_monitor.svh"
   `include "rtm_env.svh"
 
 endpackage

@@ -757,7 +757,7 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
     }
 
     // Try every boundary that the writes so far allow, earliest first
-    std::string reason = "no pass boundary after " + std::to_string(pass_beats) + " AXI write beats of the passes";
+    std::string reason;
     bool matched = false;
     bool repeat = false;
     for (size_t b = 0; b + 1 < result.passes.size() && !matched; b++) {
@@ -783,7 +783,7 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
       const std::vector<ImageSegment> image = live_image(build, cfg, result, b);
       const std::string why = match_image(image, image_beats, spad, known);
       if (!why.empty()) {
-        reason = "after pass " + std::to_string(b) + ": " + why;
+        reason += (reason.empty() ? "after pass " : "; after pass ") + std::to_string(b) + ": " + why;
         continue;
       }
       SpillInfo info;
@@ -801,8 +801,9 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
       matched = true;
     }
     if (!matched) {
-      if (repeat && reason.rfind("no pass", 0) == 0) {
-        reason = "preempted again with no pass since the last preemption";
+      if (reason.empty()) {
+        reason = repeat ? "preempted again with no pass since the last preemption"
+                        : "no pass boundary after " + std::to_string(pass_beats) + " AXI write beats of the passes";
       }
       check.fail("preemption %zu: SPILL of %zu beats matches no live image (%s)", spills.size() + 1,
                  image_beats.size(), reason.c_str());

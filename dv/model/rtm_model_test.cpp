@@ -1349,6 +1349,82 @@ void test_dpi_check(const std::string& dir) {
     report("DPI job check, descriptor error code", right == 0 && wrong > 0,
            std::to_string(right) + " and " + std::to_string(wrong) + " mismatches");
   }
+
+  // SPILL beats before a preemption mark, against the live image
+  {
+    rtm::Engine engine(build);
+    const rtm::JobResult result = engine.run_job(cfg, reader, {});
+    struct Spill {
+      const char* name;
+      size_t boundary;
+      int flip;           // beat whose first byte is flipped, -1 for none
+      bool mark;
+      bool counted;       // image bytes added to the record
+      bool expect_clean;
+    };
+    const Spill spills[] = {
+        {"clean SPILL of A(3) after SOLVE0", 1, -1, true, true, true},
+        {"clean SPILL of B(3) after FINAL", 3, -1, true, true, true},
+        {"clean preemption after PYR with no image", 0, -1, true, true, true},
+        {"a SPILL byte wrong", 1, 5, true, true, false},
+        {"SPILL bytes left out of the counters", 1, -1, true, false, false},
+        {"SPILL beats with no preemption after them", 1, -1, false, true, false},
+    };
+    for (const Spill& spill : spills) {
+      // Scratchpad after the boundary, from the model's scratchpad writes
+      std::vector<uint8_t> spad(512 * 1024, 0);
+      for (size_t p = 0; p <= spill.boundary; p++) {
+        for (const auto& plane : result.passes[p].writes) {
+          if (!plane.spad) continue;
+          for (uint32_t y = 0; y < plane.rows; y++)
+            for (uint32_t x = 0; x < plane.row_bytes; x++)
+              spad[plane.base + y * plane.stride + x] = plane.data[size_t(y) * plane.row_bytes + x];
+        }
+      }
+
+      // Live image: A(3) inside level 3, B(3) after it, nothing after PYR
+      const int w3 = rtm::level_width(cfg.width, 3), h3 = rtm::level_height(cfg.height, 3);
+      uint32_t from = 0, to = 0, bytes = 0;
+      if (spill.boundary == 1) {
+        from = rtm::spad_grad_offset(cfg.width, cfg.height, 3);
+        to = cfg.work_base + rtm::work_grad_offset(cfg.width, cfg.height, 3);
+        bytes = uint32_t(h3) * (rtm::grad_stride(w3) + rtm::flow_stride(w3));
+      } else if (spill.boundary == 3) {
+        from = rtm::spad_du_offset(cfg.width, cfg.height, 3);
+        to = cfg.work_base + rtm::work_du_offset(cfg.width, cfg.height, 3);
+        bytes = uint32_t(h3) * rtm::flow_stride(w3);
+      }
+
+      rtm::JobResult before, after;
+      before.passes.assign(result.passes.begin(), result.passes.begin() + long(spill.boundary) + 1);
+      after.passes.assign(result.passes.begin() + long(spill.boundary) + 1, result.passes.end());
+      replay(before, -1, ~0u);
+      for (uint32_t offset = 0; offset < bytes; offset += 32) {
+        unsigned int data[8] = {};
+        for (uint32_t b = 0; b < 32; b++) data[b / 4] |= uint32_t(spad[from + offset + b]) << (8 * (b % 4));
+        if (int(offset / 32) == spill.flip) data[0] ^= 1;
+        rtm_dpi_mem_write_beat(to + offset, data, 0xFFFFFFFFu);
+      }
+      if (spill.mark) rtm_dpi_log_mark(0);
+      replay(after, -1, ~0u);
+
+      rtm::Completion done = result.expect;
+      if (spill.counted) {
+        done.rd_bytes += bytes;
+        done.wr_bytes += bytes;
+      }
+      pack_desc(cfg, desc);
+      rtm::pack_cmpl(done, cmpl);
+      const int mismatches = rtm_dpi_job_check(desc, cmpl, 1);
+      int boundary = -2, kind = 0, level = 0, next_level = 0, segments = 0, spilled = 0;
+      if (rtm_dpi_spill_count() > 0) rtm_dpi_spill_info(0, &boundary, &kind, &level, &next_level, &segments, &spilled);
+      const bool matched = !spill.expect_clean || (boundary >= 0 && uint32_t(spilled) == bytes);
+      report(std::string("DPI job check, ") + spill.name,
+             (spill.expect_clean ? mismatches == 0 : mismatches > 0) && matched,
+             std::to_string(mismatches) + " mismatches, matched after pass " + std::to_string(boundary) + " with " +
+                 std::to_string(spilled) + " image bytes");
+    }
+  }
 }
 
 // The job check accepts either reading of a stop point at a striped level

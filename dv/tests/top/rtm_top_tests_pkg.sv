@@ -33,6 +33,10 @@ package rtm_top_tests_pkg;
   `include "rtm_test_spad_fit.svh"
   `include "rtm_test_cover.svh"
   `include "rtm_test_gls.svh"
+  `include "rtm_test_ctx.svh"
+  `include "rtm_test_ctx_boundaries.svh"
+  `include "rtm_test_ctx_random.svh"
+  `include "rtm_test_ctx_target.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -203,6 +207,18 @@ package rtm_top_tests_pkg;
       end
       "cover_deadline_zero": begin
         rtm_test_cover_deadline test = new(env, 0);
+        return test;
+      end
+      "ctx_preempt_boundaries": begin
+        rtm_test_ctx_boundaries test = new(env);
+        return test;
+      end
+      rtm_test_ctx_random::match_ctx(name): begin
+        rtm_test_ctx_random test = new(env, name);
+        return test;
+      end
+      "target_two_camera": begin
+        rtm_test_target_two_camera test = new(env);
         return test;
       end
       default: return null;

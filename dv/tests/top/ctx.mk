@@ -1,0 +1,30 @@
+# Two camera contexts: preemption at every kind of pass boundary, random jobs
+# on both contexts in every scheduling mode, and a full-size run outside CI
+
+CTX_RANDOM_SEEDS ?= 1 2
+CTX_RANDOM_TESTS := $(addprefix ctx_random_,$(CTX_RANDOM_SEEDS))
+
+# Level 1 of the boundary job is striped in the striped build
+TOP_TESTS_default += ctx_preempt_boundaries $(CTX_RANDOM_TESTS)
+TOP_TESTS_striped += ctx_preempt_boundaries
+TOP_TESTS_no_spad += ctx_random_1
+
+# The random runs draw the pictures of the single-context random runs. This
+# fragment is read before random.mk, so the folder is named in full.
+CTX_RANDOM_RUNS := $(addprefix $(TOP_DIR)/default/,$(addsuffix .run,$(CTX_RANDOM_TESTS))) \
+  $(TOP_DIR)/no_spad/ctx_random_1.run
+$(CTX_RANDOM_RUNS): $(TOP_DIR)/cases/random/.done
+$(CTX_RANDOM_RUNS): TOP_RUN_ARGS += +TIMEOUT=6000000
+$(TOP_DIR)/default/ctx_preempt_boundaries.run $(TOP_DIR)/striped/ctx_preempt_boundaries.run: \
+  TOP_RUN_ARGS += +TIMEOUT=8000000
+
+# Two default jobs at full size, one at a time, outside CI
+TARGET_TWO_CAMERA_TIMEOUT ?= 14400
+
+.PHONY: target-two-camera
+
+target-two-camera: $(TOP_DIR)/default/obj/Vrtm_tb $(TOP_DIR)/cases/.full
+	$(MAKE) --no-print-directory TOP_TIMEOUT=$(TARGET_TWO_CAMERA_TIMEOUT) \
+	  TOP_RUN_ARGS=+TIMEOUT=30000000 $(TOP_DIR)/default/target_two_camera.run
+	@tail -n 30 $(TOP_DIR)/default/target_two_camera.log
+	@[ "$$(cat $(TOP_DIR)/default/target_two_camera.result)" = pass ]

@@ -84,19 +84,37 @@ class rtm_env;
       ctx_mon.clear_edge();
       mem.step();
       foreach (sbs[c]) sbs[c].step();
-      if (sys.rst_n === 1'b1) follow_contexts();
+      if (sys.rst_n === 1'b1) begin
+        follow_contexts();
+        watch_aborts();
+      end
     end
   endtask
+
+  // Cover every abort written through APB, by any test
+  function void watch_aborts();
+    bit [11:0] offset = apb_vif.paddr & ~RTM_PAGE_STRIDE;
+    int ctx = int'(apb_vif.paddr[9]);
+    if (apb_vif.psel !== 1'b1 || apb_vif.penable !== 1'b1 || apb_vif.pready !== 1'b1 ||
+        apb_vif.pwrite !== 1'b1 || apb_vif.pslverr === 1'b1 || apb_vif.pstrb[0] !== 1'b1)
+      return;
+    if (offset == RTM_REG_CMD && apb_vif.pwdata[RTM_CMD_ABORT])
+      sb.cov.sample_abort(0, sbs[ctx].is_preempted());
+    if (offset == RTM_REG_GCMD && apb_vif.pwdata[RTM_GCMD_ABORT])
+      sb.cov.sample_abort(1, sbs[0].is_preempted() || sbs[1].is_preempted());
+  endfunction
 
   // Find the switches of the engine between contexts from the port. A
   // context is active in a cycle of one of its requests, responses or queue
   // handshakes. The engine serves one context at a time, so activity of the
   // other context while a job is in progress is a preemption of that job.
+  // The record of a job aborted while preempted comes without the engine.
   function void follow_contexts();
     bit active[2];
     int order[2] = '{0, 1};
     foreach (active[c])
-      active[c] = ctx_mon.active[c] || sys.desc_fire[c] === 1'b1 || sys.cmpl_fire[c] === 1'b1;
+      active[c] = ctx_mon.active[c] || sys.desc_fire[c] === 1'b1 ||
+          (sys.cmpl_fire[c] === 1'b1 && !sbs[c].last_ended_preempted);
     // A context that just ended its job goes first
     if (sys.cmpl_fire[1] === 1'b1 && sys.cmpl_fire[0] !== 1'b1) order = '{1, 0};
     foreach (order[i]) begin
@@ -228,16 +246,15 @@ class rtm_env;
 
   // CMD.ABORT of one context; its queue is emptied
   task abort(int ctx);
-    sb.cov.sample_abort(0, sbs[ctx].is_preempted());
+    bit preempted = sbs[ctx].is_preempted();
     apb.write(page(ctx, RTM_REG_CMD), 32'd1 << RTM_CMD_ABORT);
     sbs[ctx].drop_pending();
     rtm_report::note($sformatf("CMD.ABORT of context %0d%s", ctx,
-                               sbs[ctx].is_preempted() ? ", whose job is preempted" : ""));
+                               preempted ? ", whose job is preempted" : ""));
   endtask
 
   // GCMD.ABORT: both contexts at once
   task global_abort();
-    sb.cov.sample_abort(1, sbs[0].is_preempted() || sbs[1].is_preempted());
     apb.write(RTM_REG_GCMD, 32'd1 << RTM_GCMD_ABORT);
     foreach (sbs[c]) sbs[c].drop_pending();
     rtm_report::note("GCMD.ABORT");

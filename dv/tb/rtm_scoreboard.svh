@@ -44,6 +44,7 @@ class rtm_scoreboard;
   // Cycle of the last record, and the preemptions and SPILLs of the last job
   longint            last_record_at = 0;
   int                last_preemptions = 0;
+  bit                last_ended_preempted = 0;
   spill_t            last_spills[$];
 
   // Cycle of the last request, response or queue handshake of this context
@@ -330,6 +331,7 @@ class rtm_scoreboard;
 
     last_spills.delete();
     last_preemptions = entry.preemptions.size();
+    last_ended_preempted = entry.preempted;
     last_record_at = now;
     record_log.push_back('{now, outcome_of(record)});
     if (outcome_of(record) == RTM_OUT_DONE) check_spills(entry, record);

@@ -33,6 +33,13 @@ package rtm_top_tests_pkg;
   `include "rtm_test_spad_fit.svh"
   `include "rtm_test_cover.svh"
   `include "rtm_test_gls.svh"
+  `include "rtm_test_ctx_base.svh"
+  `include "rtm_test_ctx_high_halted.svh"
+  `include "rtm_test_ctx_high_flood.svh"
+  `include "rtm_test_ctx_abort.svh"
+  `include "rtm_test_ctx_global_abort.svh"
+  `include "rtm_test_ctx_deadline.svh"
+  `include "rtm_test_ctx_traffic_tri.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -203,6 +210,34 @@ package rtm_top_tests_pkg;
       end
       "cover_deadline_zero": begin
         rtm_test_cover_deadline test = new(env, 0);
+        return test;
+      end
+      "ctx_high_halted": begin
+        rtm_test_ctx_high_halted test = new(env);
+        return test;
+      end
+      "ctx_high_flood": begin
+        rtm_test_ctx_high_flood test = new(env);
+        return test;
+      end
+      "ctx_abort": begin
+        rtm_test_ctx_abort test = new(env);
+        return test;
+      end
+      "ctx_global_abort": begin
+        rtm_test_ctx_global_abort test = new(env);
+        return test;
+      end
+      "ctx_deadline": begin
+        rtm_test_ctx_deadline test = new(env);
+        return test;
+      end
+      "ctx_traffic_tri": begin
+        rtm_test_ctx_traffic_tri test = new(env, 4);
+        return test;
+      end
+      "ctx_traffic_tri_level3": begin
+        rtm_test_ctx_traffic_tri test = new(env, 3);
         return test;
       end
       default: return null;

@@ -299,4 +299,5 @@ weakness found in review.
 | Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |
 | Gradient unit miter | The proof of M21 runs at `LINE_W=4` on the behavioural RAM arrays, and its register lists, stage depths and case table follow the present gradient pipeline, so they must be edited with every change of it. |
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
+| Three-frame traffic after two preemptions at level 3 | `ctx_traffic_tri_level3` of `make test-top` fails by design of the plan and is listed as a known failure. Its low job is preempted twice while its level-3 image is live, and the same copies on the default three-frame job at 1920 x 1080 come to 60,074,304 bytes by the model's traffic and the image sizes, over the 60 MB target. The R22 fix bounds the number of preemptions, not their traffic. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -15,7 +15,7 @@ class rtm_ctx_batch;
   int     restore[int];
 
   // Low requests outside the image after the batch, and the time from the
-  // last RESTORE read to the next SPILL write or take of the other context
+  // last RESTORE data to the next SPILL write or take of the other context
   int     pass_requests = 0;
   longint restore_end = -1;
   longint next_copy = -1;
@@ -379,6 +379,11 @@ class rtm_test_ctx_base extends rtm_test_directed;
         current = null;
       end
       last_low = e.cycle;
+
+      // The last read data of a RESTORE ends it on the bus
+      if (e.kind == CtxResponse && previous != null && previous.restore.size() != 0 &&
+          previous.pass_requests == 0 && previous.next_copy < 0)
+        previous.restore_end = e.cycle;
 
       // Sort the low requests into SPILL, RESTORE and pass requests
       if (e.kind == CtxWrite && e.segment >= 0) begin

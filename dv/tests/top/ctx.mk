@@ -1,5 +1,24 @@
-# Two camera contexts: directed tests of the design review findings
+# Two camera contexts: preemption at every kind of pass boundary, random jobs
+# on both contexts in every scheduling mode, and a full-size run outside CI
 
+CTX_RANDOM_SEEDS ?= 1 2
+CTX_RANDOM_TESTS := $(addprefix ctx_random_,$(CTX_RANDOM_SEEDS))
+
+# Level 1 of the boundary job is striped in the striped build
+TOP_TESTS_default += ctx_preempt_boundaries $(CTX_RANDOM_TESTS)
+TOP_TESTS_striped += ctx_preempt_boundaries
+TOP_TESTS_no_spad += ctx_random_1
+
+# The random runs draw the pictures of the single-context random runs. This
+# fragment is read before random.mk, so the folder is named in full.
+CTX_RANDOM_RUNS := $(addprefix $(TOP_DIR)/default/,$(addsuffix .run,$(CTX_RANDOM_TESTS))) \
+  $(TOP_DIR)/no_spad/ctx_random_1.run
+$(CTX_RANDOM_RUNS): $(TOP_DIR)/cases/random/.done
+$(CTX_RANDOM_RUNS): TOP_RUN_ARGS += +TIMEOUT=6000000
+$(TOP_DIR)/default/ctx_preempt_boundaries.run $(TOP_DIR)/striped/ctx_preempt_boundaries.run: \
+  TOP_RUN_ARGS += +TIMEOUT=8000000
+
+# Directed tests of the design review findings
 TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_global_abort ctx_deadline \
   ctx_traffic_tri ctx_traffic_tri_level3
 TOP_TESTS_no_spad += ctx_high_flood
@@ -7,3 +26,14 @@ TOP_TESTS_no_spad += ctx_high_flood
 # Two preemptions that both spill the level-3 image take a default three-frame
 # job over 60 MB by the formulas of the specification (README known issues)
 TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3
+
+# Two default jobs at full size, one at a time, outside CI
+TARGET_TWO_CAMERA_TIMEOUT ?= 14400
+
+.PHONY: target-two-camera
+
+target-two-camera: $(TOP_DIR)/default/obj/Vrtm_tb $(TOP_DIR)/cases/.full
+	$(MAKE) --no-print-directory TOP_TIMEOUT=$(TARGET_TWO_CAMERA_TIMEOUT) \
+	  TOP_RUN_ARGS=+TIMEOUT=30000000 $(TOP_DIR)/default/target_two_camera.run
+	@tail -n 30 $(TOP_DIR)/default/target_two_camera.log
+	@[ "$$(cat $(TOP_DIR)/default/target_two_camera.result)" = pass ]

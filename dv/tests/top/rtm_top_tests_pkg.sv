@@ -33,6 +33,10 @@ package rtm_top_tests_pkg;
   `include "rtm_test_spad_fit.svh"
   `include "rtm_test_cover.svh"
   `include "rtm_test_gls.svh"
+  `include "rtm_test_ctx.svh"
+  `include "rtm_test_ctx_boundaries.svh"
+  `include "rtm_test_ctx_random.svh"
+  `include "rtm_test_ctx_target.svh"
   `include "rtm_test_ctx_base.svh"
   `include "rtm_test_ctx_high_halted.svh"
   `include "rtm_test_ctx_high_flood.svh"
@@ -212,6 +216,16 @@ package rtm_top_tests_pkg;
         rtm_test_cover_deadline test = new(env, 0);
         return test;
       end
+      "ctx_preempt_boundaries": begin
+        rtm_test_ctx_boundaries test = new(env);
+        return test;
+      end
+      rtm_test_ctx_random::match_ctx(name): begin
+        rtm_test_ctx_random test = new(env, name);
+        return test;
+      end
+      "target_two_camera": begin
+        rtm_test_target_two_camera test = new(env);
       "ctx_high_halted": begin
         rtm_test_ctx_high_halted test = new(env);
         return test;

@@ -226,6 +226,8 @@ package rtm_top_tests_pkg;
       end
       "target_two_camera": begin
         rtm_test_target_two_camera test = new(env);
+        return test;
+      end
       "ctx_high_halted": begin
         rtm_test_ctx_high_halted test = new(env);
         return test;

@@ -527,7 +527,9 @@ module rtm_seq_job (
   // Add the traffic of each pass once, also of a pass cut by an abort
   assign bytes_add = (state_reg == S_PASS_END) || (state_reg == S_COPY_END) ||
                      ((state_reg == S_CLEAR) && pass_open_reg);
-  assign at_bound = (state_reg == S_BOUND);
+  // The step from the descriptor check into PYR and the steps between the
+  // stripes of a pass are not pass boundaries, so no preemption happens there
+  assign at_bound = (state_reg == S_BOUND) && then_plan_reg;
   assign yielded = (state_reg == S_DECIDE) && yield_cmd && !(image_live && !saved_reg) && !cancel;
   assign preempted = (state_reg == S_PREEMPTED);
   assign saved = saved_reg;

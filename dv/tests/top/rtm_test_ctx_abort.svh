@@ -1,9 +1,13 @@
 // Aborts of one context beside the other's job (design review R16 and R20)
 
 class rtm_test_ctx_abort extends rtm_test_ctx_base;
-  function new(rtm_env test_env);
+  // Abort of the high context during SPILLs alone, or the other aborts
+  bit in_spill;
+
+  function new(rtm_env test_env, bit spill_case);
     super.new(test_env);
-    name = "ctx_abort";
+    in_spill = spill_case;
+    name = in_spill ? "ctx_abort_spill" : "ctx_abort";
   endfunction
 
   // The high context runs and is aborted while the low job waits preempted
@@ -100,21 +104,21 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
     expect_on(1, after, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
   endtask
 
-  // The high context is aborted at a random point of a SPILL, then of a RESTORE
-  task abort_high_in_copies(int low);
+  // The high context is aborted at a random point of the SPILL that its push started
+  task abort_high_in_spill(int low);
     int high = 1 - low;
-    rtm_job job, spill_high, restore_high, dropped;
+    rtm_job job, spill_high;
     rtm_ctx_batch batches[$];
     int written[int];
     int read[int];
     int expected[int];
-    longint spill_at, restore_at, second_take, abort_at;
+    longint spill_at, restore_at, abort_at;
     int delay;
 
     phase($sformatf("context %0d low: abort of context %0d during the SPILL after SOLVE0 at level 3",
                     low, high));
     set_mode(mode_with_low(low));
-    job = low_job($sformatf("low, context %0d, copies cut by aborts", low));
+    job = low_job($sformatf("low, context %0d, SPILL under an abort", low));
     spill_high = quick_job("high, aborted during the SPILL");
     preempt_at(low, job, 3, spill_high);
     spill_at = cycle();
@@ -131,12 +135,12 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
       rtm_report::check_eq(requests_after(high, abort_at), 0,
                            "no request of the aborted context, whose job never started");
 
-    // Wait for the RESTORE, then check both copies moved the whole image
-    wait_copy(low, 0, spill_at, 40000, "RESTORE after the aborted preemption");
+    phase($sformatf("context %0d low: the whole image comes back and the job completes", low));
+    wait_copy(low, 0, spill_at, 40000, "RESTORE after the SPILL");
     restore_at = first_copy(low, 0, spill_at);
-    env.wait_cycles(400);
+    expect_on(low, job, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     copies(low, 1, spill_at, restore_at, written);
-    copies(low, 0, restore_at, cycle(), read);
+    copies(low, 0, restore_at, event_cycle(CtxRecord, low, job.tag), read);
     expected[6] = segment_beats(job, 6);
     expected[9] = segment_beats(job, 9);
     rtm_report::check(same_image(written, expected),
@@ -144,20 +148,32 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
                                 image_text(written), image_text(expected)));
     rtm_report::check(same_image(read, expected),
                       $sformatf("RESTORE reads the whole image back: %s", image_text(read)));
+    check_low_job(low, job, last_record_on(low), batches);
+    for (int c = 0; c < 2; c++) write_on(c, RTM_REG_IRQ_RAW, (32'd1 << RTM_IRQ_W) - 1);
+  endtask
 
-    phase($sformatf("context %0d low: abort of context %0d during the RESTORE after SOLVE0 at level 2",
+  // The high context gets a push and an abort at a random point of a RESTORE
+  task abort_high_in_restore(int low);
+    int high = 1 - low;
+    rtm_job job, earlier, dropped;
+    rtm_ctx_batch batches[$];
+    int read[int];
+    int expected[int];
+    longint back_at, abort_at;
+    int delay;
+
+    phase($sformatf("context %0d low: push and abort of context %0d during the RESTORE after SOLVE0 at level 3",
                     low, high));
-    restore_high = quick_job("high, before the RESTORE");
+    set_mode(mode_with_low(low));
+    job = low_job($sformatf("low, context %0d, RESTORE under an abort", low));
+    earlier = quick_job("high, before the RESTORE");
     dropped = quick_job("high, pushed and aborted during the RESTORE");
-    program_on(high, restore_high);
-    wait_solve0(low, job, 2, 80000);
-    push_on(high, restore_high);
+    preempt_at(low, job, 3, earlier);
     program_on(high, dropped);
-    while (event_cycle(CtxRecord, high, restore_high.tag) < 0) env.wait_cycles(8);
-    second_take = event_cycle(CtxTake, high, restore_high.tag);
-    wait_copy(low, 0, event_cycle(CtxRecord, high, restore_high.tag), 40000,
-              "RESTORE after the second preemption");
-    delay = $urandom_range(0, segment_beats(job, 7));
+    while (event_cycle(CtxRecord, high, earlier.tag) < 0) env.wait_cycles(4);
+    back_at = event_cycle(CtxRecord, high, earlier.tag);
+    wait_copy(low, 0, back_at, 40000, "RESTORE after the preemption");
+    delay = $urandom_range(0, (segment_beats(job, 6) + segment_beats(job, 9)) / 2);
     env.wait_cycles(delay);
     push_on(high, dropped);
     env.wait_cycles($urandom_range(0, 8));
@@ -166,19 +182,20 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
     rtm_report::note($sformatf("%s: push and abort of context %0d %0d cycles into the RESTORE", name,
                                high, delay));
     wait_quiet(high, 40000, "after the abort during the RESTORE");
-    expect_on(high, restore_high, RTM_OUT_DONE, RTM_ERR_NONE, 1000);
+    expect_on(high, earlier, RTM_OUT_DONE, RTM_ERR_NONE, 1000);
 
     phase($sformatf("context %0d low: the job completes with the model's flow", low));
     expect_on(low, job, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     rtm_report::check(event_cycle(CtxTake, high, dropped.tag) < 0 &&
                       requests_after(high, abort_at) == 0,
                       "the job pushed during the RESTORE never taken");
-    copies(low, 0, first_copy(low, 0, second_take), event_cycle(CtxRecord, low, job.tag), read);
-    expected.delete();
-    expected[7] = segment_beats(job, 7);
+    copies(low, 0, back_at, event_cycle(CtxRecord, low, job.tag), read);
+    expected[6] = segment_beats(job, 6);
+    expected[9] = segment_beats(job, 9);
     rtm_report::check(same_image(read, expected),
-                      $sformatf("second RESTORE reads B(3) whole: %s", image_text(read)));
+                      $sformatf("RESTORE reads A(3) and B(4) whole: %s", image_text(read)));
     check_low_job(low, job, last_record_on(low), batches);
+    rtm_report::check_eq(batches.size(), 1, "one preemption of the low job");
     for (int c = 0; c < 2; c++) write_on(c, RTM_REG_IRQ_RAW, (32'd1 << RTM_IRQ_W) - 1);
   endtask
 
@@ -186,9 +203,14 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
     busy_memory();
     start_watching();
     for (int c = 0; c < 2; c++) write_on(c, RTM_REG_IRQ_EN, (32'd1 << RTM_IRQ_W) - 1);
-    abort_running();
-    abort_preempted();
-    abort_high_in_copies(0);
-    abort_high_in_copies(1);
+    if (in_spill) begin
+      abort_high_in_spill(0);
+      abort_high_in_spill(1);
+    end else begin
+      abort_running();
+      abort_preempted();
+      abort_high_in_restore(0);
+      abort_high_in_restore(1);
+    end
   endtask
 endclass

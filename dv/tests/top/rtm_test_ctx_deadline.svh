@@ -13,12 +13,17 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
   // A high job pushed before the mode made its context high waits from the mode write
   longint mode_written = 0;
 
-  function new(rtm_env test_env);
+  // A budget that refuses the first check, so that the job ends without flow
+  bit no_flow;
+
+  function new(rtm_env test_env, bit first_check);
     super.new(test_env);
-    name = "ctx_deadline";
+    no_flow = first_check;
+    name = no_flow ? "ctx_deadline_no_flow" : "ctx_deadline";
   endfunction
 
-  // Three levels of 64x48: level 3 holds a scratchpad image
+  // Three levels of 64x48: level 3 holds a scratchpad image. The budget is
+  // PYR and a share of the rest of the nominal job.
   function rtm_job swept_job(string label, int budget_percent);
     rtm_job job = tex_job(label, 64, 48, 3, 2);
     rtm_plan plan;
@@ -28,6 +33,18 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
                      (plan.job_nominal() - pyr_nominal(job)) * budget_percent / 100);
     return job;
   endfunction
+
+  // Run one low job under a flood of the other context that starts at its take
+  task run_low(int low, rtm_job job, rtm_job model);
+    int high = 1 - low;
+    image_job[low] = job;
+    submit_on(low, job);
+    while (event_cycle(CtxTake, low, job.tag) < 0) env.wait_cycles(4);
+    resume_flood(high, model, 1);
+    expect_on(low, job, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
+    pause_flood(high);
+    check_job(low, job, model);
+  endtask
 
   // High jobs with flow and a budget that cuts some of them
   function rtm_job flood_job(string label);
@@ -49,6 +66,8 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
     longint finish = event_cycle(CtxRecord, low, job.tag);
     longint start_bound = start_latency(job) + BoundaryCycles;
     longint last_high_record = -1;
+    longint longest_wait = 0;
+    int starts = 0;
     string what = $sformatf("%s, budget %0d", job.describe(), budget);
 
     check_low_job(low, job, record, batches);
@@ -87,21 +106,29 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
       if (mode_written > ready) ready = mode_written;
       if (ready < start) continue;
       waited = events[i].cycle - ready;
+      starts++;
+      if (waited > longest_wait) longest_wait = waited;
       rtm_report::check(waited <= start_bound,
                         $sformatf("%s: high job tag 0x%0h taken %0d cycles after it was ready, W_h %0d",
                                   what, events[i].tag, waited, start_bound));
     end
+    rtm_report::note($sformatf("%s: %0d high jobs started while it ran, the longest wait %0d cycles, W_h %0d",
+                               what, starts, longest_wait, start_bound));
   endtask
 
   // Wall-time bound of the high jobs, which are never preempted
   task check_high_records(int high, rtm_job model);
     longint bound = longint'(model.budget) + longest_level1_pass(model);
+    longint longest = 0;
+    int count = 0;
     while (popped[high].size() > 0) begin
       bit [RTM_CMPL_W-1:0] record = popped[high].pop_front();
       bit [31:0] tag = record[RTM_CMPL_TAG_LSB+:32];
       longint take = event_cycle(CtxTake, high, tag);
       longint finish = event_cycle(CtxRecord, high, tag);
       longint wall = finish - take;
+      count++;
+      if (wall > longest) longest = wall;
       rtm_report::check(field(record, RTM_CMPL_PREEMPTS_LSB) == 0 &&
                         field(record, RTM_CMPL_PREEMPT_CYCLES_LSB) == 0,
                         $sformatf("high job tag 0x%0h never preempted", tag));
@@ -110,46 +137,54 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
                         $sformatf("high job tag 0x%0h: %0d cycles from take to record, budget %0d, bound %0d",
                                   tag, wall, model.budget, bound));
     end
+    rtm_report::note($sformatf("%s: %0d high jobs of context %0d, the longest %0d cycles from take to record, budget %0d",
+                               name, count, high, longest, model.budget));
   endtask
 
   task sweep(int low);
     int high = 1 - low;
     rtm_job model = flood_job($sformatf("high, context %0d", high));
-    int percents[3] = '{35, 50, 65};
+    int percents[9] = '{36, 37, 38, 40, 43, 46, 47, 48, 50};
     rtm_job job;
+    bit [31:0] status;
 
-    phase($sformatf("context %0d low: budget sweep under a flood of context %0d", low, high));
     set_mode(mode_with_low(low));
     start_background(high, null, 0);
-    foreach (percents[i]) begin
-      job = swept_job($sformatf("low, context %0d, %0d %%", low, percents[i]), percents[i]);
+    if (no_flow) begin
+      phase($sformatf("context %0d low: budget of PYR alone under a flood of context %0d", low, high));
+      job = swept_job($sformatf("low, context %0d, cut before any flow", low), 0);
+      run_low(low, job, model);
+      status = last_record_on(low)[RTM_CMPL_STATUS_LSB+:32];
+      rtm_report::check(status[RTM_CQS_DEADLINE] && status[RTM_CQS_NO_FLOW] &&
+                        field(last_record_on(low), RTM_CMPL_PREEMPTS_LSB) == 1,
+                        $sformatf("%s: DEADLINE and NO_FLOW after one preemption (CQ_STATUS 0x%08h, %0d preemptions)",
+                                  job.describe(), status,
+                                  field(last_record_on(low), RTM_CMPL_PREEMPTS_LSB)));
+    end else begin
+      phase($sformatf("context %0d low: budget sweep under a flood of context %0d", low, high));
+      foreach (percents[i])
+        run_low(low, swept_job($sformatf("low, context %0d, %0d %%", low, percents[i]),
+                               percents[i]), model);
+
+      phase($sformatf("context %0d low: equal mode at the start, context %0d high from level 3",
+                      low, high));
+      set_mode(RTM_SCHED_EQUAL);
+      job = swept_job($sformatf("low, context %0d, mode change", low), 42);
       image_job[low] = job;
       submit_on(low, job);
       while (event_cycle(CtxTake, low, job.tag) < 0) env.wait_cycles(4);
       resume_flood(high, model, 1);
+      wait_solve0(low, job, 3, 80000);
+      env.wait_cycles($urandom_range(0, 3000));
+      set_mode(mode_with_low(low));
+      mode_written = cycle();
       expect_on(low, job, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
       pause_flood(high);
       check_job(low, job, model);
+      mode_written = 0;
+      rtm_report::check(field(last_record_on(low), RTM_CMPL_PREEMPTS_LSB) > 0,
+                        "the mode write preempted the job that started in equal mode");
     end
-
-    phase($sformatf("context %0d low: equal mode at the start, context %0d high from level 3", low,
-                    high));
-    set_mode(RTM_SCHED_EQUAL);
-    job = swept_job($sformatf("low, context %0d, mode change", low), 55);
-    image_job[low] = job;
-    submit_on(low, job);
-    while (event_cycle(CtxTake, low, job.tag) < 0) env.wait_cycles(4);
-    resume_flood(high, model, 1);
-    wait_solve0(low, job, 3, 80000);
-    env.wait_cycles($urandom_range(0, 3000));
-    set_mode(mode_with_low(low));
-    mode_written = cycle();
-    expect_on(low, job, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
-    pause_flood(high);
-    check_job(low, job, model);
-    mode_written = 0;
-    rtm_report::check(field(last_record_on(low), RTM_CMPL_PREEMPTS_LSB) > 0,
-                      "the mode write preempted the job that started in equal mode");
     stop_background(high, 200000);
     check_high_records(high, model);
   endtask
@@ -160,9 +195,10 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
     for (int c = 0; c < 2; c++) env.sbs[c].memory_nominal = 1;
     sweep(0);
     sweep(1);
-    for (int c = 0; c < 2; c++)
-      rtm_report::check(cut_jobs[c] > 0 && preempted_cut_jobs[c] > 0,
-                        $sformatf("test sensitive: %0d low jobs of context %0d cut by the budget, %0d of them preempted",
-                                  cut_jobs[c], c, preempted_cut_jobs[c]));
+    if (!no_flow)
+      for (int c = 0; c < 2; c++)
+        rtm_report::check(cut_jobs[c] > 0 && preempted_cut_jobs[c] > 0,
+                          $sformatf("test sensitive: %0d low jobs of context %0d cut by the budget, %0d of them preempted",
+                                    cut_jobs[c], c, preempted_cut_jobs[c]));
   endtask
 endclass

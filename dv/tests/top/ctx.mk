@@ -19,13 +19,12 @@ $(TOP_DIR)/default/ctx_preempt_boundaries.run $(TOP_DIR)/striped/ctx_preempt_bou
   TOP_RUN_ARGS += +TIMEOUT=8000000
 
 # Directed tests of the design review findings
-TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_global_abort ctx_deadline \
-  ctx_traffic_tri ctx_traffic_tri_level3
+TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_abort_spill ctx_global_abort \
+  ctx_deadline ctx_deadline_no_flow ctx_traffic_tri ctx_traffic_tri_level3
 TOP_TESTS_no_spad += ctx_high_flood
 
-# Two preemptions that both spill the level-3 image take a default three-frame
-# job over 60 MB by the formulas of the specification (README known issues)
-TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3
+# Known failures, each a line of the README's known issues
+TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3 default/ctx_abort_spill default/ctx_deadline_no_flow
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

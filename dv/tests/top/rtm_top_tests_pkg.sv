@@ -237,7 +237,11 @@ package rtm_top_tests_pkg;
         return test;
       end
       "ctx_abort": begin
-        rtm_test_ctx_abort test = new(env);
+        rtm_test_ctx_abort test = new(env, 0);
+        return test;
+      end
+      "ctx_abort_spill": begin
+        rtm_test_ctx_abort test = new(env, 1);
         return test;
       end
       "ctx_global_abort": begin
@@ -245,7 +249,11 @@ package rtm_top_tests_pkg;
         return test;
       end
       "ctx_deadline": begin
-        rtm_test_ctx_deadline test = new(env);
+        rtm_test_ctx_deadline test = new(env, 0);
+        return test;
+      end
+      "ctx_deadline_no_flow": begin
+        rtm_test_ctx_deadline test = new(env, 1);
         return test;
       end
       "ctx_traffic_tri": begin

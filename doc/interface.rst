@@ -1530,9 +1530,11 @@ A job starts in the cycle the engine takes its descriptor, which begins its
 PYR pass. A descriptor that fails its check starts and ends in that step
 (section Descriptor validation and errors). The engine works for a context
 from the cycle it takes or resumes a job of that context until the job ends
-or is preempted. A job is preempted when its SPILL ends, or at the boundary
-itself when it has no live image, and each preemption adds one to
-``CQ_PREEMPTS``. The cycles in which the engine works for the context count
+or is preempted. A job is preempted when it gives up the engine, after its
+SPILL ends or at the boundary itself when it has no live image, and each
+preemption adds one to ``CQ_PREEMPTS``. If the high context is no longer
+ready when the SPILL ends, the job keeps the engine, runs a RESTORE at once
+and counts no preemption. The cycles in which the engine works for the context count
 in T and ``CQ_CYCLES`` of its job, and the other cycles between the start and
 the record count in ``CQ_PREEMPT_CYCLES``.
 

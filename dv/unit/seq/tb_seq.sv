@@ -2547,6 +2547,19 @@ module tb_seq #(
     end
   endtask
 
+  // True when the next pass of the same context is a later stripe of the
+  // same striped SOLVE pass
+  function automatic bit stripe_continues(input int i);
+    for (int k = i + 1; k < xpass.size(); k++) begin
+      if (xpass[k].ctx != xpass[i].ctx || xpass[k].copy) continue;
+      return xpass[i].p.kind == K_SOLVE && xpass[k].p.kind == K_SOLVE &&
+          xpass[i].p.pcfg[RTM_PCFG_STRIPED_BIT] && xpass[k].p.pcfg[RTM_PCFG_STRIPED_BIT] &&
+          xpass[k].p.level == xpass[i].p.level &&
+          xpass[k].p.pcfg[RTM_PCFG_SX0_LSB+:12] > xpass[i].p.pcfg[RTM_PCFG_SX0_LSB+:12];
+    end
+    return 1'b0;
+  endfunction
+
   // Rules over the whole log of a two-context case. With a fixed high
   // context, a low pass that ended while the high context had a descriptor
   // is followed by a SPILL or by the high context, unless it was a RESTORE.
@@ -2556,6 +2569,14 @@ module tb_seq #(
     for (int i = 0; i + 1 < xpass.size(); i++) begin
       if (high < 0 || i >= x_high_ready.size()) continue;
       if (xpass[i].ctx != low || xpass[i].copy || !xpass[i].p.completed) continue;
+
+      // A stripe followed by a later stripe of the same pass is no boundary
+      if (stripe_continues(i)) begin
+        check(xpass[i+1].ctx == low && !xpass[i+1].copy, $sformatf(
+              "stripe %0d of the low context at %0d runs on without a switch", i,
+              xpass[i].p.t_end));
+        continue;
+      end
       if (!x_high_ready[i][high]) continue;
       check(xpass[i+1].ctx == high || xpass[i+1].copy, $sformatf(
             "pass %0d of the low context at %0d is followed by a preemption", i,

@@ -336,8 +336,8 @@ class rtm_test_ctx_base extends rtm_test_directed;
 
   // Split the time between a low job's take and its record into the batches
   // of the other context, with the image copies around each batch. A SPILL
-  // that is read back without a batch between (the other context became not
-  // ready during the SPILL) counts in `orphans`.
+  // that is read back without a batch between counts in `orphans`: the other
+  // context was no longer ready when it ended, so the job kept the engine.
   function void find_batches(int low, longint start, longint finish, ref rtm_ctx_batch batches[$],
                              output int orphans);
     int high = 1 - low;
@@ -440,7 +440,7 @@ class rtm_test_ctx_base extends rtm_test_directed;
     if (orphans > 0)
       rtm_report::note($sformatf("%s: %0d SPILL read back with no job of context %0d between", what,
                                  orphans, 1 - low));
-    rtm_report::check(count == batches.size() + orphans,
+    rtm_report::check(count == batches.size(),
                       $sformatf("%s: CQ_PREEMPTS %0d, batches of context %0d seen %0d, SPILLs read back without one %0d",
                                 what, count, 1 - low, batches.size(), orphans));
     rtm_report::check(preempted + SwitchSlack * batches.size() >= preempt_low &&

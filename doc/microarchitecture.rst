@@ -457,6 +457,8 @@ At each boundary the scheduler latches the mode from ``sched_mode``, which
    job is ``allowed``, the job is preempted. Its SPILL runs first if its image
    is live. At the end of the SPILL, or at once for an empty image, the job
    sets ``preempted`` (and ``saved`` after a SPILL) and adds one preemption.
+   If the high context is no longer ready when the SPILL ends, the job keeps
+   the engine, runs its RESTORE at once and adds no preemption.
 3. Otherwise a job that has not ended launches its next pass (after its
    deadline check), and ``allowed`` is set when that pass is not a RESTORE.
 4. At a job end, at a preemption or in idle, the scheduler picks the next

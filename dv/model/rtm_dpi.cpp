@@ -76,12 +76,14 @@ class SparseMemory {
   uint8_t* cached_ = nullptr;
 };
 
-// A write beat, or a mark where the context lost the engine
+// A write beat, or a mark where the context lost the engine or read a
+// SPILL back at once
 struct LoggedWrite {
   uint32_t addr = 0;
   uint32_t strb = 0;
   uint8_t data[32] = {};
   bool mark = false;
+  bool kept = false;
 };
 
 // One SPILL of a done job: the boundary it was matched to and its image
@@ -92,6 +94,7 @@ struct SpillInfo {
   int next_level = 0;
   int segments = 0;  // bit 0 A(3), 1 A(4), 2 B(3), 3 B(4)
   uint32_t bytes = 0;
+  bool kept = false;  // read back at once, with no preemption
 };
 
 // Each context has its own previous-pyramid record and write log, and the
@@ -359,6 +362,18 @@ void rtm_dpi_log_mark(int ctx) {
   LoggedWrite entry;
   entry.mark = true;
   state().logs[ctx & 1].push_back(entry);
+}
+
+void rtm_dpi_log_restore(int ctx) {
+  LoggedWrite entry;
+  entry.mark = true;
+  entry.kept = true;
+  state().logs[ctx & 1].push_back(entry);
+}
+
+int rtm_dpi_spill_kept(int index) {
+  const std::vector<SpillInfo>& spills = state().spills[state().ctx];
+  return index >= 0 && size_t(index) < spills.size() && spills[size_t(index)].kept ? 1 : 0;
 }
 
 int rtm_dpi_spill_count() { return int(state().spills[state().ctx].size()); }
@@ -640,10 +655,12 @@ ImageSegment flow_segment(const rtm::JobCfg& cfg, int level) {
 }
 
 // Live image at the boundary after pass `boundary`, from the level of the
-// pass that follows it (interface specification, Scratchpad image)
+// pass that follows it (interface specification, Scratchpad image). Nothing
+// is live after the last pass.
 std::vector<ImageSegment> live_image(const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
                                      size_t boundary) {
   std::vector<ImageSegment> image;
+  if (boundary + 1 >= result.passes.size()) return image;
   const int next = result.passes[boundary + 1].level;
   bool started = false;
   for (size_t p = 1; p <= boundary; p++) started = started || result.passes[p].level == next;
@@ -711,11 +728,13 @@ std::string match_image(const std::vector<ImageSegment>& image, const std::vecto
   return "";
 }
 
-// Split the write log of a done job at the marks of its preemptions. Beats
-// in the image area are SPILL beats: they must close their stretch of the
-// log and equal the live image at a boundary that the AXI writes before
-// them allow. The other beats go to passes_log for the pass comparison.
-// Returns the image bytes spilled, which RESTORE reads back.
+// Split the write log of a done job at its marks: a preemption, or a RESTORE
+// that follows its SPILL at once because the other context was no longer
+// ready when the SPILL ended. Beats in the image area are SPILL beats: they
+// must close their stretch of the log and equal the live image at a boundary
+// that the AXI writes before them allow. The other beats go to passes_log
+// for the pass comparison. Returns the image bytes spilled, which RESTORE
+// reads back.
 uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
                       const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
                       std::vector<SpillInfo>& spills) {
@@ -726,6 +745,10 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
     sum += axi_write_beats(result.passes[p]);
     written[p] = sum;
   }
+
+  // A job whose first deadline check ended it without flow can be
+  // preempted at the boundary after PYR, its only pass, before that check
+  const bool cut_after_pyr = result.expect.deadline && result.expect.no_flow && result.passes.size() == 1;
 
   uint32_t total = 0;
   uint64_t pass_beats = 0;
@@ -739,7 +762,7 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
         image_beats.push_back(&log[i]);
       } else {
         if (!image_beats.empty() && !image_seen) {
-          check.fail("address 0x%08x: pass write after SPILL beats and before the engine changed context",
+          check.fail("address 0x%08x: pass write after SPILL beats with no preemption or RESTORE between",
                      log[i].addr);
           image_seen = true;
         }
@@ -756,11 +779,15 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
       break;
     }
 
-    // Try every boundary that the writes so far allow, earliest first
+    // Try every boundary that the writes so far allow, earliest first. A
+    // SPILL starts only where a preemption is allowed, kept or not, and
+    // only a preemption sets the boundary that the next one must pass.
     std::string reason;
     bool matched = false;
     bool repeat = false;
-    for (size_t b = 0; b + 1 < result.passes.size() && !matched; b++) {
+    const bool kept = log[i].kept;
+    for (size_t b = 0; b < result.passes.size() && !matched; b++) {
+      if (b + 1 == result.passes.size() && !(cut_after_pyr && !kept)) continue;
       if (written[b] != pass_beats) continue;
       if (int(b) <= last_boundary) {
         repeat = true;
@@ -786,18 +813,24 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
         reason += (reason.empty() ? "after pass " : "; after pass ") + std::to_string(b) + ": " + why;
         continue;
       }
+      if (kept && image.empty()) {
+        reason += (reason.empty() ? "after pass " : "; after pass ") + std::to_string(b) +
+                  ": RESTORE of an empty image";
+        continue;
+      }
       SpillInfo info;
+      info.kept = kept;
       info.boundary = int(b);
       info.kind = result.passes[b].kind;
       info.level = result.passes[b].level;
-      info.next_level = result.passes[b + 1].level;
+      info.next_level = b + 1 < result.passes.size() ? result.passes[b + 1].level : 0;
       for (const ImageSegment& segment : image) {
         info.segments |= 1 << segment.bit;
         info.bytes += segment.bytes;
       }
       spills.push_back(info);
       total += info.bytes;
-      last_boundary = int(b);
+      if (!kept) last_boundary = int(b);
       matched = true;
     }
     if (!matched) {
@@ -805,9 +838,11 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
         reason = repeat ? "preempted again with no pass since the last preemption"
                         : "no pass boundary after " + std::to_string(pass_beats) + " AXI write beats of the passes";
       }
-      check.fail("preemption %zu: SPILL of %zu beats matches no live image (%s)", spills.size() + 1,
-                 image_beats.size(), reason.c_str());
+      check.fail("%s %zu: SPILL of %zu beats matches no live image (%s)",
+                 kept ? "SPILL read back at once" : "preemption", spills.size() + 1, image_beats.size(),
+                 reason.c_str());
       SpillInfo unknown;
+      unknown.kept = kept;
       spills.push_back(unknown);
     }
     image_beats.clear();

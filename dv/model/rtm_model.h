@@ -194,6 +194,10 @@ void rtm_dpi_mem_write_beat_ctx(unsigned int addr, const unsigned int* data, uns
 // check takes the beats in its image area before each mark as the SPILL of
 // that preemption, and compares them with the live image of a boundary.
 void rtm_dpi_log_mark(int ctx);
+// Mark where the context read back its SPILL at once with no preemption,
+// because the other context was no longer ready when the SPILL ended. The
+// check takes the beats before it as a SPILL of the image live at a boundary.
+void rtm_dpi_log_restore(int ctx);
 // The SPILLs matched by the last done-job check of the selected context: the
 // index, kind and level of the pass before each (index -1 where none
 // matched), the level of the pass after it, the segments (bit 0 A(3), 1 A(4),
@@ -201,6 +205,8 @@ void rtm_dpi_log_mark(int ctx);
 int rtm_dpi_spill_count();
 void rtm_dpi_spill_info(int index, int* boundary, int* kind, int* level, int* next_level, int* segments,
                         int* bytes);
+// 1 when that SPILL was read back at once, 0 when a preemption followed it
+int rtm_dpi_spill_kept(int index);
 int rtm_dpi_mem_load_file(const char* path, unsigned int base);
 int rtm_dpi_case_frame(const char* path, unsigned int base, unsigned int stride, int width,
                        int height);

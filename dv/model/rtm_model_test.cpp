@@ -1350,25 +1350,30 @@ void test_dpi_check(const std::string& dir) {
            std::to_string(right) + " and " + std::to_string(wrong) + " mismatches");
   }
 
-  // SPILL beats before a preemption mark, against the live image
+  // SPILL beats before a preemption mark or a RESTORE mark, against the live image
   {
     rtm::Engine engine(build);
     const rtm::JobResult result = engine.run_job(cfg, reader, {});
+    enum Mark { None, Preemption, Restore };
     struct Spill {
       const char* name;
       size_t boundary;
       int flip;           // beat whose first byte is flipped, -1 for none
-      bool mark;
+      Mark mark;
       bool counted;       // image bytes added to the record
       bool expect_clean;
     };
     const Spill spills[] = {
-        {"clean SPILL of A(3) after SOLVE0", 1, -1, true, true, true},
-        {"clean SPILL of B(3) after FINAL", 3, -1, true, true, true},
-        {"clean preemption after PYR with no image", 0, -1, true, true, true},
-        {"a SPILL byte wrong", 1, 5, true, true, false},
-        {"SPILL bytes left out of the counters", 1, -1, true, false, false},
-        {"SPILL beats with no preemption after them", 1, -1, false, true, false},
+        {"clean SPILL of A(3) after SOLVE0", 1, -1, Preemption, true, true},
+        {"clean SPILL of B(3) after FINAL", 3, -1, Preemption, true, true},
+        {"clean preemption after PYR with no image", 0, -1, Preemption, true, true},
+        {"a SPILL byte wrong", 1, 5, Preemption, true, false},
+        {"SPILL bytes left out of the counters", 1, -1, Preemption, false, false},
+        {"SPILL beats with no preemption after them", 1, -1, None, true, false},
+        {"SPILL of A(3) read back at once", 1, -1, Restore, true, true},
+        {"SPILL read back at once, a byte wrong", 1, 5, Restore, true, false},
+        {"SPILL read back at once, left out of the counters", 1, -1, Restore, false, false},
+        {"RESTORE mark with no image after PYR", 0, -1, Restore, true, false},
     };
     for (const Spill& spill : spills) {
       // Scratchpad after the boundary, from the model's scratchpad writes
@@ -1405,7 +1410,8 @@ void test_dpi_check(const std::string& dir) {
         if (int(offset / 32) == spill.flip) data[0] ^= 1;
         rtm_dpi_mem_write_beat(to + offset, data, 0xFFFFFFFFu);
       }
-      if (spill.mark) rtm_dpi_log_mark(0);
+      if (spill.mark == Preemption) rtm_dpi_log_mark(0);
+      if (spill.mark == Restore) rtm_dpi_log_restore(0);
       replay(after, -1, ~0u);
 
       rtm::Completion done = result.expect;
@@ -1418,11 +1424,43 @@ void test_dpi_check(const std::string& dir) {
       const int mismatches = rtm_dpi_job_check(desc, cmpl, 1);
       int boundary = -2, kind = 0, level = 0, next_level = 0, segments = 0, spilled = 0;
       if (rtm_dpi_spill_count() > 0) rtm_dpi_spill_info(0, &boundary, &kind, &level, &next_level, &segments, &spilled);
-      const bool matched = !spill.expect_clean || (boundary >= 0 && uint32_t(spilled) == bytes);
+      const bool kept = rtm_dpi_spill_count() > 0 && rtm_dpi_spill_kept(0) == 1;
+      const bool matched = !spill.expect_clean ||
+                           (boundary >= 0 && uint32_t(spilled) == bytes && kept == (spill.mark == Restore));
       report(std::string("DPI job check, ") + spill.name,
              (spill.expect_clean ? mismatches == 0 : mismatches > 0) && matched,
              std::to_string(mismatches) + " mismatches, matched after pass " + std::to_string(boundary) + " with " +
                  std::to_string(spilled) + " image bytes");
+    }
+  }
+
+  // A preemption after the last pass only of a job that its first deadline
+  // check cut after PYR
+  {
+    rtm::StopPoint first;
+    first.check = 1;
+    rtm::Engine cut_engine(build), full_engine(build);
+    const rtm::JobResult cut = cut_engine.run_job(cfg, reader, first);
+    const rtm::JobResult full = full_engine.run_job(cfg, reader, {});
+    struct Case {
+      const char* name;
+      const rtm::JobResult* result;
+      bool expect_clean;
+    };
+    const Case cases[] = {
+        {"preemption after PYR of a job cut there", &cut, true},
+        {"preemption after the last pass of a job with flow", &full, false},
+    };
+    for (const Case& item : cases) {
+      replay(*item.result, -1, ~0u);
+      rtm_dpi_log_mark(0);
+      pack_desc(cfg, desc);
+      rtm::pack_cmpl(item.result->expect, cmpl);
+      const int mismatches = rtm_dpi_job_check(desc, cmpl, 1);
+      const bool shape = item.result != &cut || (cut.passes.size() == 1 && cut.expect.no_flow && cut.expect.deadline);
+      report(std::string("DPI job check, ") + item.name,
+             shape && (item.expect_clean ? mismatches == 0 : mismatches > 0),
+             std::to_string(mismatches) + " mismatches, " + std::to_string(item.result->passes.size()) + " passes");
     }
   }
 }

@@ -57,6 +57,8 @@ class rtm_env;
       sbs[c].set_spad(build_spad, build_spad_kib);
     end
     sbs[1].cov = sbs[0].cov;
+    sbs[0].other = sbs[1];
+    sbs[1].other = sbs[0];
     sb = sbs[0];
     ctx_mon = new(sbs[0], sbs[1]);
     ctx_mon.post_en = build_post;

@@ -21,7 +21,8 @@ class rtm_scoreboard;
     int     modes[$];
   } running_t;
 
-  // A SPILL of a done job as the model matched it
+  // A SPILL of a done job as the model matched it; kept when the job read
+  // it back at once instead of giving up the engine
   typedef struct {
     int boundary;
     int kind;
@@ -29,6 +30,7 @@ class rtm_scoreboard;
     int next_level;
     int segments;
     int bytes;
+    bit kept;
   } spill_t;
 
   // Context whose queues this scoreboard follows
@@ -49,6 +51,14 @@ class rtm_scoreboard;
 
   // Cycle of the last request, response or queue handshake of this context
   longint            last_activity = 0;
+
+  // Scoreboard of the other context, set by the environment
+  rtm_scoreboard     other;
+
+  // SPILL writes of the running job since its last preemption, and SPILLs
+  // read back at once with no preemption
+  bit                spill_open = 0;
+  int unsigned       kept_spills = 0;
 
   // Build options that decide the scratchpad image
   bit                spad_en = 1;
@@ -170,6 +180,7 @@ class rtm_scoreboard;
     running[0].modes.push_back(mode);
     running[0].preempted = 1;
     preemptions_seen++;
+    spill_open = 0;
     rtm_dpi_log_mark(ctx);
     rtm_report::note($sformatf("%s: %s preempted (%0d) at cycle %0d, its last activity at %0d",
                                label(), running[0].job.describe(), running[0].preemptions.size(),
@@ -250,6 +261,7 @@ class rtm_scoreboard;
                                   running[i].job.describe(), mismatches));
     end
     running.delete();
+    spill_open = 0;
     pending.delete();
     records.delete();
     record_jobs.delete();
@@ -283,6 +295,7 @@ class rtm_scoreboard;
                                  entry.job.describe(), running[0].job.describe()));
     mem.attr[ctx] = entry.job.attr;
     mem.check_attr[ctx] = 1;
+    spill_open = 0;
     running.push_back(entry);
     pass_log.begin_job(now);
     image_area(entry.job, pass_log.image_base, pass_log.image_bytes);
@@ -307,10 +320,24 @@ class rtm_scoreboard;
     end
     entry = running.pop_front();
     elapsed = now - entry.start;
+
+    // A job preempted after PYR whose deadline check then ends it without
+    // flow resumes with no request, at the earliest after the other
+    // context's last activity. Any other done job makes a request after it
+    // resumes, and an aborted one ends without resuming.
     if (entry.preempted) begin
       int k = entry.preemptions.size() - 1;
+      bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
+      bit cut_after_pyr = outcome_of(record) == RTM_OUT_DONE && status[RTM_CQS_DEADLINE] &&
+          status[RTM_CQS_NO_FLOW] && record[RTM_CMPL_PASSES_LSB+:32] == 0;
       entry.preemptions[k].back_low = elapsed;
       entry.preemptions[k].back_high = elapsed;
+      if (cut_after_pyr && other != null && other.last_activity - entry.start > entry.preemptions[k].leave_high)
+        entry.preemptions[k].back_low = other.last_activity - entry.start;
+      if (outcome_of(record) == RTM_OUT_DONE && !cut_after_pyr)
+        rtm_report::fail($sformatf("%s: %s done (CQ_STATUS 0x%08h) with no request since its preemption at %0d, which only a job cut after PYR without flow may do",
+                                   label(), entry.job.describe(), status,
+                                   entry.preemptions[k].leave_high));
     end
     rtm_report::check(record[RTM_CMPL_TAG_LSB+:32] == entry.job.tag,
                       $sformatf("record tag 0x%0h belongs to %s", record[RTM_CMPL_TAG_LSB+:32],
@@ -557,6 +584,21 @@ class rtm_scoreboard;
     now++;
     if (sys.rst_n !== 1'b1) return;
 
+    // Mark a SPILL that the job reads back while it still holds the engine;
+    // its write beats are all logged, since a RESTORE follows the SPILL's
+    // last write response
+    if (running.size() > 0 && axi.arvalid === 1'b1 && axi.arready === 1'b1 &&
+        int'(axi.arid[RTM_AXI_ID_CTX_BIT]) == ctx && pass_log.in_image(axi.araddr) && spill_open) begin
+      spill_open = 0;
+      kept_spills++;
+      rtm_dpi_log_restore(ctx);
+      rtm_report::note($sformatf("%s: %s reads its SPILL back at cycle %0d with no preemption",
+                                 label(), running[0].job.describe(), now));
+    end
+    if (running.size() > 0 && axi.awvalid === 1'b1 && axi.awready === 1'b1 &&
+        int'(axi.awid[RTM_AXI_ID_CTX_BIT]) == ctx && pass_log.in_image(axi.awaddr))
+      spill_open = 1;
+
     // Note the last write response of the running job
     if (axi.bvalid === 1'b1 && axi.bready === 1'b1 && running.size() > 0 &&
         int'(axi.bid[RTM_AXI_ID_CTX_BIT]) == ctx)
@@ -606,25 +648,40 @@ class rtm_scoreboard;
                                 last_b - high, elapsed - low));
   endfunction
 
-  // SPILLs that the model matched to the job's preemptions, against the
-  // image traffic at the port; the model is selected
+  // SPILLs that the model matched to the job's preemptions, and those read
+  // back at once, against the image traffic at the port; the model is selected
   function void check_spills(running_t entry, bit [RTM_CMPL_W-1:0] record);
     int count = rtm_dpi_spill_count();
+    int preemption = 0;
     longint spilled = 0;
-    if (entry.preemptions.size() == 0) return;
+    if (entry.preemptions.size() == 0 && count == 0 && pass_log.copy_write_beats == 0 &&
+        pass_log.copy_read_beats == 0)
+      return;
     for (int k = 0; k < count; k++) begin
       int boundary, kind, level, next_level, segments, bytes;
+      bit kept = rtm_dpi_spill_kept(k) != 0;
       bit striped;
       rtm_dpi_spill_info(k, boundary, kind, level, next_level, segments, bytes);
-      last_spills.push_back('{boundary, kind, level, next_level, segments, bytes});
+      last_spills.push_back('{boundary, kind, level, next_level, segments, bytes, kept});
       striped = chain_w > 0 && level >= 1 && rtm_level_width(entry.job.width, level) > chain_w;
       spilled += bytes;
-      cov.sample_preemption(k < entry.modes.size() ? entry.modes[k] : -1, kind, level, striped,
-                            segments);
+      if (kept) begin
+        rtm_report::note($sformatf("%s: %s SPILL read back at once after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d bytes",
+                                   label(), entry.job.describe(), boundary,
+                                   rtm_plan::kind_name(kind), level, next_level, segments, bytes));
+        continue;
+      end
+      cov.sample_preemption(preemption < entry.modes.size() ? entry.modes[preemption] : -1, kind,
+                            level, striped, segments);
+      preemption++;
       rtm_report::note($sformatf("%s: %s preemption %0d after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d bytes",
-                                 label(), entry.job.describe(), k + 1, boundary,
+                                 label(), entry.job.describe(), preemption, boundary,
                                  rtm_plan::kind_name(kind), level, next_level, segments, bytes));
     end
+    rtm_report::check(preemption == entry.preemptions.size(),
+                      $sformatf("%s: %s: the model matched %0d SPILLs or empty images to the %0d preemptions seen",
+                                label(), entry.job.describe(), preemption,
+                                entry.preemptions.size()));
     if (pass_log.copy_write_beats > 0) spills_seen++;
     if (pass_log.copy_read_beats > 0) restores_seen++;
     cov.sample_copies(pass_log.copy_write_beats > 0, pass_log.copy_read_beats > 0);

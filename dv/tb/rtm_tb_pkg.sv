@@ -33,7 +33,9 @@ package rtm_tb_pkg;
     input int ctx
   );
   import "DPI-C" function void rtm_dpi_log_mark(input int ctx);
+  import "DPI-C" function void rtm_dpi_log_restore(input int ctx);
   import "DPI-C" function int rtm_dpi_spill_count();
+  import "DPI-C" function int rtm_dpi_spill_kept(input int index);
   import "DPI-C" function void rtm_dpi_spill_info(
     input int index,
     output int boundary,

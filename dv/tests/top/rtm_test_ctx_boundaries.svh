@@ -87,10 +87,12 @@ class rtm_test_ctx_boundaries extends rtm_test_ctx;
                       $sformatf("%s: the high job's record at cycle %0d precedes the low job's at %0d",
                                 what, env.sbs[high].last_record_at, env.sbs[low].last_record_at));
     compare_records(alone, env.sbs[low].last_record, low, what);
-    if (env.sbs[low].last_spills.size() > 0) begin
-      rtm_scoreboard::spill_t spill = env.sbs[low].last_spills[0];
+    foreach (env.sbs[low].last_spills[k]) begin
+      rtm_scoreboard::spill_t spill = env.sbs[low].last_spills[k];
+      if (spill.kept) continue;
       hit = spill.boundary;
       if (hit >= 0) kinds_hit[boundary_name(spill)]++;
+      break;
     end
   endtask
 

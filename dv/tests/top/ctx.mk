@@ -24,7 +24,7 @@ TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_abort_spill ct
 TOP_TESTS_no_spad += ctx_high_flood
 
 # Known failures, each a line of the README's known issues
-TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3 default/ctx_abort_spill default/ctx_deadline_no_flow
+TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

@@ -300,6 +300,4 @@ weakness found in review.
 | Gradient unit miter | The proof of M21 runs at `LINE_W=4` on the behavioural RAM arrays, and its register lists, stage depths and case table follow the present gradient pipeline, so they must be edited with every change of it. |
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
 | Three-frame traffic after two preemptions at level 3 | `ctx_traffic_tri_level3` of `make test-top` fails and is listed as a known failure. Its low job is preempted twice while its level-3 image is live, with one SOLVE pass between, and the same copies added to the model's traffic of the default three-frame job at 1920 x 1080 come to 60,075,392 bytes with the writes counted in whole beats, over the 60 MB target (60,074,304 bytes by the specification's sum). The R22 fix bounds how often a job is preempted, not the traffic of two preemptions. |
-| Model check after an aborted SPILL | `ctx_abort_spill` of `make test-top` fails and is listed as a known failure. The high context is aborted while the SPILL that its push started is running, the SPILL ends, and the low job keeps the engine, runs its RESTORE and gives the model's flow, with `CQ_PREEMPTS` 0 as the interface chapter gives it. The model check of the testbench has no case for a SPILL and RESTORE without a job of the other context between them, so it reports the copies as pass writes and the byte counters as off by the image bytes. |
-| Preemption after the last write response | `ctx_deadline_no_flow` of `make test-top` fails and is listed as a known failure. A low job whose budget refuses its first check is preempted at the boundary after PYR, before that check, then resumes only to end without flow. The interface chapter says that a job is never preempted after its last write response, and the scoreboard's preemption bounds and image match rely on it, so they fail on this job. The order of decisions in the microarchitecture chapter, with the preemption before the deadline check, gives exactly what the engine does, so one of the two chapters must change. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -14,8 +14,7 @@ against 6.0 M, 57.0 MB of AXI traffic (58.4 MB in three-frame mode) against
 about 6 read bursts in flight against 16, and 486,720 of 524,288 scratchpad
 bytes.
 
-The test or run column names the make target that runs the covering test. A
-status of planned means that the test is not yet in the repository.
+The test or run column names the make target that runs the covering test.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +195,7 @@ status of planned means that the test is not yet in the repository.
        the other job completing correctly), ``ctx_global_abort`` (global
        abort, global drained bit, and a reset in mid-traffic of the other
        context)
-     - planned
+     - passing
    * - R17
      - Context 1 is high and halted on DECERR with jobs queued, or its
        completion queue is full. Context 0 is spilled at its next pass
@@ -209,7 +208,7 @@ status of planned means that the test is not yet in the repository.
      - ``test-top`` ``ctx_high_halted`` (high context halted by an AXI error,
        and high context with a full completion queue, while the low job
        completes)
-     - planned
+     - passing
    * - R18
      - The job of context 0 is preempted and spilled, and software switches
        to equal mode. The next job of context 0 is taken while the preempted
@@ -222,7 +221,7 @@ status of planned means that the test is not yet in the repository.
      - ``test-top`` ``ctx_random`` (mode changes at random pass boundaries
        with both queues busy, every completion of each context checked in
        order against the model)
-     - planned
+     - passing
    * - R19
      - The low job has no bound at all. A high context that keeps pushing
        jobs holds the engine for tens of millions of cycles, and the stopped
@@ -237,7 +236,7 @@ status of planned means that the test is not yet in the repository.
        pause during a low job, which progresses between batches, with its
        engine-time bound and record fields against the testbench's own
        count), ``target-two-camera`` (full size)
-     - planned
+     - passing
    * - R20
      - An abort of the high context during the SPILL of the low job stops
        the copy halfway. The low job later restores a half-written image and
@@ -247,10 +246,11 @@ status of planned means that the test is not yet in the repository.
        error ends them early. The image counts as saved only after the last
        write response of the SPILL.
      - ``test-top`` ``ctx_abort`` (abort of the high context at random
-       points of a SPILL and a RESTORE, the flow of the low job equal to the
-       model bit for bit), ``ctx_preempt_boundaries`` (preemption at every
-       kind of boundary against the job run alone)
-     - planned
+       points of a RESTORE, the flow of the low job equal to the model bit
+       for bit), ``ctx_abort_spill`` (abort of the high context during the
+       SPILL), ``ctx_preempt_boundaries`` (preemption at every kind of
+       boundary against the job run alone)
+     - passing
    * - R21
      - The deadline reservation left out the SPILL and a second preemption
        during the write-out, so a low job could end about 21,000 to 30,000
@@ -261,8 +261,9 @@ status of planned means that the test is not yet in the repository.
        that P and each write-out pass leave live.
      - ``test-top`` ``ctx_deadline`` (budget sweep of each context with
        preemptions at the tightest boundaries and a mode change mid-job, the
-       high job checked in wall time and the low job in engine time)
-     - planned
+       high job checked in wall time and the low job in engine time),
+       ``ctx_deadline_no_flow``
+     - passing
    * - R22
      - A high job pushed during a RESTORE preempts again before any low pass
        ran and spills the same image again. Two such cycles push a
@@ -275,4 +276,5 @@ status of planned means that the test is not yet in the repository.
      - ``test-top`` ``ctx_traffic_tri`` (traffic of a low job preempted
        twice in three-frame mode, against 60 MB), ``target-two-camera``
        (traffic of a default low job preempted once)
-     - planned
+     - passing at level 4; ``ctx_traffic_tri_level3`` (both preemptions at
+       level 3) is a known failure

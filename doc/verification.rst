@@ -109,8 +109,7 @@ model then runs the job refused at the check where the engine refused, and
 every write is compared. With two contexts the rule gains the copy
 reservation S(P), which is not zero for any job with a scratchpad image, so
 the scoreboard must add it in every test on a build with the scratchpad, and
-T becomes the engine time of the job's context (planned with the tests of
-section Two contexts). The check runs in every test, among them the random
+T becomes the engine time of the job's context. The check runs in every test, among them the random
 runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline`` and
 ``target_deadline``.
 
@@ -132,14 +131,13 @@ work buffer, and checks the AXI requests to those planes and every write.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
 ``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and
-``target-stripe-spad``. Their figures are in the README. ``target-two-camera``
-is planned (section Two contexts).
+``target-stripe-spad`` and ``target-two-camera`` (section Two contexts).
+Their figures are in the README.
 
 Two contexts
 ~~~~~~~~~~~~
 
-These tests are planned and not yet in the repository. Each runs against the
-model, which runs every job alone, so a job that was preempted must give the
+Each of these tests runs against the model, which runs every job alone, so a job that was preempted must give the
 same flow, confidence and record fields as the same job without preemption,
 except for the fields that preemption changes by definition. Those are
 ``CQ_CYCLES``, ``CQ_PREEMPTS`` and ``CQ_PREEMPT_CYCLES``, which the testbench
@@ -179,10 +177,16 @@ spilled. The review findings are those of the Design review chapter.
      - R19
    * - ``ctx_abort``
      - aborts of the running context, of a preempted context, and of the
-       high context at random points of a SPILL and of a RESTORE. The job of
-       the other context completes against the model, and the flow of the
-       low job matches it bit for bit
+       high context at random points of a RESTORE. The job of the other
+       context completes against the model, and the flow of the low job
+       matches it bit for bit
      - R16, R20
+   * - ``ctx_abort_spill``
+     - the high context aborted during the SPILL that its push started. The
+       SPILL runs to its end, the low job keeps the engine and reads its
+       image back at once with a RESTORE, counts no preemption, and its flow
+       and byte counters (image bytes included) match the model
+     - R20
    * - ``ctx_global_abort``
      - ``GCMD.ABORT`` with one context running and the other preempted,
        ``GSTATUS.DRAINED`` against the testbench's own count of outstanding
@@ -192,11 +196,23 @@ spilled. The review findings are those of the Design review chapter.
      - the budget sweep for each context with preemptions at the tightest
        boundaries and a mode change mid-job. The high job's bound is checked
        in wall time and the low job's in engine time, both against the
-       testbench's own cycle count
+       testbench's own cycle count, and the start latency of the high job
+       against W_h at a small size
+     - R21
+   * - ``ctx_deadline_no_flow``
+     - a low job whose first deadline check refuses, preempted at the
+       boundary after PYR before that check, which then ends without flow.
+       Its record fields and the sum of its cycle fields against the
+       testbench's count
      - R21
    * - ``ctx_traffic_tri``
      - the traffic of a low job preempted twice in three-frame mode, from
-       the engine counters and the memory model, against 60 MB
+       the engine counters and the memory model, against 60 MB, with both
+       preemptions at level 4
+     - R22
+   * - ``ctx_traffic_tri_level3``
+     - the same with both preemptions while the level-3 image is live, a
+       known failure (below)
      - R22
    * - ``target-two-camera``
      - full size, outside ``make ci``: a default low job, with a default high
@@ -208,11 +224,10 @@ spilled. The review findings are those of the Design review chapter.
 
 By the formulas of the interface chapter (section Budget with two cameras),
 two preemptions that both spill the level-3 image take a default
-three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri`` is
-therefore expected to fail when both of its preemptions fall at level 3 of a
-default job, and such a case stays in the suite as a known issue. The start
-latency bound W_h is checked only by ``target-two-camera``, outside
-``make ci``, and no planned test checks it at a small size.
+three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
+runs that case, fails, and stays in the suite as a known failure of
+``make test-top``. ``ctx_preempt_boundaries`` also runs on the striped build,
+``ctx_random_1`` and ``ctx_high_flood`` on the build without the scratchpad.
 
 Coverage
 --------

@@ -6,7 +6,8 @@ luma) over a pyramid of up to four levels. The solver is a chain of 32 Jacobi
 stages that streams one pixel per clock, so each pass through memory runs 32
 iterations. Software drives the block through APB4 registers and a queue of
 eight job descriptors, and the block moves its data over one AXI4 256-bit
-manager port.
+manager port. Two camera contexts, each with its own register page, queues
+and interrupt, share the engine with preemption at pass boundaries.
 
 ```
             APB4                                   AXI4 256-bit
@@ -16,7 +17,7 @@ manager port.
         |  queues |<----------------| passes, |   | 2D walkers|    | 512 KiB  |
         +---------+   completions   | stripes |   +-----------+    | 4 banks  |
              |                      +---------+     |    ^         +----------+
-            irq                          | pcfg     v    |
+          irq[1:0]                       | pcfg     v    |
                     RD0 --> rtm_pyr --------------------+  |
                     RD0,RD1,RD2 --> rtm_warp --> rtm_grad   |
                     RD3 (coarse flow)  |  U        | G     |
@@ -52,6 +53,18 @@ manager port.
   interrupts, abort and drain.
 - AXI4 DMA with 16 read bursts in flight, per-channel IDs, error responses
   and a guard against stray responses.
+- Two camera contexts. Each has its own register page (context 1 at +0x200),
+  descriptor and completion queues, interrupt output, error status and
+  previous-pyramid record, and the AXI IDs carry the context in their top
+  bit. The scheduling mode (equal, context 0 high or context 1 high) takes
+  effect at the next pass boundary. A high context preempts a low job at a
+  pass boundary and runs the batch it had queued, and the low job then runs
+  at least one pass before the next preemption. A preempted job's live
+  scratchpad data is copied to its own work buffer (SPILL) and back
+  (RESTORE) by a copy path inside the DMA. Each context has its own deadline
+  counter in engine time, with the copies reserved in every check, and the
+  completion record gives the preemptions and the cycles preempted. A global
+  abort and a global drained bit cover both contexts.
 
 The specification is in `doc/`: the interface (`doc/interface.rst`), the
 datapath arithmetic (`doc/datapath.rst`), the microarchitecture
@@ -114,6 +127,9 @@ stalls on every channel.
 | Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 442 cycles (SOLVE0, 450 before the read streams of the warp unit had their slices) in the build without the scratchpad and 557 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
+| Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,732 cycles, waited 64,410 cycles from its push (W_h 589,632); low job 4,987,425 engine cycles, 4,924,738 cycles preempted (9,912,165 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 932 s of wall time | `make target-two-camera` |
+| Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes but `ctx_traffic_tri_level3` (known issue), in the default build, and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
+| DMA copy path of SPILL and RESTORE, no memory stalls | 1 beat a clock | 1.000 scratchpad to memory, memory to scratchpad, and both segments at once | `make test-dma` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
@@ -128,7 +144,7 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 40 min 18 s of wall time on 8 cores, shared with two layouts, a full-size synthesis and the gate-level build, and 161 CPU-minutes (mutants 52, formal 42, test-top 36, unit tests and the rest 31). 18 of 19 targets passed. `coverage` failed because no run refused a ZERO pass at level 3, which the random runs had hit by chance before the read streams of the warp unit got their slices; `cover_deadline_zero` now searches that refusal, and in the same clone its rebuilt test and `make coverage` over the data of the run then passed (97 of 97 bins). The last run on an unshared machine, before these changes, took 13 min 25 s and 101 CPU-minutes. | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +119.0 ps setup (correction of the solver stage, 37 cells deep), +2.6 ps hold (met), table below | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL, table below | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the current RTL (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -141,39 +157,38 @@ default build):
 
 | Unit | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|
-| csr | 17,985 | 3,600 | 13 fakeregfile_32x46 | +758.4 | +22.5 |
-| seq | 24,299 | 3,767 | none | +333.7 | +73.8 |
-| dma | 75,203 | 13,972 | 40 fakeregfile_64x64 | +263.7 | +2.6 |
-| spad | 51,464 | 2,722 | 64 fakeram7_256x256 | +714.5 | +100.2 |
-| pyr | 51,840 | 6,480 | 15 fakeregfile_128x64 | +374.2 | +69.1 |
-| warp | 73,590 | 5,509 | 260 fakeregfile_128x64 | +249.0 | +73.8 |
-| grad | 50,375 | 6,133 | 16 fakeregfile_128x64 | +287.1 | +99.4 |
-| iter (32 stages) | 934,223 | 116,057 | 512 fakeregfile_128x64 | +119.0 | +99.6 |
-| prop | 1,453 | 290 | none | +941.0 | +104.2 |
-| post | 26,942 | 3,949 | 8 fakeregfile_128x64 | +160.7 | +94.7 |
-| glue and ports | 4,001 | 545 | none | +911.3 (outputs +559.3) | +113.4 (outputs +57.8) |
-| whole top | 1,311,375 | 163,024 | 928 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 13 fakeregfile_32x46, 64 fakeram7_256x256) | +119.0 | +2.6 |
+| csr (two register pages) | 42,269 | 8,213 | 26 fakeregfile_32x46 | +765.6 | +31.0 |
+| seq (two job states and the scheduler) | 54,690 | 8,011 | none | +162.0 | +73.8 |
+| dma (with the copy path) | 81,706 | 15,009 | 40 fakeregfile_64x64 | +259.7 | +2.6 |
+| spad | 51,271 | 2,722 | 64 fakeram7_256x256 | +658.5 | +100.2 |
+| pyr | 51,736 | 6,480 | 15 fakeregfile_128x64 | +316.2 | +69.1 |
+| warp | 73,362 | 5,509 | 260 fakeregfile_128x64 | +266.5 | +73.8 |
+| grad | 51,789 | 6,133 | 16 fakeregfile_128x64 | +369.6 | +99.4 |
+| iter (32 stages) | 940,805 | 116,057 | 512 fakeregfile_128x64 | +53.3 | +94.7 |
+| prop | 1,455 | 290 | none | +941.0 | +104.2 |
+| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | +173.5 | +94.7 |
+| glue and ports | 4,001 | 545 | none | +913.2 (outputs +507.4) | +113.4 (outputs +27.8) |
+| whole top | 1,380,341 | 172,918 | 941 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | +53.3 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. These are estimates before placement,
 with ideal clocks and no wires, and they move by tens of picoseconds between
-runs of the same RTL. The run took 30 minutes of wall time and 6.1 GB on a
-shared 8-core machine, with every module but `rtm_dma` taken from the
-synthesis cache.
+runs of the same RTL. The run took about 50 minutes of wall time on a shared
+8-core machine. Every module was mapped again, because the shared header of
+localparams changed, and the worst path of the top, the correction of the
+solver stage (35 cells, whose RTL did not change), came out at +53.3 ps,
+against +119.0 ps in the run before.
 
-The read streams of the warp unit (RD1 and RD2 for the frames, RD3 for the
-coarse flow) now leave `rtm_dma` through register slices like that of RD0,
-at one cycle of latency each. Before them, the worst path of the top ran
-from the warp unit's state through the ready of one of these channels into
-its credit count: +106.2 ps (RD1, 41 cells) in the run of the previous RTL
-and +170.1 ps (RD3, from the upsampler row `u_warp/u_up.y_reg`, 39 cells)
-in a second run of the same RTL. With the slices, the worst path ending in
-`rtm_dma` (+263.7 ps) runs from the credits of RD3 through the arbiter of
-the scratchpad back into a write channel of `rtm_dma`. The slices add 6,268 cells and 1,554 flops to `rtm_dma` at
-full size, against the second run of the previous RTL.
+The second context doubled the register file and the job state of the
+sequencer (csr from 17,985 to 42,269 cells, seq from 24,299 to 54,690), and
+the copy path added 6,503 cells to `rtm_dma`. The worst path ending in
+`rtm_dma` (+259.7 ps) now starts at the scheduler's context register in
+`rtm_seq`, which selects the channel command of the running context, and
+ends in the row state of a write channel (7 cells before the boundary, 24
+after it).
 
 `make synth` also reports the worst setup path through every input bus of
-every unit of the top (155 buses, the "Unit boundaries" table of its
+every unit of the top (134 buses timed, the "Unit boundaries" table of its
 summary), with the cells of the path before and after the boundary. The
 launching cells of a path that leaves a unit and comes back through another
 count on its launching side. The boundaries with more than 8 cells on both
@@ -181,20 +196,16 @@ sides:
 
 | Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
-| `u_dma` `m_spad_wr_ready` | +263.7 | credits of RD3 in `u_dma` | write channel count in `u_dma`, through the scratchpad arbiter | 18, 17 |
-| `u_dma` `m_spad_rd_ready` | +308.7 | credits of RD3 in `u_dma` | read channel walker in `u_dma`, through the scratchpad arbiter | 17, 14 |
-| `u_grad` `s_luma_data` | +312.0 | read select of the warp unit's output FIFO | temporal difference `t1_diff_reg` | 11, 19 |
-| `u_dma` `m_rd_ready` | +435.4 | row state of the warp unit (`read_row_reg`) | data register of the RD2 slice | 23, 9 |
-| `u_csr` `m_desc_ready` | +944.0 | job state of the sequencer | descriptor queue count | 9, 10 |
+| `u_dma` `m_spad_wr_ready` | +279.7 | halt state of the DMA response unit | row count of a write channel in `u_dma`, through the scratchpad arbiter | 22, 15 |
+| `u_dma` `m_spad_rd_ready` | +324.3 | halt state of the DMA response unit | row count of a read channel in `u_dma`, through the scratchpad arbiter | 19, 14 |
+| `u_grad` `s_luma_data` | +369.6 | read select of the warp unit's output FIFO | temporal difference `t1_diff_reg` | 11, 19 |
+| `u_dma` `m_rd_ready` | +377.2 | width register of the pyramid unit | data register of the RD0 slice | 24, 9 |
 
-The ready of the warp unit now ends in the slices, whose data registers it
-enables (9 cells, mostly the buffering of 258 enables), instead of running
-into the credits. The request and ready of the scratchpad make a round trip
-from `rtm_dma` through the arbiter of `rtm_spad` and back, and the path from
-the warp unit into the gradient unit runs through a FIFO read multiplexer
-on one side and a subtraction on the other. These three are listed in the
-known issues. Every other boundary has 8 cells or fewer on at least one
-side.
+The request and ready of the scratchpad make a round trip from `rtm_dma`
+through the arbiter of `rtm_spad` and back, and the path from the warp unit
+into the gradient unit runs through a FIFO read multiplexer on one side and a
+subtraction on the other. These are listed in the known issues. Every other
+boundary has 8 cells or fewer on at least one side.
 
 The accuracy table of the full-size run:
 
@@ -233,6 +244,7 @@ hard blocks and the reduced sizes. Slack is in ps.
 | `rtm_grad`, with the deeper pipeline | fourth | 52,451, 4 | 20,346.4 um2, 41.0 % | +349.6, +72.2 | +835.1, +27.2 | 0, 0 | 2 h 33 min on 5 cores, 15.5 GB | passed |
 | `rtm_dma_rd_chan`, hard block of `rtm_dma` | third, macros at the core sides | 9,344, 4 | 6,365.6 um2, 32.7 % | +438.5, +40.2 | +694.8, +5.7 | 0, 0 | 1 h 4 min on 2 cores, 4.4 GB | passed |
 | `rtm_dma_wr_chan`, hard block of `rtm_dma` | third, macros at the core sides | 7,718, 4 | 5,573.4 um2, 33.3 % | +409.9, +50.5 | +758.7, +1.1 | 0, 0 | 53 min on 2 cores, 3.6 GB | passed |
+| `rtm_spad` | fourth, continued from global routing into detailed routing | | | | | 8,709, 1,546 and 1,201 violations after the first three routing iterations, 894 at 30 % of the fourth | stopped by the out-of-memory killer at 15.2 GB after 1 h 47 min on 4 cores, with test builds beside it | not finished |
 | `rtm_spad` | fourth, macros at the core sides, run to global routing only | 20,269 after global routing, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +34.6, +5.1 after global routing | | no overflow after one congestion iteration | 14 min on 2 cores to global routing, 1.1 GB | not finished |
 | `rtm_spad` | third | 14,703 before the flow, 4 | 33,639.6 um2, 41.3 % (cells 12.1 %) | +54.7, +29.3 after global routing | | 8,829 after the first routing iteration, 7,024 at 40 % of the second | stopped in detailed routing after about 2 h on 4 cores, 12.4 GB | not finished |
 | `rtm_grad` | third, with the deeper pipeline | 51,386 before the flow, 16 | 20,346.4 um2, 40.8 % | +319.7, +5.8 after global routing | +819.2, -0.0 (one macro data pin) estimated from placement | 8,997 after the first routing iteration, 6,575 at 40 % of the second | stopped in detailed routing for lack of time, after 1 h 24 min on 4 cores | not finished |
@@ -271,12 +283,12 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks and the slices of RD0 to RD3, started after the blocks had passed and still in global routing, at the pin access of its cells, when this round ended), `rtm_spad` (fourth attempt taken to global routing only, without overflow and at +34.6 ps WC setup, its detailed routing not run for lack of memory beside the other runs; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
+| `make pnr` | The layouts of `rtm_csr`, `rtm_seq` and `rtm_dma` that passed were made from the RTL before the two camera contexts, and none of the three has passed on the present RTL: `rtm_seq` (55,784 cells after synthesis) was started and was in detailed routing when this round ended, and `rtm_csr` and `rtm_dma` were not run again. Passed on the earlier RTL: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks and the slices of RD0 to RD3, started after the blocks had passed and still in global routing, at the pin access of its cells, when this round ended), `rtm_spad` (fourth attempt, without overflow after global routing and at +34.6 ps WC setup, stopped by the out-of-memory killer at 15.2 GB in its fourth detailed routing iteration at 894 violations; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+119.0 ps, 37 cells deep), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
-| Scratchpad round trip | The requests of the DMA channels reach the arbiter of `rtm_spad` and its grants come back into the channels' counters in the same cycle, 17 to 18 cells on the DMA side and 14 to 17 after it (+263.7 ps before placement, `make synth`), so the path crosses two unit boundaries, which the per-unit layouts of `rtm_dma` and `rtm_spad` each time with a quarter period outside. |
-| Warp ready into the read slices | The ready of the warp unit reaches the data registers of the slices of RD1 to RD3 after 23 cells in the warp unit and 9 in `rtm_dma` (+435.4 ps, `make synth`). |
-| Warp to gradient boundary | The path from the read select of the warp unit's output FIFO into the temporal difference of the gradient unit crosses the boundary with 11 cells on the warp side and 19 on the gradient side (+312.0 ps before placement, `make synth`), so each side is past the quarter period that the per-unit layouts assume. A register on the warp unit's output or the gradient unit's input would cut it, and neither has been made. |
+| Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
+| Scratchpad round trip | The requests of the DMA channels reach the arbiter of `rtm_spad` and its grants come back into the channels' counters in the same cycle, 19 to 22 cells on the DMA side and 14 to 15 after it (+279.7 ps before placement, `make synth`), so the path crosses two unit boundaries, which the per-unit layouts of `rtm_dma` and `rtm_spad` each time with a quarter period outside. |
+| Read stream ready into the slices | The ready of the consuming unit reaches the data registers of the read slices after up to 24 cells in that unit and 9 in `rtm_dma` (+377.2 ps from the width register of the pyramid unit into the RD0 slice, `make synth`). |
+| Warp to gradient boundary | The path from the read select of the warp unit's output FIFO into the temporal difference of the gradient unit crosses the boundary with 11 cells on the warp side and 19 on the gradient side (+369.6 ps before placement, `make synth`), so each side is past the quarter period that the per-unit layouts assume. A register on the warp unit's output or the gradient unit's input would cut it, and neither has been made. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
@@ -300,4 +312,10 @@ weakness found in review.
 | Gradient unit miter | The proof of M21 runs at `LINE_W=4` on the behavioural RAM arrays, and its register lists, stage depths and case table follow the present gradient pipeline, so they must be edited with every change of it. |
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
 | Three-frame traffic after two preemptions at level 3 | `ctx_traffic_tri_level3` of `make test-top` fails and is listed as a known failure. Its low job is preempted twice while its level-3 image is live, with one SOLVE pass between, and the same copies added to the model's traffic of the default three-frame job at 1920 x 1080 come to 60,075,392 bytes with the writes counted in whole beats, over the 60 MB target (60,074,304 bytes by the specification's sum). The R22 fix bounds how often a job is preempted, not the traffic of two preemptions. |
+| Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts at the port. Before that minimum was added, seed 1 saw no preemption at all. |
+| Cycles preempted | The testbench checks `CQ_PREEMPT_CYCLES` against bounds that it derives from the port, not against an exact count, and the bounds widen when the passes around a switch run in the scratchpad, where no AXI traffic shows them. |
+| RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the equal byte counts of SPILL and RESTORE. |
+| Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
+| Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
+| Boundary cycles of the start-latency bound | W_h uses B_sw = 64 boundary cycles, a limit set in the specification. The design's figure (about 30 cycles) comes from reading its state machine and was not measured on its own. The waits measured by `ctx_deadline` and `target-two-camera` lie far inside W_h. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

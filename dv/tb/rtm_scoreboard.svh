@@ -70,6 +70,9 @@ class rtm_scoreboard;
   int unsigned       spills_seen = 0;
   int unsigned       restores_seen = 0;
 
+  // Preemptions of done jobs that gave up the engine with a live image
+  int unsigned       spilled_preemptions = 0;
+
   virtual rtm_sys_if sys;
   virtual rtm_axi_if axi;
   rtm_axi_mem        mem;
@@ -674,6 +677,7 @@ class rtm_scoreboard;
       cov.sample_preemption(preemption < entry.modes.size() ? entry.modes[preemption] : -1, kind,
                             level, striped, segments);
       preemption++;
+      if (bytes > 0) spilled_preemptions++;
       rtm_report::note($sformatf("%s: %s preemption %0d after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d bytes",
                                  label(), entry.job.describe(), preemption, boundary,
                                  rtm_plan::kind_name(kind), level, next_level, segments, bytes));

@@ -163,7 +163,11 @@ spilled. The review findings are those of the Design review chapter.
        each context in submission order against the model, every write
        inside the buffers of its own job (the work buffer regions of SPILL
        included), the context bit of every AXI ID, and the interrupt of each
-       context
+       context. The test steers the mode and its jobs until it has seen, at
+       the port, at least 6 preemptions, one of each context, 2 with a SPILL
+       and RESTORE (on builds with the scratchpad), and a write of equal
+       mode and a swap of the high context while a job was preempted, and it
+       fails a seed that does not reach them
      - R18
    * - ``ctx_high_halted``
      - the high context halted by an AXI error, and the high context with a

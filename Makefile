@@ -238,9 +238,10 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) \
 	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
 
-# Move rows whose line moved to the only line that still holds their old text
+# Move rows whose line moved to the only line that still holds their old text.
+# MUTANT_DROP_GONE=1 retires the rows whose line is gone.
 mutants-relocate:
-	$(PYTHON) scripts/mutants.py relocate --table $(MUTANT_TABLE)
+	$(PYTHON) scripts/mutants.py relocate --table $(MUTANT_TABLE) $(if $(MUTANT_DROP_GONE),--drop-gone)
 
 # Continuous integration over every target, one log each
 ci:

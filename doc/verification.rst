@@ -1089,6 +1089,9 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   block endless. Yosys elaboration stops at its unroll limit, so neither
   mutant builds for synthesis, and a Verilator simulation of either hangs at
   time zero before the cycle watchdog can act.
+- M02 (sequencer job) lost its line when the sequencer was rewritten for two
+  contexts and formatted with Verible, which took the alignment space out of
+  its assignment.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
 their file. Their lines moved when the solver, the gradient unit and the

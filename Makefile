@@ -105,7 +105,7 @@ help:
 	@echo "  coverage        line and branch coverage of rtl/ and the cover points, over test and test-top"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
 	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
-	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad)"
+	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=<rev>)"
 	@echo "  mutants-relocate  move rows whose line moved, by their old text"
 	@echo "  formal          SymbiYosys proofs (formal/)"
 	@echo "  coefficients    default filter coefficients against their derivation"
@@ -236,7 +236,8 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) \
-	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
+	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS)) \
+	  $(if $(MUTANT_SINCE),--since $(MUTANT_SINCE))
 
 # Move rows whose line moved to the only line that still holds their old text.
 # MUTANT_DROP_GONE=1 retires the rows whose line is gone.

@@ -1037,7 +1037,15 @@ numbers are never reused. The old and new texts of a row never change.
 ``scripts/mutants.py draw`` picks lines with ``shuf`` from the committed
 random source, half of them in control logic, and takes each fault from its
 fixed list of operators. You add rows for one unit with ``make mutants-draw
-MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
+MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows. With
+``MUTANT_SINCE=<rev>`` the draw takes only lines that ``git diff`` shows as
+added or changed since that revision. Every line of the register file, the
+sequencer and the DMA counts as control logic.
+
+The rows M53 to M62 were drawn with ``make mutants-draw MUTANT_COUNT=10
+MUTANT_DRAW_UNITS="csr seq dma" MUTANT_SINCE=a70f1fb``, from the 137 unique
+candidate lines that the two contexts added to these units, so all ten are in
+control logic.
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.

@@ -145,6 +145,24 @@ def unit_targets():
     return targets
 
 
+def added_lines(revision, paths):
+    """Lines of the files added or changed since a git revision, as (file, line number)."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--"] + paths,
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit("mutants: ERROR git diff %s failed: %s" % (revision, result.stderr.strip()))
+    added = set()
+    path = None
+    for line in result.stdout.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            first, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+            added.update((path, number) for number in range(first, first + length))
+    return added
+
+
 def read_table(path):
     if not os.path.exists(path):
         return []
@@ -213,8 +231,14 @@ def draw(args):
     for path in {c[1] for c in candidates(units)}:
         for text in read_lines(os.path.join(ROOT, path)):
             copies[(path, text)] = copies.get((path, text), 0) + 1
+    # Keep only the lines added since the given revision
+    pool = candidates(units)
+    if args.since:
+        added = added_lines(args.since, sorted({c[1] for c in pool}))
+        pool = [c for c in pool if (c[1], c[2]) in added]
+        print("mutants: %d candidate lines added since %s" % (len(pool), args.since))
     control, datapath = {}, {}
-    for unit, path, number, text in candidates(units):
+    for unit, path, number, text in pool:
         if (path, number) in taken or (path, text) in retired_text or copies[(path, text)] != 1:
             continue
         key = "%s:%d" % (path, number)
@@ -714,6 +738,7 @@ def main():
     draw_parser.add_argument("--random-source", default=RANDOM_SOURCE)
     draw_parser.add_argument("--count", type=int)
     draw_parser.add_argument("--units", nargs="*", help="draw from these units only")
+    draw_parser.add_argument("--since", help="draw only from lines added since this git revision")
 
     run_parser = commands.add_parser("run", help="apply every row to a copy and run its test")
     run_parser.add_argument("--table", default="dv/mutants/table.csv")

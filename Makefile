@@ -83,6 +83,8 @@ MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
 MUTANT_KNOWN_SURVIVORS ?=
+# Rows to run, empty for every row of MUTANT_UNITS
+MUTANT_IDS ?=
 
 # Continuous integration, the longest targets first so that they start on
 # the first free cores
@@ -104,7 +106,7 @@ help:
 	@echo "                  the other full-size runs (not part of test)"
 	@echo "  coverage        line and branch coverage of rtl/ and the cover points, over test and test-top"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
-	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
+	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" or MUTANT_IDS=\"M01 M05\" selects rows)"
 	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=<rev>)"
 	@echo "  mutants-relocate  move rows whose line moved, by their old text"
 	@echo "  formal          SymbiYosys proofs (formal/)"
@@ -232,7 +234,8 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --baseline-build $(abspath $(BUILD)) \
 	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
-	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
+	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS)) \
+	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) \

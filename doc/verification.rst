@@ -1025,7 +1025,11 @@ compiles only the files that its line changes and takes every other object
 from the unit test build of the same variant. The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
-is not a kill.
+is not a kill. Nor is a run that a unit test wrapper reports as ended without
+its summary while no check failed and no assertion fired, because the
+wrapper's own wall-clock limit ends a hung simulation that way. A top-level
+run stopped by ``TOP_TIMEOUT`` is reported only as a failed run, so the
+runner cannot tell it from a kill, and its log must be read.
 
 When a row's recorded line no longer holds its old text, the runner uses the
 only line of the same file that does, and reports the move. ``make

@@ -340,6 +340,10 @@ def copy_tree(dest, source=ROOT):
 
 
 KILL_PATTERNS = [re.compile(r"\b\d+ passed, [1-9]\d* failed"), re.compile(r"Assertion failed")]
+# A unit test wrapper counts a simulation that ended without its summary as a
+# failure, also when its wall-clock limit stopped it
+ABNORMAL_END = re.compile(r"did not finish cleanly|ended abnormally|ended without a summary")
+FAILED_CHECK = re.compile(r"^\s*(FAIL|ERROR)\b|%Error|%Fatal|Assertion failed", re.M)
 
 
 def split_target(text):
@@ -379,6 +383,8 @@ def classify(code, timed_out, output):
         return "timeout"
     if code == 0:
         return "survived"
+    if ABNORMAL_END.search(output) and not FAILED_CHECK.search(output):
+        return "error"
     if any(p.search(output) for p in KILL_PATTERNS):
         return "killed"
     return "error"

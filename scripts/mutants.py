@@ -437,8 +437,10 @@ def run_proof(row, build, timeout):
         settings = dict(v.split("=", 1) for v in variables)
         proved, detail = prove_miter(row, os.path.join(build, "equiv"), timeout, settings.get("TASK", ""))
     else:
-        params = " ".join("-set %s %s" % tuple(v.split("=", 1)) for v in variables)
-        proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params)
+        settings = dict(v.split("=", 1) for v in variables)
+        nomatch = [n for n in settings.pop("NOMATCH", "").split(",") if n]
+        params = " ".join("-set %s %s" % item for item in settings.items())
+        proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params, nomatch)
     result = "equivalent" if proved else ("line_gone" if detail == "line gone" else "not_proved")
     lines = read_lines(os.path.join(ROOT, row["file"]))
     return result, time.time() - start, locate(lines, row) if lines else None
@@ -588,7 +590,7 @@ def module_name(path):
     return match.group(1) if match else None
 
 
-def prove(row, build, timeout, params=""):
+def prove(row, build, timeout, params="", nomatch=()):
     """Prove a mutant equivalent to the original with eqy: True, False or None on error."""
     work = os.path.join(build, row["id"])
     if os.path.exists(work):
@@ -617,6 +619,12 @@ def prove(row, build, timeout, params=""):
                              params=params or "")
     if not params:
         config = "\n".join(l for l in config.split("\n") if not l.startswith("chparam"))
+
+    # Leave the named nets unmatched, so that they are no cut points of the
+    # partitions and the proof keeps the relation between them
+    if nomatch:
+        config += "\n[match %s]\n" % module_name(gate)
+        config += "".join("gold-nomatch %s\ngate-nomatch %s\n" % (n, n) for n in nomatch)
     config_path = os.path.join(work, "mutant.eqy")
     with open(config_path, "w") as handle:
         handle.write(config)

@@ -83,6 +83,8 @@ MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
 MUTANT_KNOWN_SURVIVORS ?=
+# Rows to run, empty for every row of MUTANT_UNITS
+MUTANT_IDS ?=
 
 # Continuous integration, the longest targets first so that they start on
 # the first free cores
@@ -104,8 +106,8 @@ help:
 	@echo "                  the other full-size runs (not part of test)"
 	@echo "  coverage        line and branch coverage of rtl/ and the cover points, over test and test-top"
 	@echo "  model           C++ reference model command-line build (model-test runs its self-test)"
-	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" selects units)"
-	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad)"
+	@echo "  mutants         run the mutant table (MUTANT_UNITS=\"csr dma\" or MUTANT_IDS=\"M01 M05\" selects rows)"
+	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=<rev>)"
 	@echo "  mutants-relocate  move rows whose line moved, by their old text"
 	@echo "  formal          SymbiYosys proofs (formal/)"
 	@echo "  coefficients    default filter coefficients against their derivation"
@@ -232,15 +234,18 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --baseline-build $(abspath $(BUILD)) \
 	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --make-args COVERAGE_DATA=0 $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
-	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS))
+	  $(if $(strip $(MUTANT_KNOWN_SURVIVORS)),--known $(MUTANT_KNOWN_SURVIVORS)) \
+	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS))
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) \
-	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
+	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT)) $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS)) \
+	  $(if $(MUTANT_SINCE),--since $(MUTANT_SINCE))
 
-# Move rows whose line moved to the only line that still holds their old text
+# Move rows whose line moved to the only line that still holds their old text.
+# MUTANT_DROP_GONE=1 retires the rows whose line is gone.
 mutants-relocate:
-	$(PYTHON) scripts/mutants.py relocate --table $(MUTANT_TABLE)
+	$(PYTHON) scripts/mutants.py relocate --table $(MUTANT_TABLE) $(if $(MUTANT_DROP_GONE),--drop-gone)
 
 # Continuous integration over every target, one log each
 ci:

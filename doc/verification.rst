@@ -1044,7 +1044,11 @@ compiles only the files that its line changes and takes every other object
 from the unit test build of the same variant. The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
-is not a kill.
+is not a kill. Nor is a run that a unit test wrapper reports as ended without
+its summary while no check failed and no assertion fired, because the
+wrapper's own wall-clock limit ends a hung simulation that way. A top-level
+run stopped by ``TOP_TIMEOUT`` is reported only as a failed run, so the
+runner cannot tell it from a kill, and its log must be read.
 
 When a row's recorded line no longer holds its old text, the runner uses the
 only line of the same file that does, and reports the move. ``make
@@ -1056,7 +1060,15 @@ numbers are never reused. The old and new texts of a row never change.
 ``scripts/mutants.py draw`` picks lines with ``shuf`` from the committed
 random source, half of them in control logic, and takes each fault from its
 fixed list of operators. You add rows for one unit with ``make mutants-draw
-MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
+MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows. With
+``MUTANT_SINCE=<rev>`` the draw takes only lines that ``git diff`` shows as
+added or changed since that revision. Every line of the register file, the
+sequencer and the DMA counts as control logic.
+
+The rows M53 to M62 were drawn with ``make mutants-draw MUTANT_COUNT=10
+MUTANT_DRAW_UNITS="csr seq dma" MUTANT_SINCE=a70f1fb``, from the 137 unique
+candidate lines that the two contexts added to these units, so all ten are in
+control logic.
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
@@ -1108,6 +1120,9 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   block endless. Yosys elaboration stops at its unroll limit, so neither
   mutant builds for synthesis, and a Verilator simulation of either hangs at
   time zero before the cycle watchdog can act.
+- M02 (sequencer job) lost its line when the sequencer was rewritten for two
+  contexts and formatted with Verible, which took the alignment space out of
+  its assignment.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
 their file. Their lines moved when the solver, the gradient unit and the

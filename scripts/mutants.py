@@ -145,6 +145,24 @@ def unit_targets():
     return targets
 
 
+def added_lines(revision, paths):
+    """Lines of the files added or changed since a git revision, as (file, line number)."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--"] + paths,
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit("mutants: ERROR git diff %s failed: %s" % (revision, result.stderr.strip()))
+    added = set()
+    path = None
+    for line in result.stdout.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            first, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+            added.update((path, number) for number in range(first, first + length))
+    return added
+
+
 def read_table(path):
     if not os.path.exists(path):
         return []
@@ -213,8 +231,14 @@ def draw(args):
     for path in {c[1] for c in candidates(units)}:
         for text in read_lines(os.path.join(ROOT, path)):
             copies[(path, text)] = copies.get((path, text), 0) + 1
+    # Keep only the lines added since the given revision
+    pool = candidates(units)
+    if args.since:
+        added = added_lines(args.since, sorted({c[1] for c in pool}))
+        pool = [c for c in pool if (c[1], c[2]) in added]
+        print("mutants: %d candidate lines added since %s" % (len(pool), args.since))
     control, datapath = {}, {}
-    for unit, path, number, text in candidates(units):
+    for unit, path, number, text in pool:
         if (path, number) in taken or (path, text) in retired_text or copies[(path, text)] != 1:
             continue
         key = "%s:%d" % (path, number)
@@ -316,6 +340,10 @@ def copy_tree(dest, source=ROOT):
 
 
 KILL_PATTERNS = [re.compile(r"\b\d+ passed, [1-9]\d* failed"), re.compile(r"Assertion failed")]
+# A unit test wrapper counts a simulation that ended without its summary as a
+# failure, also when its wall-clock limit stopped it
+ABNORMAL_END = re.compile(r"did not finish cleanly|ended abnormally|ended without a summary")
+FAILED_CHECK = re.compile(r"^\s*(FAIL|ERROR)\b|%Error|%Fatal|Assertion failed", re.M)
 
 
 def split_target(text):
@@ -355,6 +383,8 @@ def classify(code, timed_out, output):
         return "timeout"
     if code == 0:
         return "survived"
+    if ABNORMAL_END.search(output) and not FAILED_CHECK.search(output):
+        return "error"
     if any(p.search(output) for p in KILL_PATTERNS):
         return "killed"
     return "error"
@@ -407,8 +437,10 @@ def run_proof(row, build, timeout):
         settings = dict(v.split("=", 1) for v in variables)
         proved, detail = prove_miter(row, os.path.join(build, "equiv"), timeout, settings.get("TASK", ""))
     else:
-        params = " ".join("-set %s %s" % tuple(v.split("=", 1)) for v in variables)
-        proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params)
+        settings = dict(v.split("=", 1) for v in variables)
+        nomatch = [n for n in settings.pop("NOMATCH", "").split(",") if n]
+        params = " ".join("-set %s %s" % item for item in settings.items())
+        proved, detail = prove(row, os.path.join(build, "equiv"), timeout, params, nomatch)
     result = "equivalent" if proved else ("line_gone" if detail == "line gone" else "not_proved")
     lines = read_lines(os.path.join(ROOT, row["file"]))
     return result, time.time() - start, locate(lines, row) if lines else None
@@ -558,7 +590,7 @@ def module_name(path):
     return match.group(1) if match else None
 
 
-def prove(row, build, timeout, params=""):
+def prove(row, build, timeout, params="", nomatch=()):
     """Prove a mutant equivalent to the original with eqy: True, False or None on error."""
     work = os.path.join(build, row["id"])
     if os.path.exists(work):
@@ -587,6 +619,12 @@ def prove(row, build, timeout, params=""):
                              params=params or "")
     if not params:
         config = "\n".join(l for l in config.split("\n") if not l.startswith("chparam"))
+
+    # Leave the named nets unmatched, so that they are no cut points of the
+    # partitions and the proof keeps the relation between them
+    if nomatch:
+        config += "\n[match %s]\n" % module_name(gate)
+        config += "".join("gold-nomatch %s\ngate-nomatch %s\n" % (n, n) for n in nomatch)
     config_path = os.path.join(work, "mutant.eqy")
     with open(config_path, "w") as handle:
         handle.write(config)
@@ -714,6 +752,7 @@ def main():
     draw_parser.add_argument("--random-source", default=RANDOM_SOURCE)
     draw_parser.add_argument("--count", type=int)
     draw_parser.add_argument("--units", nargs="*", help="draw from these units only")
+    draw_parser.add_argument("--since", help="draw only from lines added since this git revision")
 
     run_parser = commands.add_parser("run", help="apply every row to a copy and run its test")
     run_parser.add_argument("--table", default="dv/mutants/table.csv")

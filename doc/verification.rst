@@ -1070,6 +1070,47 @@ MUTANT_DRAW_UNITS="csr seq dma" MUTANT_SINCE=a70f1fb``, from the 137 unique
 candidate lines that the two contexts added to these units, so all ten are in
 control logic.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M53
+     - a new job starts with one preemption counted
+     - ``x_equal``: the record of every job gives one preemption where the
+       testbench counts none
+   * - M54
+     - a preempted job leaves its waiting state while the engine is not
+       offered to it
+     - ``x_preempt``: ``a_launch_owner``, a pass of the context that does not
+       own the engine
+   * - M55
+     - the global read decode gives 1 for an offset that is no global register
+     - proved equivalent by eqy (below)
+   * - M56
+     - each preemption counts twice
+     - ``x_preempt``: preemptions against the testbench's count of switches
+   * - M57
+     - the preempted flag is inverted
+     - ``flow``: the idle context 1 shows a preempted job, and
+       ``a_preempted_first``
+   * - M58, M62
+     - SPILL and RESTORE swap the scratchpad and work buffer sides of the block
+       and flow segments
+     - ``x_flood``: ``a_window``, a command outside the buffer of its plane
+   * - M59
+     - the high context's batch is one job whatever it had queued
+     - ``x_preempt``: the high context ran one job of a batch of two or three
+   * - M60
+     - the batch counts up instead of down
+     - ``x_flood``: the high context ran 30 jobs of a batch of 2
+   * - M61
+     - a stray response of context 0 is reported only when an R and a B stray
+       arrive together
+     - ``test-dma`` ``stray_responses``: no ``stray_pulse[0]`` for the seven
+       stray cycles of context 0
+
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
 They change the bypass of a column read that meets its own write-back, the
@@ -1083,8 +1124,11 @@ in 8 min 12 s of wall time.
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,
 at the parameters the row gives (``eqy LINE_W=8`` elaborates the row's
-module with ``LINE_W`` set to 8). A row whose target is ``sby TASK=<task>``
-is proved instead with that task of ``formal/equiv/equiv.sby``, or with
+module with ``LINE_W`` set to 8). ``NOMATCH=a,b`` leaves the nets ``a`` and
+``b`` of the row's module unmatched in both designs, so that they are no cut
+points and the proof keeps the logic between them. A row whose target is
+``sby TASK=<task>`` is proved instead with that task of
+``formal/equiv/equiv.sby``, or with
 every task that carries ``<task>`` as a tag, one after the other. Each is a
 SymbiYosys miter of the original unit and the mutated copy, which is renamed so
 that both can be elaborated together. A proof that fails or does not finish
@@ -1131,6 +1175,12 @@ sequencer were extended, and the sequencer's record logic moved to
 hand from the edits that moved them. The draw now takes only lines whose
 text is unique in their file.
 
+``make mutants MUTANT_JOBS=2`` over the whole table of 49 rows passed: 44
+mutants were killed by the targets of their rows, M11, M21, M24, M41 and M55
+were proved equivalent, and none was waived. The run took 30 min 41 s of
+wall time and 49 CPU-minutes on a shared machine of 8 cores, with the unit
+test builds in the compile cache. The eqy proof of M55 took 698 s of it.
+
 M11 and M24 drop the reset of the head counters and of the pass
 configuration registers of the solver chain, and the miter proves both
 equivalent (``sby TASK=m11``, ``sby TASK=m24``). M21 raises the reset value
@@ -1140,6 +1190,18 @@ saturation bound of the solver stage from greater-than to greater-or-equal,
 which gives the same value at the bound, and eqy proves it equivalent at
 ``LINE_W=8``. The mutants that are not killed, proved or waived are listed in
 ``MUTANT_KNOWN_SURVIVORS`` of the Makefile and in the README known issues.
+
+M55 sets the value of the global read decode of the register file to 1 for an
+offset that is no global register. That value is read only when the decode
+hits, so no APB read can show it. With every net matched, eqy cut the design
+at ``global_hit`` and ``global_value``, proved ``global_hit`` equal and then
+failed on bit 0 of ``global_value``, whose gold and gate values differ. The
+row therefore names ``NOMATCH=global_hit,global_value``, and eqy proves
+``rd_value``, ``hit`` and ``s_apb_prdata`` equal from the read offset itself.
+To show that this setting can fail, the same configuration was run by hand
+once on a copy with a deliberate test bug that sets the read value of GCMD
+to 1, which software can read. eqy rejected it at the partition of
+``rd_value``.
 
 Gradient unit miter
 ~~~~~~~~~~~~~~~~~~~

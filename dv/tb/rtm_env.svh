@@ -56,6 +56,9 @@ class rtm_env;
       sbs[c].set_build(build_stages, build_line_w, build_chain_w, build_tri, build_post);
       sbs[c].set_spad(build_spad, build_spad_kib);
     end
+    // Share one set of covergroups, because an instance that is never
+    // sampled writes its own bins into the coverage file
+    sbs[0].cov = new();
     sbs[1].cov = sbs[0].cov;
     sbs[0].other = sbs[1];
     sbs[1].other = sbs[0];

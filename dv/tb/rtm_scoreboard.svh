@@ -104,7 +104,7 @@ class rtm_scoreboard;
   // Memory no slower than the model the deadline bound assumes
   bit                memory_nominal = 0;
 
-  rtm_coverage       cov = new();
+  rtm_coverage       cov;
   int unsigned       deadline_jobs = 0;
   int unsigned       budget_jobs = 0;
   longint            clamped_total = 0;

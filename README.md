@@ -139,8 +139,8 @@ stalls on every channel.
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 40 rows: 36 killed by the target of their row, M41 proved equivalent by eqy at `LINE_W=8`, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit (196 s), none waived | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 51 of 51 tasks passed, unbounded or to the depth that the verification chapter gives for each, three of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 49 rows (ten of them, M53 to M62, drawn on the lines added for two contexts; M02 retired because its line is gone): 44 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
+| Formal proofs and covers | every task passes | 53 of 53 tasks passed (two of them the register field and queue proofs of the second page), unbounded or to the depth that the verification chapter gives for each, three of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 40 min 18 s of wall time on 8 cores, shared with two layouts, a full-size synthesis and the gate-level build, and 161 CPU-minutes (mutants 52, formal 42, test-top 36, unit tests and the rest 31). 18 of 19 targets passed. `coverage` failed because no run refused a ZERO pass at level 3, which the random runs had hit by chance before the read streams of the warp unit got their slices; `cover_deadline_zero` now searches that refusal, and in the same clone its rebuilt test and `make coverage` over the data of the run then passed (97 of 97 bins). The last run on an unshared machine, before these changes, took 13 min 25 s and 101 CPU-minutes. | `.ci/run` |
@@ -236,6 +236,7 @@ hard blocks and the reduced sizes. Slack is in ps.
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
 | `rtm_iter_stage`, hard block of `rtm_iter` | third | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 1 h 51 min on 4 cores, 9.9 GB | passed |
+| `rtm_seq`, two contexts | first | 55,784 after synthesis, 0 | 18,931.5 um2, 40 % | +4.2 after global routing | | no overflow after global routing | stopped by hand in its first detailed routing iteration, after 1 h 57 min on 3 cores and 12.2 GB, to leave the machine to the final checks of this round | not finished |
 | `rtm_seq` | second | 25,895, 0 | 8,358.0 um2, 42.2 % | +136.1, +38.4 | +734.7, +25.6 | 0, 0 | 1 h 24 min, 8.2 GB | passed |
 | `rtm_csr` | third | 21,595, 13 | 9,883.1 um2, 42.8 % | +270.7, +37.9 | +595.5, +7.3 | 0, 0 | 1 h 31 min, 7.6 GB | passed |
 | `rtm_pyr` (`LEVELS=2`) | first | 29,466, 3 | 11,810.2 um2, 41.2 % | +292.7, +42.6 | +827.1, +7.6 | 0, 0 | 1 h 40 min, 9.2 GB | passed |
@@ -283,7 +284,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | The layouts of `rtm_csr`, `rtm_seq` and `rtm_dma` that passed were made from the RTL before the two camera contexts, and none of the three has passed on the present RTL: `rtm_seq` (55,784 cells after synthesis) was started and was in detailed routing when this round ended, and `rtm_csr` and `rtm_dma` were not run again. Passed on the earlier RTL: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks and the slices of RD0 to RD3, started after the blocks had passed and still in global routing, at the pin access of its cells, when this round ended), `rtm_spad` (fourth attempt, without overflow after global routing and at +34.6 ps WC setup, stopped by the out-of-memory killer at 15.2 GB in its fourth detailed routing iteration at 894 violations; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
+| `make pnr` | The layouts of `rtm_csr`, `rtm_seq` and `rtm_dma` that passed were made from the RTL before the two camera contexts, and none of the three has passed on the present RTL: `rtm_seq` (55,784 cells after synthesis, no overflow and +4.2 ps WC setup after global routing) was stopped by hand in its first detailed routing iteration to leave the machine to the final checks, and `rtm_csr` and `rtm_dma` were not run again. Passed on the earlier RTL: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks and the slices of RD0 to RD3, started after the blocks had passed and still in global routing, at the pin access of its cells, when this round ended), `rtm_spad` (fourth attempt, without overflow after global routing and at +34.6 ps WC setup, stopped by the out-of-memory killer at 15.2 GB in its fourth detailed routing iteration at 894 violations; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
 | Scratchpad round trip | The requests of the DMA channels reach the arbiter of `rtm_spad` and its grants come back into the channels' counters in the same cycle, 19 to 22 cells on the DMA side and 14 to 15 after it (+279.7 ps before placement, `make synth`), so the path crosses two unit boundaries, which the per-unit layouts of `rtm_dma` and `rtm_spad` each time with a quarter period outside. |
@@ -318,4 +319,7 @@ weakness found in review.
 | Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
 | Boundary cycles of the start-latency bound | W_h uses B_sw = 64 boundary cycles, a limit set in the specification. The design's figure (about 30 cycles) comes from reading its state machine and was not measured on its own. The waits measured by `ctx_deadline` and `target-two-camera` lie far inside W_h. |
+| Scheduler proofs | The four properties of the scheduler (an engine switch only at a pass boundary with nothing outstanding, a preempted job before any new descriptor of its context, no scratchpad write of the high context while a low image is live and not saved, a RESTORE before the low job's first pass after a spilled preemption) are concurrent assertions of the sequencer's bound checker, which every sequencer and top-level simulation runs. Their SymbiYosys proofs are not yet part of `make formal`. |
+| Unit test messages | In `dv/unit/seq/unit.mk` and `dv/unit/csr/unit.mk` a simulation that ends without its summary line stops the recipe at the line that reads the summary, so the target fails without its "did not finish cleanly" message and its counts. |
+| Mutant time-outs at the top level | For a row whose target is a top-level run, `make mutants` cannot tell a `TOP_TIMEOUT` time-out from a kill, so such a log must be read by hand. No row of the table has a top-level target. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

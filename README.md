@@ -141,9 +141,9 @@ stalls on every channel.
 | Scratchpad fairness, all ten channels on one bank | | every request granted within 10 cycles (proved unbounded for the arbiter) | `make test-spad`, `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 49 rows (ten of them, M53 to M62, drawn on the lines added for two contexts; M02 retired because its line is gone): 44 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
 | Formal proofs and covers | every task passes | 53 of 53 tasks passed (two of them the register field and queue proofs of the second page), unbounded or to the depth that the verification chapter gives for each, three of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (719 of 719), branches 99.8 % (932 of 934), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
-| Cover points of the test plan, merged over the shipped builds | every bin | 97 of 97 bins hit (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 40 min 18 s of wall time on 8 cores, shared with two layouts, a full-size synthesis and the gate-level build, and 161 CPU-minutes (mutants 52, formal 42, test-top 36, unit tests and the rest 31). 18 of 19 targets passed. `coverage` failed because no run refused a ZERO pass at level 3, which the random runs had hit by chance before the read streams of the warp unit got their slices; `cover_deadline_zero` now searches that refusal, and in the same clone its rebuilt test and `make coverage` over the data of the run then passed (97 of 97 bins). The last run on an unshared machine, before these changes, took 13 min 25 s and 101 CPU-minutes. | `.ci/run` |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (765 of 765), branches 99.8 % (1,016 of 1,018), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
+| Cover points of the test plan, merged over the shipped builds | every bin | 124 of 124 bins hit, among them the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | Run on the two-context tree one commit before its last testbench fix, on 8 cores shared with a layout and the engineers' builds (load average up to 23). lint, elab, every unit test, the model self-test, the register header check, `coefficients` and `accuracy` passed within its first 55 minutes, and `test-top`, `formal`, `mutants` and `coverage` were still running when this round's results were written. The fix (one coverage object shared by the scoreboards of both contexts, whose second, unsampled instance had written undefined counts into the coverage file, and the sequencer's state-case exclusions moved to their lines) was then checked with `make test-top` (63 passed, 0 failed, 1 known failure) and `make coverage` over that run and the unit-test data (passed). `make formal` (53 of 53) and `make mutants` (49 of 49) had passed on the same RTL beforehand. The last complete run, before two contexts, took 40 min 18 s. | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL, table below | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
@@ -292,7 +292,7 @@ weakness found in review.
 | Warp to gradient boundary | The path from the read select of the warp unit's output FIFO into the temporal difference of the gradient unit crosses the boundary with 11 cells on the warp side and 19 on the gradient side (+369.6 ps before placement, `make synth`), so each side is past the quarter period that the per-unit layouts assume. A register on the warp unit's output or the gradient unit's input would cut it, and neither has been made. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| Coverage points not hit | The saturation arms of the 32-bit cycle counters in `rtm_seq_report.v` and `rtm_seq_timer.v` need 2^32 cycles and stay unhit, without an exclusion. |
+| Coverage points not hit | Two branches of the scheduler stay unhit without an exclusion: the return from the grant to the choice when the chosen context no longer takes the engine (`rtm_seq_sched.v` line 121), and a batch of zero jobs counted as one (line 131). |
 | Deadline cover bin at level 1 | A refusal of a ZERO pass at level 1 is hit only by the random runs (`random_1`, `random_2`), which hit such bins by chance, as the bin at level 3 showed when the read stream slices moved the pass times. |
 | Error cover point | Its channel-0 bin is also hit by descriptor errors, which report channel 0. |
 | CI time on two cores | The last `.ci/run` used 161 CPU-minutes on a machine shared with layouts and synthesis, and the run before 101 CPU-minutes on an unshared one, so a 2-core machine needs about 55 to 85 minutes, over the half-hour aim and, at the upper figure, with less than 40 minutes of margin to the 120-minute limit. |

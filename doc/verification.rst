@@ -106,7 +106,10 @@ up to the one it refuses, and refuse at a check that does not have to
 launch. A check between the two bounds accepts either outcome. It is printed
 as ``within the margin`` and counted in the summary of the random runs. The
 model then runs the job refused at the check where the engine refused, and
-every write is compared. The check runs in every test, among them the random
+every write is compared. With two contexts the rule gains the copy
+reservation S(P), which is not zero for any job with a scratchpad image, so
+the scoreboard must add it in every test on a build with the scratchpad, and
+T becomes the engine time of the job's context. The check runs in every test, among them the random
 runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline`` and
 ``target_deadline``.
 
@@ -128,7 +131,107 @@ work buffer, and checks the AXI requests to those planes and every write.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
 ``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and
-``target-stripe-spad``. Their figures are in the README.
+``target-stripe-spad`` and ``target-two-camera`` (section Two contexts).
+Their figures are in the README.
+
+Two contexts
+~~~~~~~~~~~~
+
+Each of these tests runs against the model, which runs every job alone, so a job that was preempted must give the
+same flow, confidence and record fields as the same job without preemption,
+except for the fields that preemption changes by definition. Those are
+``CQ_CYCLES``, ``CQ_PREEMPTS`` and ``CQ_PREEMPT_CYCLES``, which the testbench
+counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``, which must equal the
+bytes of the job alone plus twice the image bytes of each preemption that
+spilled. The review findings are those of the Design review chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it runs and checks
+     - Review
+   * - ``ctx_preempt_boundaries``
+     - a low job preempted at every kind of pass boundary: after PYR,
+       SOLVE0, SOLVE, FINAL, PROP and ZERO, at a striped level, while its
+       scratchpad image is live and while it is empty, in both frame modes.
+       Flow, confidence and record fields against the same job run alone
+     - R20
+   * - ``ctx_random``
+     - random jobs on both contexts in all three modes, with mode changes at
+       random pass boundaries and both queues filling. Every completion of
+       each context in submission order against the model, every write
+       inside the buffers of its own job (the work buffer regions of SPILL
+       included), the context bit of every AXI ID, and the interrupt of each
+       context. The test steers the mode and its jobs until it has seen, at
+       the port, at least 6 preemptions, one of each context, 2 with a SPILL
+       and RESTORE (on builds with the scratchpad), and a write of equal
+       mode and a swap of the high context while a job was preempted, and it
+       fails a seed that does not reach them
+     - R18
+   * - ``ctx_high_halted``
+     - the high context halted by an AXI error, and the high context with a
+       full completion queue, while a low job runs. The low job is not
+       preempted and completes against the model
+     - R17
+   * - ``ctx_high_flood``
+     - the high context pushing jobs without pause during a low job. The
+       low job runs a pass other than RESTORE between batches, and its
+       engine-time bound and record fields match the testbench's own count
+     - R19
+   * - ``ctx_abort``
+     - aborts of the running context, of a preempted context, and of the
+       high context at random points of a RESTORE. The job of the other
+       context completes against the model, and the flow of the low job
+       matches it bit for bit
+     - R16, R20
+   * - ``ctx_abort_spill``
+     - the high context aborted during the SPILL that its push started. The
+       SPILL runs to its end, the low job keeps the engine and reads its
+       image back at once with a RESTORE, counts no preemption, and its flow
+       and byte counters (image bytes included) match the model
+     - R20
+   * - ``ctx_global_abort``
+     - ``GCMD.ABORT`` with one context running and the other preempted,
+       ``GSTATUS.DRAINED`` against the testbench's own count of outstanding
+       bursts, and a reset in mid-traffic of the other context
+     - R16
+   * - ``ctx_deadline``
+     - the budget sweep for each context with preemptions at the tightest
+       boundaries and a mode change mid-job. The high job's bound is checked
+       in wall time and the low job's in engine time, both against the
+       testbench's own cycle count, and the start latency of the high job
+       against W_h at a small size
+     - R21
+   * - ``ctx_deadline_no_flow``
+     - a low job whose first deadline check refuses, preempted at the
+       boundary after PYR before that check, which then ends without flow.
+       Its record fields and the sum of its cycle fields against the
+       testbench's count
+     - R21
+   * - ``ctx_traffic_tri``
+     - the traffic of a low job preempted twice in three-frame mode, from
+       the engine counters and the memory model, against 60 MB, with both
+       preemptions at level 4
+     - R22
+   * - ``ctx_traffic_tri_level3``
+     - the same with both preemptions while the level-3 image is live, a
+       known failure (below)
+     - R22
+   * - ``target-two-camera``
+     - full size, outside ``make ci``: a default low job, with a default high
+       job pushed while level 3 of the low job is in the scratchpad. It
+       reports the wait of the high job against W_h, the cycles of the high
+       job from its start against 6.0 M, and the engine cycles, wall cycles
+       and traffic of the low job against 6.0 M and 60 MB
+     - R19, R22
+
+By the formulas of the interface chapter (section Budget with two cameras),
+two preemptions that both spill the level-3 image take a default
+three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
+runs that case, fails, and stays in the suite as a known failure of
+``make test-top``. ``ctx_preempt_boundaries`` also runs on the striped build,
+``ctx_random_1`` and ``ctx_high_flood`` on the build without the scratchpad.
 
 Coverage
 --------
@@ -259,6 +362,26 @@ after 2^32 cycles.
      - a push is refused only when the queue is full
 
 All 97 bins that remain in the plan are hit.
+
+Three cover points are planned for two contexts, each with its bins for
+both contexts as the low context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - mode
+     - each mode in effect at a job start, and each of the six changes of
+       mode taking effect within a job
+   * - preempted pass kind
+     - the kind of the last pass before a preemption: PYR, SOLVE0, SOLVE,
+       FINAL, PROP, ZERO, GRAD and a striped SOLVE. A RESTORE there is an
+       illegal bin
+   * - scratchpad state
+     - the image at a preemption: empty in a build without the scratchpad,
+       empty in a job that does not fit, empty in a fitting job, A(4), B(4),
+       A(3) and B(4), and B(3), and a RESTORE of each image that was saved
 
 Code that no shipped build elaborates (a generate branch of an unused
 parameter value) has no point in any data file and is not counted.
@@ -417,6 +540,32 @@ folding it into the property and copying the whole queue.
      - the gradient unit miter rejects a copy with a deliberate test bug (see
        Mutants)
      - bounded, 3 steps, expected to fail
+
+The proofs below are planned for two contexts and not yet written. They run
+in ``make formal`` on the scheduler of ``rtm_seq`` at a small size, except
+the last, which extends ``csr:fields``. The names of their tasks are given
+when they are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Status
+   * - the context of the engine changes only at a pass boundary, with no
+       channel busy and nothing outstanding on AXI
+     - planned
+   * - a preempted job of a context resumes before any new descriptor of
+       that context is taken
+     - planned
+   * - no pass of a job of the high context writes the scratchpad while an
+       image of the low job is live and not saved
+     - planned
+   * - a RESTORE precedes the first pass of the low job after a preemption
+       that saved its image
+     - planned
+   * - the register field proof of ``csr:fields`` holds for the registers of
+       page 1 and for the global registers seen from both pages
+     - planned
 
 The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
@@ -895,7 +1044,11 @@ compiles only the files that its line changes and takes every other object
 from the unit test build of the same variant. The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
-is not a kill.
+is not a kill. Nor is a run that a unit test wrapper reports as ended without
+its summary while no check failed and no assertion fired, because the
+wrapper's own wall-clock limit ends a hung simulation that way. A top-level
+run stopped by ``TOP_TIMEOUT`` is reported only as a failed run, so the
+runner cannot tell it from a kill, and its log must be read.
 
 When a row's recorded line no longer holds its old text, the runner uses the
 only line of the same file that does, and reports the move. ``make
@@ -907,7 +1060,56 @@ numbers are never reused. The old and new texts of a row never change.
 ``scripts/mutants.py draw`` picks lines with ``shuf`` from the committed
 random source, half of them in control logic, and takes each fault from its
 fixed list of operators. You add rows for one unit with ``make mutants-draw
-MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows.
+MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad``. A draw only adds rows. With
+``MUTANT_SINCE=<rev>`` the draw takes only lines that ``git diff`` shows as
+added or changed since that revision. Every line of the register file, the
+sequencer and the DMA counts as control logic.
+
+The rows M53 to M62 were drawn with ``make mutants-draw MUTANT_COUNT=10
+MUTANT_DRAW_UNITS="csr seq dma" MUTANT_SINCE=a70f1fb``, from the 137 unique
+candidate lines that the two contexts added to these units, so all ten are in
+control logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M53
+     - a new job starts with one preemption counted
+     - ``x_equal``: the record of every job gives one preemption where the
+       testbench counts none
+   * - M54
+     - a preempted job leaves its waiting state while the engine is not
+       offered to it
+     - ``x_preempt``: ``a_launch_owner``, a pass of the context that does not
+       own the engine
+   * - M55
+     - the global read decode gives 1 for an offset that is no global register
+     - proved equivalent by eqy (below)
+   * - M56
+     - each preemption counts twice
+     - ``x_preempt``: preemptions against the testbench's count of switches
+   * - M57
+     - the preempted flag is inverted
+     - ``flow``: the idle context 1 shows a preempted job, and
+       ``a_preempted_first``
+   * - M58, M62
+     - SPILL and RESTORE swap the scratchpad and work buffer sides of the block
+       and flow segments
+     - ``x_flood``: ``a_window``, a command outside the buffer of its plane
+   * - M59
+     - the high context's batch is one job whatever it had queued
+     - ``x_preempt``: the high context ran one job of a batch of two or three
+   * - M60
+     - the batch counts up instead of down
+     - ``x_flood``: the high context ran 30 jobs of a batch of 2
+   * - M61
+     - a stray response of context 0 is reported only when an R and a B stray
+       arrive together
+     - ``test-dma`` ``stray_responses``: no ``stray_pulse[0]`` for the seven
+       stray cycles of context 0
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
@@ -922,8 +1124,11 @@ in 8 min 12 s of wall time.
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,
 at the parameters the row gives (``eqy LINE_W=8`` elaborates the row's
-module with ``LINE_W`` set to 8). A row whose target is ``sby TASK=<task>``
-is proved instead with that task of ``formal/equiv/equiv.sby``, or with
+module with ``LINE_W`` set to 8). ``NOMATCH=a,b`` leaves the nets ``a`` and
+``b`` of the row's module unmatched in both designs, so that they are no cut
+points and the proof keeps the logic between them. A row whose target is
+``sby TASK=<task>`` is proved instead with that task of
+``formal/equiv/equiv.sby``, or with
 every task that carries ``<task>`` as a tag, one after the other. Each is a
 SymbiYosys miter of the original unit and the mutated copy, which is renamed so
 that both can be elaborated together. A proof that fails or does not finish
@@ -959,6 +1164,9 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   block endless. Yosys elaboration stops at its unroll limit, so neither
   mutant builds for synthesis, and a Verilator simulation of either hangs at
   time zero before the cycle watchdog can act.
+- M02 (sequencer job) lost its line when the sequencer was rewritten for two
+  contexts and formatted with Verible, which took the alignment space out of
+  its assignment.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
 their file. Their lines moved when the solver, the gradient unit and the
@@ -966,6 +1174,12 @@ sequencer were extended, and the sequencer's record logic moved to
 ``rtm_seq_report.v`` with M34 and M35. Their new line numbers were set by
 hand from the edits that moved them. The draw now takes only lines whose
 text is unique in their file.
+
+``make mutants MUTANT_JOBS=2`` over the whole table of 49 rows passed: 44
+mutants were killed by the targets of their rows, M11, M21, M24, M41 and M55
+were proved equivalent, and none was waived. The run took 30 min 41 s of
+wall time and 49 CPU-minutes on a shared machine of 8 cores, with the unit
+test builds in the compile cache. The eqy proof of M55 took 698 s of it.
 
 M11 and M24 drop the reset of the head counters and of the pass
 configuration registers of the solver chain, and the miter proves both
@@ -976,6 +1190,18 @@ saturation bound of the solver stage from greater-than to greater-or-equal,
 which gives the same value at the bound, and eqy proves it equivalent at
 ``LINE_W=8``. The mutants that are not killed, proved or waived are listed in
 ``MUTANT_KNOWN_SURVIVORS`` of the Makefile and in the README known issues.
+
+M55 sets the value of the global read decode of the register file to 1 for an
+offset that is no global register. That value is read only when the decode
+hits, so no APB read can show it. With every net matched, eqy cut the design
+at ``global_hit`` and ``global_value``, proved ``global_hit`` equal and then
+failed on bit 0 of ``global_value``, whose gold and gate values differ. The
+row therefore names ``NOMATCH=global_hit,global_value``, and eqy proves
+``rd_value``, ``hit`` and ``s_apb_prdata`` equal from the read offset itself.
+To show that this setting can fail, the same configuration was run by hand
+once on a copy with a deliberate test bug that sets the read value of GCMD
+to 1, which software can read. eqy rejected it at the partition of
+``rd_value``.
 
 Gradient unit miter
 ~~~~~~~~~~~~~~~~~~~

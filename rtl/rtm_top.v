@@ -25,7 +25,7 @@ module rtm_top #(
     output wire        s_apb_pslverr,
 
     // AXI4 manager, write address
-    output wire [  3:0] m_axi_awid,
+    output wire [  4:0] m_axi_awid,
     output wire [ 31:0] m_axi_awaddr,
     output wire [  7:0] m_axi_awlen,
     output wire [  2:0] m_axi_awsize,
@@ -43,12 +43,12 @@ module rtm_top #(
     output wire         m_axi_wvalid,
     input  wire         m_axi_wready,
     // write response
-    input  wire [  3:0] m_axi_bid,
+    input  wire [  4:0] m_axi_bid,
     input  wire [  1:0] m_axi_bresp,
     input  wire         m_axi_bvalid,
     output wire         m_axi_bready,
     // read address
-    output wire [  3:0] m_axi_arid,
+    output wire [  4:0] m_axi_arid,
     output wire [ 31:0] m_axi_araddr,
     output wire [  7:0] m_axi_arlen,
     output wire [  2:0] m_axi_arsize,
@@ -60,14 +60,14 @@ module rtm_top #(
     output wire         m_axi_arvalid,
     input  wire         m_axi_arready,
     // read data
-    input  wire [  3:0] m_axi_rid,
+    input  wire [  4:0] m_axi_rid,
     input  wire [255:0] m_axi_rdata,
     input  wire [  1:0] m_axi_rresp,
     input  wire         m_axi_rlast,
     input  wire         m_axi_rvalid,
     output wire         m_axi_rready,
 
-    output wire irq
+    output wire [1:0] irq
 );
 
   // Only the widths of the wiring are used here
@@ -77,23 +77,36 @@ module rtm_top #(
 
   localparam integer BEAT_W = RTM_AXI_DATA_W;
 
-  // Queues between registers and sequencer
-  wire                       desc_valid;
-  wire                       desc_ready;
-  wire [     RTM_DESC_W-1:0] desc_data;
-  wire                       cmpl_valid;
-  wire                       cmpl_ready;
-  wire [     RTM_CMPL_W-1:0] cmpl_data;
-  wire                       abort_cmd;
-  wire                       err_clear_cmd;
-  wire                       seq_busy;
-  wire                       seq_halted;
-  wire                       seq_aborting;
-  wire                       seq_err_valid;
-  wire [                7:0] seq_err_code;
-  wire [       RTM_CH_W-1:0] seq_err_channel;
-  wire [                1:0] seq_err_resp;
-  wire [ RTM_AXI_ADDR_W-1:0] seq_err_addr;
+  localparam integer NUM_CTX = RTM_NUM_CTX;
+
+  // Queues between registers and sequencer, one of each per context
+  wire [               NUM_CTX-1:0] desc_valid;
+  wire [               NUM_CTX-1:0] desc_ready;
+  wire [    NUM_CTX*RTM_DESC_W-1:0] desc_data;
+  wire [                       7:0] desc_count;
+  wire [               NUM_CTX-1:0] cmpl_valid;
+  wire [               NUM_CTX-1:0] cmpl_ready;
+  wire [    NUM_CTX*RTM_CMPL_W-1:0] cmpl_data;
+
+  // Commands and status per context, and the scheduler's global state
+  wire [               NUM_CTX-1:0] abort_cmd;
+  wire [               NUM_CTX-1:0] err_clear_cmd;
+  wire [                       1:0] sched_mode;
+  wire [               NUM_CTX-1:0] seq_busy;
+  wire [               NUM_CTX-1:0] seq_halted;
+  wire [               NUM_CTX-1:0] seq_aborting;
+  wire [               NUM_CTX-1:0] seq_preempted;
+  wire [               NUM_CTX-1:0] seq_saved;
+  wire [               NUM_CTX-1:0] seq_drained;
+  wire                              seq_gdrained;
+  wire                              seq_running;
+  wire                              seq_run_ctx;
+  wire [                       1:0] seq_mode;
+  wire [               NUM_CTX-1:0] seq_err_valid;
+  wire [             NUM_CTX*8-1:0] seq_err_code;
+  wire [      NUM_CTX*RTM_CH_W-1:0] seq_err_channel;
+  wire [             NUM_CTX*2-1:0] seq_err_resp;
+  wire [NUM_CTX*RTM_AXI_ADDR_W-1:0] seq_err_addr;
 
   // DMA programming and status
   wire                       ch_cmd_valid;
@@ -107,12 +120,13 @@ module rtm_top #(
   wire                       dma_abort;
   wire                       dma_clear;
   wire                       dma_count_clear;
+  wire                       dma_copy;
   wire                       dma_drained;
   wire                       dma_err_valid;
   wire [       RTM_CH_W-1:0] dma_err_channel;
   wire [ RTM_AXI_ADDR_W-1:0] dma_err_addr;
   wire [                1:0] dma_err_resp;
-  wire                       dma_stray;
+  wire [        NUM_CTX-1:0] dma_stray;
   wire [               31:0] dma_rd_bytes;
   wire [               31:0] dma_wr_bytes;
   wire [               15:0] dma_attr;
@@ -248,15 +262,23 @@ module rtm_top #(
       .m_desc_valid (desc_valid),
       .m_desc_ready (desc_ready),
       .m_desc_data  (desc_data),
+      .m_desc_count (desc_count),
       .s_cmpl_valid (cmpl_valid),
       .s_cmpl_ready (cmpl_ready),
       .s_cmpl_data  (cmpl_data),
       .abort_cmd    (abort_cmd),
       .err_clear_cmd(err_clear_cmd),
+      .sched_mode   (sched_mode),
       .seq_busy     (seq_busy),
       .seq_halted   (seq_halted),
       .seq_aborting (seq_aborting),
-      .dma_drained  (dma_drained),
+      .seq_preempted(seq_preempted),
+      .seq_saved    (seq_saved),
+      .seq_drained  (seq_drained),
+      .seq_gdrained (seq_gdrained),
+      .seq_running  (seq_running),
+      .seq_run_ctx  (seq_run_ctx),
+      .seq_mode     (seq_mode),
       .err_valid    (seq_err_valid),
       .err_code     (seq_err_code),
       .err_channel  (seq_err_channel),
@@ -283,11 +305,20 @@ module rtm_top #(
       .m_cmpl_valid    (cmpl_valid),
       .m_cmpl_ready    (cmpl_ready),
       .m_cmpl_data     (cmpl_data),
+      .desc_count      (desc_count),
       .abort_cmd       (abort_cmd),
       .err_clear_cmd   (err_clear_cmd),
+      .sched_mode      (sched_mode),
       .busy            (seq_busy),
       .halted          (seq_halted),
       .aborting        (seq_aborting),
+      .preempted       (seq_preempted),
+      .saved           (seq_saved),
+      .drained         (seq_drained),
+      .gdrained        (seq_gdrained),
+      .running         (seq_running),
+      .run_ctx         (seq_run_ctx),
+      .mode            (seq_mode),
       .err_valid       (seq_err_valid),
       .err_code        (seq_err_code),
       .err_channel     (seq_err_channel),
@@ -304,6 +335,7 @@ module rtm_top #(
       .dma_abort       (dma_abort),
       .dma_clear       (dma_clear),
       .dma_count_clear (dma_count_clear),
+      .dma_copy        (dma_copy),
       .dma_drained     (dma_drained),
       .dma_err_valid   (dma_err_valid),
       .dma_err_channel (dma_err_channel),
@@ -338,6 +370,8 @@ module rtm_top #(
       .abort          (dma_abort),
       .clear          (dma_clear),
       .count_clear    (dma_count_clear),
+      .copy           (dma_copy),
+      .id_context     (seq_run_ctx),
       .drained        (dma_drained),
       .err_valid      (dma_err_valid),
       .err_channel    (dma_err_channel),

@@ -95,7 +95,7 @@ class rtm_test_regs extends rtm_test;
       env.apb.read_check(regs[i].addr, regs[i].reset, $sformatf("%s reset value %s", regs[i].label,
                                                                  when));
     end
-    rtm_report::check(env.sys.irq === 1'b0, {"irq low ", when});
+    rtm_report::check(env.sys.irq === 2'b00, {"irq low ", when});
   endtask
 
   // Read-write registers keep exactly their implemented bits
@@ -152,7 +152,7 @@ class rtm_test_regs extends rtm_test;
   // Unmapped offsets answer with PSLVERR and read as zero
   task check_unmapped();
     bit [11:0] addrs[$] = '{12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h070, 12'h07C, 12'h0AC,
-                            12'h0FC, 12'h11C, 12'h200, 12'h800, 12'hFFC};
+                            12'h0FC, 12'h124, 12'h1CC, 12'h800, 12'hFFC};
 
     // Add random offsets and addresses off the word grid
     repeat (12) begin
@@ -168,7 +168,7 @@ class rtm_test_regs extends rtm_test;
       env.apb.write(addrs[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
     env.apb.read_check(RTM_REG_AXI_ATTR, 32'h0000_1234, "AXI_ATTR untouched by unmapped writes");
-    rtm_report::check(env.sys.irq === 1'b0, "irq low after unmapped accesses");
+    rtm_report::check(env.sys.irq === 2'b00, "irq low after unmapped accesses");
   endtask
 
   // CMD acts only when lane 0 is written

@@ -3,6 +3,8 @@
 // Included inside a module body. Every localparam here is a format, a field
 // position or an encoding that more than one unit or the testbench relies on.
 
+`include "rtm_widths.vh"
+
 // Bus widths
 localparam integer RTM_AXI_ADDR_W = 32;
 localparam integer RTM_AXI_DATA_W = 256;
@@ -156,7 +158,7 @@ localparam integer RTM_PCFG_SX0_LSB = 144;
 localparam integer RTM_PCFG_SW_LSB = 156;
 localparam integer RTM_PCFG_CORE_LO_LSB = 168;
 localparam integer RTM_PCFG_CORE_HI_LSB = 180;
-localparam integer RTM_PCFG_W = 192;
+localparam integer RTM_PCFG_W = `RTM_PCFG_W;
 
 // APB register offsets
 localparam [11:0] RTM_REG_ID = 12'h000;
@@ -207,7 +209,7 @@ localparam [11:0] RTM_REG_CQ_PREEMPT_CYCLES = 12'h120;
 // Context pages and global registers. Context c sees its page at offset
 // c * RTM_PAGE_STRIDE. The identification, build and global registers read
 // the same from both pages.
-localparam integer RTM_NUM_CTX = 2;
+localparam integer RTM_NUM_CTX = `RTM_NUM_CTX;
 localparam [11:0] RTM_PAGE_STRIDE = 12'h200;
 localparam [11:0] RTM_REG_SCHED = 12'h1C0;
 localparam [11:0] RTM_REG_GSTATUS = 12'h1C4;
@@ -347,7 +349,7 @@ localparam integer RTM_DESC_P1_LSB = 519;
 localparam integer RTM_DESC_D1_LSB = 535;
 localparam integer RTM_DESC_GAIN_LSB = 551;
 localparam integer RTM_DESC_ATTR_LSB = 567;
-localparam integer RTM_DESC_W = 583;
+localparam integer RTM_DESC_W = `RTM_DESC_W;
 
 // Completion record
 localparam integer RTM_CMPL_TAG_LSB = 0;
@@ -359,7 +361,39 @@ localparam integer RTM_CMPL_WR_BYTES_LSB = 160;
 localparam integer RTM_CMPL_CLAMPED_LSB = 192;
 localparam integer RTM_CMPL_PREEMPTS_LSB = 224;
 localparam integer RTM_CMPL_PREEMPT_CYCLES_LSB = 256;
-localparam integer RTM_CMPL_W = 288;
+localparam integer RTM_CMPL_W = `RTM_CMPL_W;
+
+// Pass setup of a context, from the job state to the shared pass control
+localparam integer RTM_SETUP_GAIN_LSB = 0;
+localparam integer RTM_SETUP_ALPHA2_LSB = 16;
+localparam integer RTM_SETUP_D1_LSB = 32;
+localparam integer RTM_SETUP_P1_LSB = 48;
+localparam integer RTM_SETUP_P0_LSB = 64;
+localparam integer RTM_SETUP_K2_LSB = 80;
+localparam integer RTM_SETUP_K1_LSB = 88;
+localparam integer RTM_SETUP_K0_LSB = 96;
+localparam integer RTM_SETUP_CORE_HI_LSB = 105;
+localparam integer RTM_SETUP_CORE_LO_LSB = 117;
+localparam integer RTM_SETUP_CORE_W_LSB = 129;
+localparam integer RTM_SETUP_READ_W_LSB = 141;
+localparam integer RTM_SETUP_READ_START_LSB = 153;
+localparam integer RTM_SETUP_DU_SKIP_BIT = 165;
+localparam integer RTM_SETUP_STRIPE_BIT = 166;
+localparam integer RTM_SETUP_H_HERE_LSB = 167;
+localparam integer RTM_SETUP_W_HERE_LSB = 179;
+localparam integer RTM_SETUP_HEIGHT_LSB = 191;
+localparam integer RTM_SETUP_WIDTH_LSB = 203;
+localparam integer RTM_SETUP_TRI_BIT = 215;
+localparam integer RTM_SETUP_NLEVELS_LSB = 216;
+localparam integer RTM_SETUP_LEVEL_LSB = 219;
+localparam integer RTM_SETUP_KIND_LSB = 222;
+localparam integer RTM_SETUP_W = `RTM_SETUP_W;
+
+// Each packed bus ends with its last field
+localparam RTM_WIDTHS_OK = (RTM_DESC_ATTR_LSB + 16 == RTM_DESC_W)
+    && (RTM_CMPL_PREEMPT_CYCLES_LSB + 32 == RTM_CMPL_W)
+    && (RTM_PCFG_CORE_HI_LSB + RTM_DIM_W == RTM_PCFG_W)
+    && (RTM_SETUP_KIND_LSB + 3 == RTM_SETUP_W);
 
 // Queue depths
 localparam integer RTM_DQ_DEPTH = 8;

@@ -1,5 +1,7 @@
 // Rotuma-OFA register file
 
+`include "rtm_widths.vh"
+
 module rtm_csr #(
     parameter integer STAGES  = 32,
     parameter integer LINE_W  = 960,
@@ -26,16 +28,16 @@ module rtm_csr #(
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
 
-    // Descriptor queues to the sequencer, context c at bits [c * 583 +: 583]
+    // Descriptor queues to the sequencer, context c at bits [c * RTM_DESC_W +: RTM_DESC_W]
     output wire [   1:0] m_desc_valid,
     input  wire [   1:0] m_desc_ready,
-    output wire [1165:0] m_desc_data,
+    output wire [`RTM_NUM_CTX*`RTM_DESC_W-1:0] m_desc_data,
     output wire [   7:0] m_desc_count,
 
-    // Completion records from the sequencer, context c at bits [c * 288 +: 288]
+    // Completion records from the sequencer, context c at bits [c * RTM_CMPL_W +: RTM_CMPL_W]
     input  wire [  1:0] s_cmpl_valid,
     output wire [  1:0] s_cmpl_ready,
-    input  wire [575:0] s_cmpl_data,
+    input  wire [`RTM_NUM_CTX*`RTM_CMPL_W-1:0] s_cmpl_data,
 
     // Commands and status, one bit or field per context
     output wire [ 1:0] abort_cmd,
@@ -64,6 +66,11 @@ module rtm_csr #(
   /* verilator lint_off UNUSEDPARAM */
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Refuse a build whose packed fields do not fill their buses
+  if (!RTM_WIDTHS_OK) begin : g_width_error
+    $error("rtm_csr: a packed bus of rtm_widths.vh does not match its fields in rtm_defs.vh");
+  end
 
   // Build identification
   localparam [31:0] BUILD_STAGES_VALUE = {CHAIN_W[15:0], 8'd0, STAGES[7:0]};

@@ -1,5 +1,7 @@
 // Register page of one context
 
+`include "rtm_widths.vh"
+
 module rtm_csr_page (
     input wire clk,
     input wire rst_n,
@@ -18,13 +20,13 @@ module rtm_csr_page (
     // Descriptor queue to the sequencer
     output wire         m_desc_valid,
     input  wire         m_desc_ready,
-    output wire [582:0] m_desc_data,
+    output wire [`RTM_DESC_W-1:0] m_desc_data,
     output wire [  3:0] m_desc_count,
 
     // Completion records from the sequencer
     input  wire         s_cmpl_valid,
     output wire         s_cmpl_ready,
-    input  wire [287:0] s_cmpl_data,
+    input  wire [`RTM_CMPL_W-1:0] s_cmpl_data,
 
     // Commands and status
     output wire        abort_cmd,

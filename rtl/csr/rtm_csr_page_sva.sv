@@ -1,11 +1,13 @@
 // Register page checker
 
+`include "rtm_widths.vh"
+
 module rtm_csr_page_sva (
     input wire         clk,
     input wire         rst_n,
     input wire         m_desc_valid,
     input wire         m_desc_ready,
-    input wire [582:0] m_desc_data,
+    input wire [`RTM_DESC_W-1:0] m_desc_data,
     input wire [  3:0] m_desc_count,
     input wire         s_cmpl_valid,
     input wire         s_cmpl_ready,

@@ -1,8 +1,10 @@
 // Spatio-temporal gradients and reciprocal
 
+`include "rtm_widths.vh"
+
 module rtm_grad #(
     parameter integer LINE_W  = 960,
-    parameter integer PCFG_W  = 192,
+    parameter integer PCFG_W  = `RTM_PCFG_W,
     parameter integer TUPLE_W = 48,
     parameter integer G_W     = 64
 ) (

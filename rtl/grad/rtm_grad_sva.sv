@@ -1,7 +1,9 @@
 // Gradient unit checker
 
+`include "rtm_widths.vh"
+
 module rtm_grad_sva #(
-    parameter integer PCFG_W  = 192,
+    parameter integer PCFG_W  = `RTM_PCFG_W,
     parameter integer TUPLE_W = 48,
     parameter integer G_W     = 64
 ) (

@@ -1,5 +1,7 @@
 // Jacobi solver chain
 
+`include "rtm_widths.vh"
+
 module rtm_iter #(
     parameter integer STAGES    = 32,
     parameter integer CHAIN_W   = 960,
@@ -11,7 +13,7 @@ module rtm_iter #(
     input wire clear,
 
     input wire         pass_start,
-    input wire [191:0] pcfg,
+    input wire [`RTM_PCFG_W-1:0] pcfg,
 
     input  wire        s_du_valid,
     output wire        s_du_ready,
@@ -67,7 +69,7 @@ module rtm_iter #(
   // Decode the pass configuration
   // verilator lint_off UNUSEDSIGNAL
   // Coefficients, level, sx0 and sw do not concern the chain
-  wire [191:0] pcfg_used = pcfg;
+  wire [`RTM_PCFG_W-1:0] pcfg_used = pcfg;
   // verilator lint_on UNUSEDSIGNAL
 
   wire [2:0] cfg_kind = pcfg_used[RTM_PCFG_KIND_LSB+:3];

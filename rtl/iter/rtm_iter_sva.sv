@@ -1,5 +1,7 @@
 // Stream, FIFO and mode checker of the solver chain
 
+`include "rtm_widths.vh"
+
 module rtm_iter_sva #(
     parameter integer STAGES  = 32,
     parameter integer CHAIN_W = 960
@@ -10,7 +12,7 @@ module rtm_iter_sva #(
     input wire         pass_start,
     // verilator lint_off UNUSEDSIGNAL
     // Only kind, size and the stripe fields are checked here
-    input wire [191:0] pcfg,
+    input wire [`RTM_PCFG_W-1:0] pcfg,
     // verilator lint_on UNUSEDSIGNAL
 
     input wire        s_du_valid,

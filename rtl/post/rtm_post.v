@@ -1,9 +1,11 @@
 // Output stage: level forwarding, median, confidence and packing
 
+`include "rtm_widths.vh"
+
 module rtm_post #(
     parameter integer LINE_W  = 960,
     parameter integer POST_EN = 1,
-    parameter integer PCFG_W  = 192,
+    parameter integer PCFG_W  = `RTM_PCFG_W,
     parameter integer PREC_W  = 128,
     parameter integer BEAT_W  = 256,
     parameter integer LEVELS  = 4,

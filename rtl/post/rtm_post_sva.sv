@@ -1,7 +1,9 @@
 // Output stage checker
 
+`include "rtm_widths.vh"
+
 module rtm_post_sva #(
-    parameter integer PCFG_W = 192,
+    parameter integer PCFG_W = `RTM_PCFG_W,
     parameter integer PREC_W = 128,
     parameter integer BEAT_W = 256,
     parameter integer LEVELS = 4,

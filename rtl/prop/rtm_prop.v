@@ -1,7 +1,9 @@
 // Flow propagation
 
+`include "rtm_widths.vh"
+
 module rtm_prop #(
-    parameter integer PCFG_W = 192,
+    parameter integer PCFG_W = `RTM_PCFG_W,
     parameter integer REC_W  = 96,
     parameter integer UP_W   = 32,
     parameter integer PREC_W = 128

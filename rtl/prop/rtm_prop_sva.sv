@@ -1,7 +1,9 @@
 // Propagation checker
 
+`include "rtm_widths.vh"
+
 module rtm_prop_sva #(
-    parameter integer PCFG_W = 192,
+    parameter integer PCFG_W = `RTM_PCFG_W,
     parameter integer REC_W  = 96,
     parameter integer UP_W   = 32,
     parameter integer PREC_W = 128

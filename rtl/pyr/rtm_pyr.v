@@ -1,8 +1,10 @@
 // Luma pyramid, levels built in cascade
 
+`include "rtm_widths.vh"
+
 module rtm_pyr #(
     parameter integer LINE_W = 960,
-    parameter integer PCFG_W = 192,
+    parameter integer PCFG_W = `RTM_PCFG_W,
     parameter integer BEAT_W = 256,
     parameter integer LEVELS = 4
 ) (

@@ -1,7 +1,9 @@
 // Pyramid checker
 
+`include "rtm_widths.vh"
+
 module rtm_pyr_sva #(
-    parameter integer PCFG_W = 192,
+    parameter integer PCFG_W = `RTM_PCFG_W,
     parameter integer BEAT_W = 256,
     parameter integer LEVELS = 4
 ) (

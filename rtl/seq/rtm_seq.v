@@ -1,5 +1,7 @@
 // Rotuma-OFA job and pass sequencer
 
+`include "rtm_widths.vh"
+
 module rtm_seq #(
     parameter integer STAGES   = 32,
     parameter integer LINE_W   = 960,
@@ -15,11 +17,11 @@ module rtm_seq #(
     // Descriptors and completion records, context c at slice c
     input  wire [   1:0] s_desc_valid,
     output wire [   1:0] s_desc_ready,
-    input  wire [1165:0] s_desc_data,
+    input  wire [`RTM_NUM_CTX*`RTM_DESC_W-1:0] s_desc_data,
     input  wire [   7:0] desc_count,
     output wire [   1:0] m_cmpl_valid,
     input  wire [   1:0] m_cmpl_ready,
-    output wire [ 575:0] m_cmpl_data,
+    output wire [`RTM_NUM_CTX*`RTM_CMPL_W-1:0] m_cmpl_data,
 
     // Commands and status per context
     input  wire [ 1:0] abort_cmd,
@@ -64,7 +66,7 @@ module rtm_seq #(
     output wire [15:0] dma_attr,
 
     // Datapath control
-    output wire [191:0] pcfg,
+    output wire [`RTM_PCFG_W-1:0] pcfg,
     output wire         pass_start,
     output wire         dp_clear,
     output wire         route_rd0_pyr,
@@ -79,7 +81,6 @@ module rtm_seq #(
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SETUP_W = 225;
 
   // Engine grant
   wire [1:0] offer;
@@ -128,7 +129,7 @@ module rtm_seq #(
   wire [1:0] copy;
   wire [1:0] clear;
   wire [1:0] cancel;
-  wire [SETUP_W-1:0] pass_setup[0:1];
+  wire [RTM_SETUP_W-1:0] pass_setup[0:RTM_NUM_CTX-1];
 
   genvar c;
   generate
@@ -206,31 +207,36 @@ module rtm_seq #(
   endgenerate
 
   // Select the context that holds the engine
-  wire [SETUP_W-1:0] setup = pass_setup[run_ctx];
+  wire [RTM_SETUP_W-1:0] setup = pass_setup[run_ctx];
 
-  wire [2:0] kind = setup[224:222];
-  wire [2:0] level = setup[221:219];
-  wire [2:0] nlevels = setup[218:216];
-  wire tri_mode = setup[215];
-  wire [11:0] width = setup[214:203];
-  wire [11:0] height = setup[202:191];
-  wire [11:0] w_here = setup[190:179];
-  wire [11:0] h_here = setup[178:167];
-  wire stripe_pass = setup[166];
-  wire du_skip = setup[165];
-  wire [11:0] window_read_start = setup[164:153];
-  wire [11:0] window_read_width = setup[152:141];
-  wire [11:0] window_core_width = setup[140:129];
-  wire [11:0] window_core_lo = setup[128:117];
-  wire [11:0] window_core_hi = setup[116:105];
-  wire [8:0] k0 = setup[104:96];
-  wire [7:0] k1 = setup[95:88];
-  wire [7:0] k2 = setup[87:80];
-  wire [15:0] p0 = setup[79:64];
-  wire [15:0] p1 = setup[63:48];
-  wire [15:0] d1 = setup[47:32];
-  wire [15:0] alpha2 = setup[31:16];
-  wire [15:0] gain = setup[15:0];
+  wire [2:0] kind = setup[RTM_SETUP_KIND_LSB+:3];
+  wire [2:0] level = setup[RTM_SETUP_LEVEL_LSB+:3];
+  wire [2:0] nlevels = setup[RTM_SETUP_NLEVELS_LSB+:3];
+  wire tri_mode = setup[RTM_SETUP_TRI_BIT];
+  wire [11:0] width = setup[RTM_SETUP_WIDTH_LSB+:12];
+  wire [11:0] height = setup[RTM_SETUP_HEIGHT_LSB+:12];
+  wire [11:0] w_here = setup[RTM_SETUP_W_HERE_LSB+:12];
+  wire [11:0] h_here = setup[RTM_SETUP_H_HERE_LSB+:12];
+  wire stripe_pass = setup[RTM_SETUP_STRIPE_BIT];
+  wire du_skip = setup[RTM_SETUP_DU_SKIP_BIT];
+  wire [11:0] window_read_start = setup[RTM_SETUP_READ_START_LSB+:12];
+  wire [11:0] window_read_width = setup[RTM_SETUP_READ_W_LSB+:12];
+  wire [11:0] window_core_width = setup[RTM_SETUP_CORE_W_LSB+:12];
+  wire [11:0] window_core_lo = setup[RTM_SETUP_CORE_LO_LSB+:12];
+  wire [11:0] window_core_hi = setup[RTM_SETUP_CORE_HI_LSB+:12];
+  wire [8:0] k0 = setup[RTM_SETUP_K0_LSB+:9];
+  wire [7:0] k1 = setup[RTM_SETUP_K1_LSB+:8];
+  wire [7:0] k2 = setup[RTM_SETUP_K2_LSB+:8];
+  wire [15:0] p0 = setup[RTM_SETUP_P0_LSB+:16];
+  wire [15:0] p1 = setup[RTM_SETUP_P1_LSB+:16];
+  wire [15:0] d1 = setup[RTM_SETUP_D1_LSB+:16];
+  wire [15:0] alpha2 = setup[RTM_SETUP_ALPHA2_LSB+:16];
+  wire [15:0] gain = setup[RTM_SETUP_GAIN_LSB+:16];
+
+  // Refuse a build whose packed fields do not fill their buses
+  if (!RTM_WIDTHS_OK) begin : g_width_error
+    $error("rtm_seq: a packed bus of rtm_widths.vh does not match its fields in rtm_defs.vh");
+  end
 
   wire run_layout_start = layout_start[run_ctx];
   wire run_pcfg_load = pcfg_load[run_ctx];

@@ -1,5 +1,7 @@
 // Sequencer pass control
 
+`include "rtm_widths.vh"
+
 module rtm_seq_ctrl (
     input wire clk,
     input wire rst_n,
@@ -40,7 +42,7 @@ module rtm_seq_ctrl (
     input wire [15:0] gain,
 
     // Datapath and DMA control
-    output wire [191:0] pcfg,
+    output wire [`RTM_PCFG_W-1:0] pcfg,
     output wire         route_rd0_pyr,
     output wire         route_g_mem,
     output wire         pass_start,

@@ -1,5 +1,7 @@
 // Sequencer job state of one context
 
+`include "rtm_widths.vh"
+
 module rtm_seq_ctx #(
     parameter integer STAGES   = 32,
     parameter integer LINE_W   = 960,
@@ -15,10 +17,10 @@ module rtm_seq_ctx #(
     // Descriptors and completion records
     input  wire         s_desc_valid,
     output wire         s_desc_ready,
-    input  wire [582:0] s_desc_data,
+    input  wire [`RTM_DESC_W-1:0] s_desc_data,
     output wire         m_cmpl_valid,
     input  wire         m_cmpl_ready,
-    output wire [287:0] m_cmpl_data,
+    output wire [`RTM_CMPL_W-1:0] m_cmpl_data,
 
     // Commands and status
     input  wire        abort_cmd,
@@ -72,7 +74,7 @@ module rtm_seq_ctx #(
     output wire         copy,
     output wire         clear,
     output wire         cancel,
-    output wire [224:0] pass_setup
+    output wire [`RTM_SETUP_W-1:0] pass_setup
 );
 
   // The shared definitions hold many constants this unit does not use.
@@ -584,31 +586,29 @@ module rtm_seq_ctx #(
   );
 
   // Hand the planned pass to the shared control
-  assign pass_setup = {
-    kind,
-    level,
-    nlevels,
-    tri_reg,
-    width_reg,
-    height_reg,
-    w_here,
-    h_here,
-    stripe_pass,
-    du_skip,
-    window_read_start,
-    window_read_width,
-    window_core_width,
-    window_core_lo,
-    window_core_hi,
-    k0_reg,
-    k1_reg,
-    k2_reg,
-    p0_reg,
-    p1_reg,
-    d1_reg,
-    alpha2_reg,
-    gain_reg
-  };
+  assign pass_setup[RTM_SETUP_KIND_LSB+:3] = kind;
+  assign pass_setup[RTM_SETUP_LEVEL_LSB+:3] = level;
+  assign pass_setup[RTM_SETUP_NLEVELS_LSB+:3] = nlevels;
+  assign pass_setup[RTM_SETUP_TRI_BIT] = tri_reg;
+  assign pass_setup[RTM_SETUP_WIDTH_LSB+:12] = width_reg;
+  assign pass_setup[RTM_SETUP_HEIGHT_LSB+:12] = height_reg;
+  assign pass_setup[RTM_SETUP_W_HERE_LSB+:12] = w_here;
+  assign pass_setup[RTM_SETUP_H_HERE_LSB+:12] = h_here;
+  assign pass_setup[RTM_SETUP_STRIPE_BIT] = stripe_pass;
+  assign pass_setup[RTM_SETUP_DU_SKIP_BIT] = du_skip;
+  assign pass_setup[RTM_SETUP_READ_START_LSB+:12] = window_read_start;
+  assign pass_setup[RTM_SETUP_READ_W_LSB+:12] = window_read_width;
+  assign pass_setup[RTM_SETUP_CORE_W_LSB+:12] = window_core_width;
+  assign pass_setup[RTM_SETUP_CORE_LO_LSB+:12] = window_core_lo;
+  assign pass_setup[RTM_SETUP_CORE_HI_LSB+:12] = window_core_hi;
+  assign pass_setup[RTM_SETUP_K0_LSB+:9] = k0_reg;
+  assign pass_setup[RTM_SETUP_K1_LSB+:8] = k1_reg;
+  assign pass_setup[RTM_SETUP_K2_LSB+:8] = k2_reg;
+  assign pass_setup[RTM_SETUP_P0_LSB+:16] = p0_reg;
+  assign pass_setup[RTM_SETUP_P1_LSB+:16] = p1_reg;
+  assign pass_setup[RTM_SETUP_D1_LSB+:16] = d1_reg;
+  assign pass_setup[RTM_SETUP_ALPHA2_LSB+:16] = alpha2_reg;
+  assign pass_setup[RTM_SETUP_GAIN_LSB+:16] = gain_reg;
 
   assign attr = attr_reg;
   assign image_live = copy_a || copy_b;

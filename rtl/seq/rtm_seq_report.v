@@ -1,5 +1,7 @@
 // Sequencer completion record
 
+`include "rtm_widths.vh"
+
 module rtm_seq_report (
     input wire clk,
     input wire rst_n,
@@ -26,7 +28,7 @@ module rtm_seq_report (
     input  wire [  3:0] early,
     input  wire [ 31:0] passes,
     output wire [ 31:0] cycles,
-    output wire [287:0] record,
+    output wire [`RTM_CMPL_W-1:0] record,
 
     // Counters and errors
     input  wire [31:0] warp_clamped,

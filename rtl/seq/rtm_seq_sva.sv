@@ -1,5 +1,7 @@
 // Sequencer checker
 
+`include "rtm_widths.vh"
+
 module rtm_seq_sva #(
     parameter integer STAGES   = 32,
     parameter integer CHAIN_W  = 960,
@@ -11,7 +13,7 @@ module rtm_seq_sva #(
     input wire [  1:0] s_desc_ready,
     input wire [  1:0] m_cmpl_valid,
     input wire [  1:0] m_cmpl_ready,
-    input wire [575:0] m_cmpl_data,
+    input wire [`RTM_NUM_CTX*`RTM_CMPL_W-1:0] m_cmpl_data,
     input wire [  1:0] busy,
     input wire [  1:0] halted,
     input wire [  1:0] err_valid,
@@ -24,7 +26,7 @@ module rtm_seq_sva #(
     input wire         ch_cmd_target,
     input wire [  9:0] ch_busy,
     input wire [ 11:0] level_width,
-    input wire [191:0] pcfg,
+    input wire [`RTM_PCFG_W-1:0] pcfg,
     input wire         pass_start,
     input wire         pcfg_load,
     input wire         dma_abort,
@@ -126,12 +128,12 @@ module rtm_seq_sva #(
   a_cmpl_held_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cmpl_valid[0] && !m_cmpl_ready[0] |=> m_cmpl_valid[0] && $stable(
-      m_cmpl_data[287:0]
+      m_cmpl_data[0+:RTM_CMPL_W]
   ));
   a_cmpl_held_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cmpl_valid[1] && !m_cmpl_ready[1] |=> m_cmpl_valid[1] && $stable(
-      m_cmpl_data[575:288]
+      m_cmpl_data[RTM_CMPL_W+:RTM_CMPL_W]
   ));
 
   // Switch contexts only at a pass boundary with nothing outstanding: after

@@ -1,5 +1,7 @@
 // Warp unit
 
+`include "rtm_widths.vh"
+
 module rtm_warp #(
     parameter integer LINE_W    = 960,
     parameter integer TRI_EN    = 1,
@@ -12,7 +14,7 @@ module rtm_warp #(
     input wire         pass_start,
     // Only the kind, size and mode fields matter here
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [191:0] pcfg,
+    input wire [`RTM_PCFG_W-1:0] pcfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire         s_i0_valid,

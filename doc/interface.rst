@@ -1620,14 +1620,50 @@ buffer of its own job.
 SPILL and RESTORE are passes of the preempted job, of kind 7. Each ends after
 its last write response, and only an abort or an error of the job itself ends
 one early. Their cycles count in T and ``CQ_CYCLES`` of the job, and their
-AXI bytes, which are the bytes of the image, count in ``CQ_RD_BYTES`` and
-``CQ_WR_BYTES``. They are not counted in ``CQ_PASSES``. A preemption with a
-live image therefore adds twice the bytes of the image to the traffic of the
-job.
+AXI bytes count in ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``. A SPILL writes the
+bytes it copies on AXI and a RESTORE reads the bytes it copies. They are not
+counted in ``CQ_PASSES``.
 
 The image counts as saved, which ``GSTATUS.SAVED`` shows, from the last write
 response of its SPILL until its RESTORE ends. It is dropped when the job is
 aborted or fails. An empty image needs no SPILL and no RESTORE.
+
+Saved planes
+~~~~~~~~~~~~
+
+G of a level and F(l+1) do not change while level l runs, and only du does,
+so a second SPILL at the same level copies only what has changed. The image
+is made of up to three planes: G(l) and du(l), which make up segment A(l),
+and the du plane of level l+1, which makes up segment B(l+1). The job keeps a
+saved flag for each of the three planes:
+
+* A SPILL that ends with its last write response sets the flag of every plane
+  of the live image. A SPILL that an abort or an error ends early sets none.
+* A pass that writes a plane of the image in the scratchpad clears the flag
+  of that plane. SOLVE0 writes G(l) and du(l), GRAD writes G(l), and SOLVE,
+  FINAL, PROP and ZERO write du(l), except that a SOLVE at a striped level
+  that writes the second du plane in the work buffer writes no plane of the
+  image. A RESTORE writes the scratchpad only from the saved copy, so it
+  leaves every flag as it is.
+* The first pass of a new level, the end of the job, an abort and an error
+  clear every flag.
+
+A SPILL copies only the planes of the live image whose flag is clear. When the
+flag of G(l) is set and that of du(l) is clear, the copy of segment A(l)
+starts at the du plane, which is H(l) rows of ``flow_stride(W(l))`` bytes at
+``spad_du_offset(l)`` and at ``WORK_BASE + work_du_offset(l)``. If every plane
+of the live image is flagged, the preemption launches no SPILL pass, and the
+image counts as saved from the boundary. A RESTORE always copies the whole
+live image, because the high context has used the scratchpad.
+
+At level 3 of a default job, for example, the first preemption after SOLVE0
+copies G(3), du(3) and F(4) out (421,440 bytes) and back. A second preemption
+at level 3 copies du(3) out (129,600 bytes) and the whole image back. A second
+preemption at level 2 copies nothing out and F(3) (129,600 bytes) back.
+
+The deadline reservation of section Deadline and the start latency bound W_h
+below always count a SPILL of the whole live image, so neither depends on the
+flags.
 
 The nominal length of a copy of an image of B beats is
 ``C = B + floor(B / 2) + 512`` cycles (512 is ``RTM_COPY_OVERHEAD``), and C is
@@ -1716,8 +1752,9 @@ cycles of nominal copy length to its engine time and 842,880 bytes to its
 traffic. Added to the traffic that ``make target-default`` and ``make
 target-three-frame`` measured, a default job preempted once at level 3 moves
 57,853,216 bytes in two-frame mode and 59,231,424 bytes in three-frame mode,
-within 60 MB. The same sum for a three-frame job preempted twice at level 3
-gives 60,074,304 bytes, which is over the 60 MB target.
+within 60 MB. A second preemption at level 3 adds 129,600 bytes of SPILL and
+421,440 bytes of RESTORE (section Saved planes), so a default job preempted at
+most twice stays within 60 MB in both frame modes.
 
 Descriptor validation and errors
 --------------------------------

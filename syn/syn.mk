@@ -198,8 +198,11 @@ PNR_TOPS = rtm_iter rtm_prop rtm_csr rtm_seq rtm_post rtm_spad rtm_grad rtm_warp
 PNR_TOP ?=
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
+# The detailed router's memory grows with its threads, so a parent with hard
+# blocks can run on fewer cores than its blocks
+PNR_BLOCK_CORES ?= $(PNR_CORES)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
-PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk
+PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk NUM_CORES=$(PNR_BLOCK_CORES)
 PNR_DESIGN = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_ONE)
 PNR_CORNERS = RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 
@@ -215,6 +218,7 @@ pnr: synth-tools
 	@fail=0; \
 	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
 	  $(MAKE) --no-print-directory -f syn/syn.mk pnr-one BUILD=$(BUILD) PNR_ONE=$$top PNR_CORES=$(PNR_CORES) \
+	    PNR_BLOCK_CORES=$(PNR_BLOCK_CORES) \
 	    || { echo "pnr: $$top FAILED in the flow"; fail=1; }; \
 	done; \
 	$(MAKE) --no-print-directory -f syn/syn.mk pnr-report BUILD=$(BUILD) PNR_TOP="$(PNR_TOP)" || fail=1; \
@@ -224,7 +228,7 @@ pnr: synth-tools
 # written once per corner and once as the _typ model that the parent's
 # synthesis reads.
 pnr-one:
-	@echo "pnr: $(PNR_ONE) through the layout flow into $(PNR_DIR) on $(PNR_CORES) cores"
+	@echo "pnr: $(PNR_ONE) through the layout flow into $(PNR_DIR) on $(PNR_CORES) cores, blocks on $(PNR_BLOCK_CORES)"
 	@for block in $(call pnr_blocks,$(PNR_ONE)); do \
 	  echo "pnr: $$block as a hard block of $(PNR_ONE)"; \
 	  $(PNR_BLOCK) generate_abstract; \

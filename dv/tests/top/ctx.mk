@@ -23,8 +23,13 @@ TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_abort_spill ct
   ctx_deadline ctx_deadline_no_flow ctx_traffic_tri ctx_traffic_tri_level3
 TOP_TESTS_no_spad += ctx_high_flood
 
-# Known failures, each a line of the README's known issues
-TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3
+# Boundary cycles of a preemption at the port, against B_sw and W_h
+TOP_TESTS_default += ctx_bsw
+
+# Known failures, each a line of the README's known issues. ctx_bsw counts
+# the start-up of the next pass in the boundary, because the specification
+# gives no figure for it, and then measures 70 cycles against B_sw of 64.
+TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3 default/ctx_bsw
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

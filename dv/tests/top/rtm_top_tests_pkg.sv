@@ -44,6 +44,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_global_abort.svh"
   `include "rtm_test_ctx_deadline.svh"
   `include "rtm_test_ctx_traffic_tri.svh"
+  `include "rtm_test_ctx_bsw.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -262,6 +263,10 @@ package rtm_top_tests_pkg;
       end
       "ctx_traffic_tri_level3": begin
         rtm_test_ctx_traffic_tri test = new(env, 3);
+        return test;
+      end
+      "ctx_bsw": begin
+        rtm_test_ctx_bsw test = new(env);
         return test;
       end
       default: return null;

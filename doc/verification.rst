@@ -218,6 +218,12 @@ spilled. The review findings are those of the Design review chapter.
      - the same with both preemptions while the level-3 image is live, a
        known failure (below)
      - R22
+   * - ``ctx_bsw``
+     - the boundary cycles B_sw at the ports, with a low job preempted at
+       every boundary it reaches and each high job pushed during the
+       RESTORE before it, and the wait of every high job against W_h
+       (section Boundary cycles), a known failure
+     - R22
    * - ``target-two-camera``
      - full size, outside ``make ci``: a default low job, with a default high
        job pushed while level 3 of the low job is in the scratchpad. It
@@ -232,6 +238,125 @@ three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
 runs that case, fails, and stays in the suite as a known failure of
 ``make test-top``. ``ctx_preempt_boundaries`` also runs on the striped build,
 ``ctx_random_1`` and ``ctx_high_flood`` on the build without the scratchpad.
+
+Boundary cycles
+~~~~~~~~~~~~~~~
+
+The start latency bound W_h of the interface chapter (section Start latency
+of the high context) adds B_sw to the passes and copies that a high job waits
+for. The Microarchitecture chapter (section Scheduler) gives B_sw as 64 cycles
+for four steps of the sequencer, (a) to (d) in the table below.
+``ctx_bsw`` times these steps at the ports. A take is seen on the descriptor
+handshake that the testbench taps inside the top level, and a request is
+timed from the first cycle of its VALID.
+
+A launch is not visible at the ports. The interface chapter counts every
+cycle from the launch to the last write response in the pass (section
+Deadline), and the fill of a nominal length covers memory latency and
+pipeline fill, but no figure is given for the cycles from a launch to the
+first request of the pass. The test therefore counts them in the boundary,
+except the start-up of a SPILL that the Microarchitecture chapter fixes. A
+SPILL reads the scratchpad one beat a clock, the data return
+``RTM_SPAD_RD_LAT`` cycles after each request (section Scratchpad port), and
+its AW leaves only when the whole burst is in the FIFO (section Copy path),
+so its first AW comes at least ``RTM_SPAD_RD_LAT + n - 1`` cycles after the
+launch for a burst of n beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Timed from
+     - Timed to
+     - Cycles given to the pass
+   * - (a) push, pop or error clear that makes the context ready
+     - the APB access of the command, on an idle engine
+     - the take
+     - none
+   * - (b) RESTORE to the next low pass
+     - the last R beat of the RESTORE
+     - the first request of the pass
+     - none
+   * - (c) low pass to SPILL
+     - the last B of the pass
+     - the first AW of the SPILL
+     - ``RTM_SPAD_RD_LAT + n - 1``
+   * - (d) SPILL, or a low pass without one, to the take
+     - the last B
+     - the take
+     - none
+
+Every figure is thus an upper bound of its step. Step (a) also holds the
+choice of the idle scheduler and the take. Step (b) also holds the cycles
+from the last R beat to the last scratchpad write, which ends the RESTORE.
+Only boundaries whose passes are seen at the ports are timed. In the default
+build the passes at levels 3 and 4 write only the scratchpad, and SOLVE and
+FINAL there make no request, so (c) is timed after SOLVE0 at level 2 and (b)
+before SOLVE0 at levels 3 and 2 and before the later passes at level 2.
+
+The test first times (a) on an idle engine: three pushes on each context, a
+pop that gives a full completion queue room for a queued job, and an error
+clear after a SLVERR on RD0 halted the context. A low job of 128 x 96 with
+four levels and caps 2/3/3/3 then runs with a budget of four times its
+nominal length, so that every deadline check is made. The high context pushes
+a PYR-only job of 32 x 32 during the PYR of the low job, and the next one as
+soon as the low job makes its first request after a batch, which is the first
+read of its RESTORE when it has an image. Each high job then waits for the
+rest of the RESTORE, one low pass and its SPILL, which is the worst case that
+the interface chapter names for W_h. The low job runs on context 0 in
+two-frame mode and on context 1 in three-frame mode with steady memory (20
+cycles, no stalls), and on context 0 with the required memory model.
+
+The check adds the largest sample of each step and compares the sum with
+B_sw. A step without a sample fails the test. The test also checks the wait
+of every high job against W_h, computed from the pass list of the model with
+nominal lengths. The wait runs from the later of the push and the last record
+of the high context, both to the take, where the interface chapter ends it,
+and to the first request of the high job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Largest
+     - Where
+   * - (a)
+     - 4 cycles
+     - a push (a pop 2, an error clear 3)
+   * - (b)
+     - 31 cycles
+     - RESTORE of B(3) before SOLVE and FINAL at level 2 (27 before SOLVE0)
+   * - (c)
+     - 26 cycles
+     - SOLVE0 at level 2, first AW of a 2-beat burst 30 cycles after the last B
+   * - (d)
+     - 9 cycles
+     - SOLVE0 at level 1 to the take (6 after a SPILL, PYR or FINAL at level 2)
+   * - Sum
+     - 70 cycles
+     - against B_sw of 64
+   * - (b), (c) and (d) in one preemption
+     - 63 cycles
+     - RESTORE before SOLVE at level 2, SPILL after it, and the take
+   * - Wait of a high job
+     - 7,621 cycles to the take
+     - against W_h of 11,328 (PYR of the low job), 36 waits, at least 2,858
+       cycles of room to the first request
+
+These figures come from ``make test-top`` (``ctx_bsw``). They were the same
+in all three runs of the low job and with ``TOP_SEED=2``, and the high job
+made its first request 849 cycles after its take in every case. The chain of
+63 cycles holds a second SPILL of B(3) at level 2, which the design and the
+model still make although section Saved planes of the interface chapter no
+longer asks for it. You can run the test alone with
+``make build/top/default/ctx_bsw.run`` once the default testbench is built.
+
+The sum exceeds B_sw, so ``ctx_bsw`` fails and is a known failure of
+``make test-top``. Because every figure is an upper bound, the failure shows
+that B_sw cannot be confirmed at the ports, not that the sequencer takes
+longer. The test could decide if the cycles from a launch to the first
+request of each pass kind were specified, or if B_sw were defined at the
+ports.
 
 Coverage
 --------

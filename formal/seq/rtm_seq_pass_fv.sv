@@ -12,7 +12,7 @@ module rtm_seq_pass_fv #(
     input wire rst_n,
     input wire start,
     input wire cancel,
-    input wire [373:0] picks
+    input wire [374:0] picks
 );
 
   `include "rtm_defs.vh"
@@ -25,7 +25,7 @@ module rtm_seq_pass_fv #(
   end
 
   // Pick one job and one pass for the whole run
-  reg [373:0] picks_reg;
+  reg [374:0] picks_reg;
   always @(posedge clk) picks_reg <= picks;
   always @(*) begin
     if (past_valid_reg) assume (picks == picks_reg);
@@ -56,6 +56,7 @@ module rtm_seq_pass_fv #(
   wire copy_restore = picks[371];
   wire copy_a = picks[372];
   wire copy_b = picks[373];
+  wire copy_a_du = picks[374];
 
   // Layout as the memory layout section gives it
   wire [4*12-1:0] level_width;
@@ -139,6 +140,7 @@ module rtm_seq_pass_fv #(
       assume (!stripe && (copy_a || copy_b));
       if (copy_a) assume (spad_fit && (level == 3'd3 || level == 3'd4));
       if (copy_b) assume (spad_fit && (level == 3'd2 || level == 3'd3) && level < nlevels);
+      if (copy_a_du) assume (copy_a && !copy_restore);
     end
   end
 
@@ -183,6 +185,7 @@ module rtm_seq_pass_fv #(
       .busy            (),
       .copy_restore    (copy_restore),
       .copy_a          (copy_a),
+      .copy_a_du       (copy_a_du),
       .copy_b          (copy_b),
       .stripe          (stripe),
       .read_start      (read_start),
@@ -242,6 +245,8 @@ module rtm_seq_pass_fv #(
       c_pyr : cover (ch_cmd_valid && kind == RTM_PASS_PYR && ch_cmd_channel == RTM_CH_WR3);
       c_copy : cover (ch_cmd_valid && kind == RTM_PASS_COPY && copy_restore && ch_cmd_target &&
                       ch_cmd_channel == RTM_COPY_FLOW_WR);
+      c_copy_du : cover (ch_cmd_valid && kind == RTM_PASS_COPY && copy_a_du && !ch_cmd_target &&
+                         ch_cmd_channel == RTM_COPY_BLOCK_WR);
     end
   end
 

@@ -111,6 +111,8 @@ module rtm_seq_plane_check #(
   reg plane_spad;
   reg plane_known;
   reg [31:0] alt_base;
+  reg [31:0] alt_stride;
+  reg alt_spad;
   reg alt_known;
 
   wire [2:0] pyr_level = channel[2:0] - RTM_CH_WR0[2:0] + 3'd1;
@@ -134,6 +136,8 @@ module rtm_seq_plane_check #(
     plane_spad   = 1'b0;
     plane_known  = 1'b0;
     alt_base     = 32'd0;
+    alt_stride   = 32'd0;
+    alt_spad     = 1'b0;
     alt_known    = 1'b0;
     if (kind == RTM_PASS_PYR) begin
       if (channel == RTM_CH_RD0) begin
@@ -148,14 +152,18 @@ module rtm_seq_plane_check #(
         plane_rows   = h[pyr_level];
       end
     end else if (kind == RTM_PASS_COPY) begin
-      // Image copies: G and du of the level as one block, and the du plane
-      // of the level above, on either side
+      // Image copies: G and du of the level as one block or the du plane
+      // alone, and the du plane of the level above, on either side
       if (channel == RTM_CH_RD5 || channel == RTM_CH_WR0) begin
         plane_known  = spad_fit && (level == 3'd3 || level == 3'd4) && level <= nlevels;
         plane_spad   = target;
         plane_base   = target ? grad_plane(level) : work_base + go[level];
         plane_stride = {16'd0, gs[level]} + {16'd0, fs[level]};
         plane_rows   = h[level];
+        alt_known    = plane_known;
+        alt_spad     = target;
+        alt_base     = target ? du_plane(level) : work_base + dof[level];
+        alt_stride   = {16'd0, fs[level]};
       end else if (channel == RTM_CH_RD4 || channel == RTM_CH_WR1) begin
         plane_known  = spad_fit && (above == 3'd3 || above == 3'd4) && above <= nlevels;
         plane_spad   = target;
@@ -186,6 +194,7 @@ module rtm_seq_plane_check #(
           plane_stride = {16'd0, fs[level]};
           alt_known    = 1'b1;
           alt_base     = work_base + d2o[level];
+          alt_stride   = {16'd0, fs[level]};
         end
         RTM_CH_RD5, RTM_CH_WR0: begin
           plane_known  = 1'b1;
@@ -214,14 +223,13 @@ module rtm_seq_plane_check #(
   // rows inside the plane. The second du plane is always in the work buffer.
   wire [31:0] column = base - plane_base;
   wire [31:0] alt_column = base - alt_base;
-  wire fits_rows = (rows <= plane_rows) && (stride == plane_stride);
-  wire in_plane = plane_known && (target == plane_spad) &&
-      ({1'b0, column} + {17'd0, row_bytes} <= {1'b0, plane_stride});
-  wire in_alt = alt_known && !target &&
-      ({1'b0, alt_column} + {17'd0, row_bytes} <= {1'b0, plane_stride});
+  wire in_plane = plane_known && (rows <= plane_rows) && (stride == plane_stride) &&
+      (target == plane_spad) && ({1'b0, column} + {17'd0, row_bytes} <= {1'b0, plane_stride});
+  wire in_alt = alt_known && (rows <= plane_rows) && (stride == alt_stride) &&
+      (target == alt_spad) && ({1'b0, alt_column} + {17'd0, row_bytes} <= {1'b0, alt_stride});
 
   always @(*) begin
-    contained = fits_rows && (in_plane || in_alt);
+    contained = in_plane || in_alt;
   end
 
 endmodule

@@ -2,6 +2,7 @@ rtl/seq/rtm_seq_mul.v
 rtl/seq/rtm_seq_window.v
 rtl/seq/rtm_seq_layout.v
 rtl/seq/rtm_seq_pass.v
+rtl/seq/rtm_seq_saved.v
 rtl/seq/rtm_seq_check.v
 rtl/seq/rtm_seq_record.v
 rtl/seq/rtm_seq_deadline.v

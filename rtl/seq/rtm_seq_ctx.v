@@ -120,6 +120,7 @@ module rtm_seq_ctx #(
   wire bytes_add;
   wire copy_restore;
   wire copy_a;
+  wire copy_a_du;
   wire copy_b;
   wire pass_end;
   wire acc_add;
@@ -272,6 +273,7 @@ module rtm_seq_ctx #(
       .busy            (pass_busy),
       .copy_restore    (copy_restore),
       .copy_a          (copy_a),
+      .copy_a_du       (copy_a_du),
       .copy_b          (copy_b),
       .stripe          (stripe_pass),
       .read_start      (window_read_start),
@@ -447,9 +449,11 @@ module rtm_seq_ctx #(
       .yielded        (yielded),
       .preempted      (preempted),
       .saved          (saved),
+      .image_live     (image_live),
       .copy           (copy),
       .copy_restore   (copy_restore),
       .copy_a         (copy_a),
+      .copy_a_du      (copy_a_du),
       .copy_b         (copy_b),
       .abort_cmd      (abort_cmd),
       .err_valid      (err_valid),
@@ -611,7 +615,6 @@ module rtm_seq_ctx #(
   assign pass_setup[RTM_SETUP_GAIN_LSB+:16] = gain_reg;
 
   assign attr = attr_reg;
-  assign image_live = copy_a || copy_b;
   assign restore = copy_restore;
   assign halted = err_valid;
 

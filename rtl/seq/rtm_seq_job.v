@@ -23,9 +23,11 @@ module rtm_seq_job (
     output wire yielded,
     output wire preempted,
     output wire saved,
+    output wire image_live,
     output wire copy,
     output wire copy_restore,
     output wire copy_a,
+    output wire copy_a_du,
     output wire copy_b,
 
     // Commands and status
@@ -193,7 +195,7 @@ module rtm_seq_job (
   wire live_a = spad_fit && spad_level && level_started;
   wire live_b = spad_fit && (((level_reg == 3'd2) && (nlevels_reg >= 3'd3)) ||
                              ((level_reg == 3'd3) && (nlevels_reg == 3'd4)));
-  wire image_live = live_a || live_b;
+  wire spill_needed;
 
   // Level-start pass of the next level, coarsest after PYR, else the one below
   wire [1:0] start_index = (kind_reg == RTM_PASS_PYR) ? nlevels_reg[1:0] - 2'd1 :
@@ -212,6 +214,33 @@ module rtm_seq_job (
       end
     end
   endfunction
+
+  // Keep the saved flags of the image planes. A level end, the end of the
+  // job, an abort and an error drop them.
+  wire level_end = (state_reg == S_PASS_END) &&
+                   ((kind_reg == RTM_PASS_FINAL) || (kind_reg == RTM_PASS_PROP) ||
+                    (kind_reg == RTM_PASS_ZERO));
+  wire saved_clear = take || level_end || (state_reg == S_REPORT) || abort_job ||
+                     abort_preempted || axi_fail;
+  wire du_write_second = (kind_reg == RTM_PASS_SOLVE) && striped_here && count_reg[0];
+
+  rtm_seq_saved u_saved (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (saved_clear),
+      .launch      (launch_pass),
+      .kind        (kind_reg),
+      .du_second   (du_write_second),
+      .spill_end   ((state_reg == S_COPY_END) && !restore_reg),
+      .live_a      (live_a),
+      .live_b      (live_b),
+      .plan        (state_reg == S_COPY),
+      .restore     (restore_reg),
+      .spill_needed(spill_needed),
+      .copy_a      (copy_a),
+      .copy_a_du   (copy_a_du),
+      .copy_b      (copy_b)
+  );
 
   // Sequence the job
   always @(posedge clk) begin
@@ -345,12 +374,14 @@ module rtm_seq_job (
         // and restore a saved image before the next pass
         S_BOUND: state_reg <= S_DECIDE;
         S_DECIDE: begin
-          if (yield_cmd && image_live && !saved_reg) begin
+          if (yield_cmd && spill_needed && !saved_reg) begin
             state_reg   <= S_COPY;
             copy_reg    <= 1'b1;
             restore_reg <= 1'b0;
           end else if (yield_cmd) begin
+            // An image whose planes are all saved counts as saved from here
             state_reg <= S_PREEMPTED;
+            saved_reg <= image_live;
           end else if (saved_reg) begin
             state_reg   <= S_COPY;
             copy_reg    <= 1'b1;
@@ -530,13 +561,12 @@ module rtm_seq_job (
   // The step from the descriptor check into PYR and the steps between the
   // stripes of a pass are not pass boundaries, so no preemption happens there
   assign at_bound = (state_reg == S_BOUND) && then_plan_reg;
-  assign yielded = (state_reg == S_DECIDE) && yield_cmd && !(image_live && !saved_reg) && !cancel;
+  assign yielded = (state_reg == S_DECIDE) && yield_cmd && !(spill_needed && !saved_reg) && !cancel;
   assign preempted = (state_reg == S_PREEMPTED);
   assign saved = saved_reg;
   assign copy = copy_reg;
   assign copy_restore = restore_reg;
-  assign copy_a = live_a;
-  assign copy_b = live_b;
+  assign image_live = live_a || live_b;
   assign pass_end = (state_reg == S_PASS_END);
   assign acc_add = (state_reg == S_ACC_WAIT) && iter_acc_valid;
   assign acc_split = (state_reg == S_ACC_SPLIT);

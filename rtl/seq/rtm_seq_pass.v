@@ -18,6 +18,7 @@ module rtm_seq_pass #(
     // Image copy: G and du of the level into WR0, flow of the level above into WR1
     input wire copy_restore,
     input wire copy_a,
+    input wire copy_a_du,
     input wire copy_b,
 
     // Stripe window and du planes of a striped level
@@ -126,10 +127,13 @@ module rtm_seq_pass #(
   wire [31:0] du2_here_offset = du2_offset[here*32+:32];
   wire [31:0] plane_base = spad_here ? 32'd0 : work_base;
 
-  // Image segments in the scratchpad and in the work buffer
-  wire [15:0] block_row = grad_stride[here*16+:16] + lflow_stride[here*16+:16];
-  wire [31:0] block_spad = spad_grad_offset[here[0]*32+:32];
-  wire [31:0] block_work = work_base + grad_offset[here*32+:32];
+  // Image segments in the scratchpad and in the work buffer. Segment A
+  // starts at its du plane when the SPILL leaves out a saved G plane.
+  wire [15:0] block_row = copy_a_du ? lflow_stride[here*16+:16] :
+                          grad_stride[here*16+:16] + lflow_stride[here*16+:16];
+  wire [31:0] block_spad = copy_a_du ? spad_du_offset[here[0]*32+:32] :
+                           spad_grad_offset[here[0]*32+:32];
+  wire [31:0] block_work = work_base + (copy_a_du ? du_offset[here*32+:32] : grad_offset[here*32+:32]);
   wire [31:0] flow_spad = spad_du_offset[above[0]*32+:32];
   wire [31:0] flow_work = work_base + du_offset[above*32+:32];
 

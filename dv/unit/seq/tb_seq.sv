@@ -2255,6 +2255,10 @@ module tb_seq #(
   bit [1:0] x_high_ready[$];
   int seen_x_spill;
   int seen_x_restore;
+  int seen_x_spill_du;
+  int seen_x_spill_kept_flow;
+  int seen_x_no_spill;
+  int seen_x_no_spill_striped;
   int seen_x_preempt;
   int seen_x_abort_preempted;
   int seen_x_abort_copy;
@@ -2357,27 +2361,35 @@ module tb_seq #(
     end
   end
 
-  // Expected commands of an image copy before a pass of the given kind and level
-  function automatic void expected_copy(input job_t job, input int kind, input int level,
-                                        input bit restore, ref cmd_t cmds[$]);
-    bit started;
+  // Live segments of the image at a boundary before a pass at next_level: A(n)
+  // once level n has run a pass, and B(n+1) while level n runs
+  function automatic void live_image(input job_t job, input int last_level, input int next_level,
+                                     output bit live_a, output bit live_b);
+    live_a = spad_fits(job) && (next_level == 3 || next_level == 4) && last_level == next_level;
+    live_b = spad_fits(job) && (next_level == 2 || next_level == 3) && next_level + 1 <= job.levels;
+  endfunction
+
+  // Expected commands of an image copy at a level: segment A whole or from
+  // its du plane on, and segment B
+  function automatic void expected_copy(input job_t job, input int level, input bit restore,
+                                        input bit copy_a, input bit a_du, input bit copy_b,
+                                        ref cmd_t cmds[$]);
     cmd_t c;
     cmds.delete();
-    started = kind inside {K_SOLVE, K_FINAL, K_PROP};
-    if (spad_fits(job) && (level == 3 || level == 4) && level <= job.levels && started) begin
-      int row = int'(grad_stride(job, level) + flow_stride(job, level));
-      c = make_cmd(5, 32'(restore ? job.work_base + work_grad_offset(job, level) :
-                          spad_grad_offset(job, level)), int'(row), int'(level_h(job, level)),
-                   32'(row));
+    if (copy_a) begin
+      int row = int'(a_du ? flow_stride(job, level) :
+                     grad_stride(job, level) + flow_stride(job, level));
+      longint spad_at = a_du ? spad_du_offset(job, level) : spad_grad_offset(job, level);
+      longint work_at = job.work_base + (a_du ? work_du_offset(job, level) :
+                                                work_grad_offset(job, level));
+      c = make_cmd(5, 32'(restore ? work_at : spad_at), row, int'(level_h(job, level)), 32'(row));
       c.target = !restore;
       cmds.push_back(c);
-      c = make_cmd(6, 32'(restore ? spad_grad_offset(job, level) :
-                          job.work_base + work_grad_offset(job, level)), int'(row),
-                   int'(level_h(job, level)), 32'(row));
+      c = make_cmd(6, 32'(restore ? spad_at : work_at), row, int'(level_h(job, level)), 32'(row));
       c.target = restore;
       cmds.push_back(c);
     end
-    if (spad_fits(job) && (level == 2 || level == 3) && level + 1 <= job.levels) begin
+    if (copy_b) begin
       int row = int'(flow_stride(job, level + 1));
       c = make_cmd(4, 32'(restore ? job.work_base + work_du_offset(job, level + 1) :
                           spad_du_offset(job, level + 1)), int'(row),
@@ -2390,6 +2402,13 @@ module tb_seq #(
       c.target = restore;
       cmds.push_back(c);
     end
+  endfunction
+
+  // Bytes that a list of commands moves
+  function automatic longint cmd_bytes(input cmd_t cmds[$]);
+    longint total = 0;
+    foreach (cmds[i]) total += longint'(cmds[i].row_bytes) * cmds[i].rows;
+    return total;
   endfunction
 
   function automatic bit same_cmds(input cmd_t a[$], input cmd_t b[$]);
@@ -2412,7 +2431,15 @@ module tb_seq #(
     sb_t final_st;
     bit ok;
     int outcome;
-    bit spilled;
+    longint away_at[$];
+    int next_away;
+    int last_level;
+    int solves;
+    bit saved_grad;
+    bit saved_du;
+    bit saved_flow;
+    int saved_level;
+    bit restore_due;
     outcome = int'(j.record[33:32]);
     check(j.record[31:0] == j.job.tag, $sformatf("context %0d record tag", c));
     check(outcome == j.outcome, $sformatf("context %0d tag %h outcome %0d expected %0d", c,
@@ -2421,11 +2448,51 @@ module tb_seq #(
     passes.delete();
     pass_cmds.delete();
     first = -1;
-    spilled = 1'b0;
     t_end = j.t_take;
+
+    // Saved planes of the image, kept by this testbench from the rule of the
+    // specification: a SPILL that ends flags every live plane, a pass clears
+    // the planes it writes, and the flags belong to the level they were set at
+    foreach (xswitches[k]) begin
+      if (xswitches[k].to != c && xswitches[k].t > j.t_take && xswitches[k].t < j.t_record)
+        away_at.push_back(xswitches[k].t);
+    end
+    next_away = 0;
+    last_level = 0;
+    solves = 0;
+    saved_grad = 1'b0;
+    saved_du = 1'b0;
+    saved_flow = 1'b0;
+    saved_level = -1;
+    restore_due = 1'b0;
     foreach (xpass[i]) begin
       if (xpass[i].ctx != c || xpass[i].p.t_start < j.t_take || xpass[i].p.t_start > j.t_record)
         continue;
+
+      // A preemption without a SPILL needs every live plane saved, and its
+      // image is then restored like a spilled one
+      while (next_away < away_at.size() && away_at[next_away] < xpass[i].p.t_start) begin
+        int next = -1;
+        bit live_a;
+        bit live_b;
+        for (int k = i; k < xpass.size() && next < 0; k++) begin
+          if (xpass[k].ctx == c && !xpass[k].copy) next = k;
+        end
+        if (next >= 0 && !restore_due) begin
+          live_image(j.job, last_level, xpass[next].p.level, live_a, live_b);
+          if (saved_level != xpass[next].p.level) {saved_grad, saved_du, saved_flow} = 3'b000;
+          if (live_a || live_b) begin
+            check((!live_a || (saved_grad && saved_du)) && (!live_b || saved_flow), $sformatf(
+                  "context %0d preempted at %0d before level %0d without a SPILL of planes not saved",
+                  c, away_at[next_away], xpass[next].p.level));
+            seen_x_no_spill++;
+            if (live_a && striped(j.job, xpass[next].p.level)) seen_x_no_spill_striped++;
+            restore_due = 1'b1;
+          end
+        end
+        next_away++;
+      end
+
       if (first < 0) first = i;
       if (xpass[i].p.completed && xpass[i].p.t_end > t_end) t_end = xpass[i].p.t_end;
       if (xpass[i].copy) begin
@@ -2433,18 +2500,41 @@ module tb_seq #(
         int next = -1;
         cmd_t expected[$];
         bit restore;
+        bit live_a;
+        bit live_b;
+        bit copy_a;
+        bit a_du;
+        bit copy_b;
+        int level;
         for (int k = i + 1; k < xpass.size() && next < 0; k++) begin
           if (xpass[k].ctx == c && !xpass[k].copy) next = k;
         end
-        restore = spilled;
+        restore = restore_due;
         if (next < 0) begin
           check(outcome != RTM_OUT_DONE, "a finished job ends with a pass, not a copy");
           continue;
         end
-        expected_copy(j.job, xpass[next].p.kind, xpass[next].p.level, restore, expected);
+        level = xpass[next].p.level;
+        live_image(j.job, last_level, level, live_a, live_b);
+        if (saved_level != level) {saved_grad, saved_du, saved_flow} = 3'b000;
+        saved_level = level;
+        if (restore) begin
+          copy_a = live_a;
+          a_du = 1'b0;
+          copy_b = live_b;
+        end else begin
+          copy_a = live_a && !(saved_grad && saved_du);
+          a_du = saved_grad;
+          copy_b = live_b && !saved_flow;
+        end
+        expected_copy(j.job, level, restore, copy_a, a_du, copy_b, expected);
         check(expected.size() != 0, $sformatf(
-              "context %0d copies only a live image, next pass kind %0d level %0d", c,
-              xpass[next].p.kind, xpass[next].p.level));
+              "context %0d %s before kind %0d level %0d copies a plane that needs it", c,
+              restore ? "RESTORE" : "SPILL", xpass[next].p.kind, level));
+        check(cmd_bytes(xpass[i].cmds) == cmd_bytes(expected), $sformatf(
+              "context %0d %s before kind %0d level %0d moves %0d bytes, the rule gives %0d", c,
+              restore ? "RESTORE" : "SPILL", xpass[next].p.kind, level,
+              cmd_bytes(xpass[i].cmds), cmd_bytes(expected)));
         check(same_cmds(xpass[i].cmds, expected), $sformatf(
               "context %0d %s before kind %0d level %0d has the image segments", c,
               restore ? "RESTORE" : "SPILL", xpass[next].p.kind, xpass[next].p.level));
@@ -2466,13 +2556,35 @@ module tb_seq #(
                 "a pass of the job follows its RESTORE");
         end else begin
           seen_x_spill++;
+          if (copy_a && a_du) seen_x_spill_du++;
+          if (copy_a && live_b && !copy_b) seen_x_spill_kept_flow++;
           // A RESTORE follows at once when the high context is no longer ready
           check(i + 1 < xpass.size() && (xpass[i+1].ctx != c || xpass[i+1].copy),
                 "the other context or a RESTORE follows a SPILL");
+          if (xpass[i].p.completed) begin
+            saved_grad = saved_grad || live_a;
+            saved_du   = saved_du || live_a;
+            saved_flow = saved_flow || live_b;
+          end
         end
-        spilled = !restore;
+        restore_due = !restore;
         continue;
       end
+
+      // Clear the flags of the planes the pass writes. The even SOLVE passes
+      // of a striped level write the second du plane, which is no image plane.
+      if (xpass[i].p.level != last_level) solves = 0;
+      case (xpass[i].p.kind)
+        K_SOLVE0: {saved_grad, saved_du} = 2'b00;
+        K_GRAD: saved_grad = 1'b0;
+        K_SOLVE: begin
+          if (!mid_stripe(xpass[i].p)) solves++;
+          if (!striped(j.job, xpass[i].p.level) || solves % 2 == 1) saved_du = 1'b0;
+        end
+        K_FINAL, K_PROP, K_ZERO: saved_du = 1'b0;
+        default: ;
+      endcase
+      last_level = xpass[i].p.level;
       passes.push_back(xpass[i].p);
       pass_cmds.push_back(xpass[i].cmds);
     end
@@ -2761,6 +2873,59 @@ module tb_seq #(
     x_end();
   endtask
 
+  // A job for repeated preemptions: four levels, or in the striped build
+  // often a striped level 3 in the scratchpad
+  function automatic job_t repeat_job(input bit wide);
+    job_t job;
+    do begin
+      job = wide ? base_job(2 * LINE_W - 20, 60) : base_job();
+      job.levels = 4;
+    end while (expected_check(job) != 0 || (SPAD_EN != 0 && !spad_fits(job)) ||
+               (wide && !striped(job, 3)));
+    job.caps = '{2, 3, 3 + int'($urandom % 3), 3 + int'($urandom % 3)};
+    job.thresh = 0;
+    job.budget = 0;
+    return job;
+  endfunction
+
+  // The high context preempts a low job at every boundary, so that each
+  // level sees SPILLs of changed planes only and preemptions with no SPILL
+  task automatic test_x_repeat();
+    for (int n = 0; n < 4; n++) begin
+      int high = n % 2;
+      bit wide = STRIPED_BUILD && n >= 2;
+      job_t job;
+      string what = "job";
+      if (wide) what = "striped job";
+      x_begin($sformatf("context %0d high preempts a %s at every boundary", high, what),
+              high ? RTM_SCHED_CTX1_HIGH : RTM_SCHED_CTX0_HIGH);
+      job = repeat_job(wide);
+      if (high == 1) xq0.push_back(job);
+      else xq1.push_back(job);
+      while (high == 1 ? !busy : !busy1) @(negedge clk);
+      while (high == 1 ? (xjobs0.size() == 0 || !xjobs0[0].done) :
+                         (xjobs1.size() == 0 || !xjobs1[0].done)) begin
+        if (high == 1 && xq1.size() < 2) xq1.push_back(small_job());
+        if (high == 0 && xq0.size() < 2) xq0.push_back(small_job());
+        @(negedge clk);
+      end
+      x_settle();
+      check_x_jobs(xjobs0.size(), xjobs1.size());
+      check_x_log(high);
+      check_x_batches(high, 1'b1);
+      x_end();
+    end
+    if (SPAD_EN != 0) begin
+      check(seen_x_spill_du > 0 && seen_x_no_spill > 0 && seen_x_spill_kept_flow > 0, $sformatf(
+            "SPILLs of du alone %0d, with a saved flow plane %0d, preemptions with no SPILL %0d",
+            seen_x_spill_du, seen_x_spill_kept_flow, seen_x_no_spill));
+    end
+    if (SPAD_EN != 0 && STRIPED_BUILD) begin
+      check(seen_x_no_spill_striped > 0, $sformatf(
+            "preemptions with no SPILL at a striped level %0d", seen_x_no_spill_striped));
+    end
+  endtask
+
   // Abort a preempted low job, and the high context during a SPILL or RESTORE
   task automatic test_x_abort();
     job_t job;
@@ -3006,6 +3171,7 @@ module tb_seq #(
     if (case_on("x_equal")) test_x_equal();
     if (case_on("x_preempt")) test_x_preempt(12);
     if (case_on("x_flood")) test_x_flood();
+    if (case_on("x_repeat")) test_x_repeat();
     if (case_on("x_abort")) test_x_abort();
     if (case_on("x_halt")) test_x_halt();
     if (case_on("x_random")) test_x_random(30);
@@ -3013,6 +3179,9 @@ module tb_seq #(
         "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d",
         seen_x_spill, seen_x_restore, seen_x_preempt, seen_x_batch, seen_x_abort_preempted,
         seen_x_abort_copy, seen_x_halted_high);
+    $display(
+        "scenarios: saved planes spill du alone %0d spill with saved flow %0d no spill %0d (striped %0d)",
+        seen_x_spill_du, seen_x_spill_kept_flow, seen_x_no_spill, seen_x_no_spill_striped);
     if (cases == "") begin
       check(seen_x_preempt > 0 && seen_x_batch > 0 && seen_x_abort_preempted > 0 &&
                 seen_x_halted_high > 0 && (SPAD_EN == 0 || (seen_x_spill > 0 &&

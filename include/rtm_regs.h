@@ -479,6 +479,16 @@ static inline uint32_t rtm_image_flow_beats(uint32_t width0, uint32_t height0, i
   return height * rtm_flow_stride(width) / RTM_BEAT_BYTES;
 }
 
+/* The du plane of level l alone, which is what a SPILL copies of segment
+   A(l) once the saved flag of G(l) is set */
+static inline uint32_t rtm_image_du_beats(uint32_t width0, uint32_t height0, int level)
+{
+  uint32_t width = rtm_level_width(width0, level);
+  uint32_t height = rtm_level_height(height0, level);
+
+  return height * rtm_flow_stride(width) / RTM_BEAT_BYTES;
+}
+
 /* Nominal cycles of a SPILL or RESTORE of an image */
 static inline uint32_t rtm_copy_cycles(uint32_t beats)
 {

@@ -129,26 +129,83 @@ def parse_literal(text):
     raise ValueError(f"cannot parse value {text}")
 
 
+def parse_macros(path):
+    """Values of the `define lines of an included header."""
+    macros = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            match = re.fullmatch(r"`define\s+(\w+)\s+(\d+)", line.split("//", 1)[0].strip())
+            if match:
+                macros[match.group(1)] = match.group(2)
+    return macros
+
+
+def evaluate(expression, defs):
+    """Value of a constant expression of names, numbers, + - * == and &&."""
+    words = []
+    for token in re.findall(r"\w+|&&|==|\S", expression):
+        if token in defs:
+            words.append(str(defs[token]["value"]))
+        elif re.fullmatch(r"\d+", token):
+            words.append(token)
+        elif token == "&&":
+            words.append(" and ")
+        elif token in ("==", "+", "-", "*", "(", ")"):
+            words.append(token)
+        else:
+            raise ValueError(f"cannot evaluate {token} in {expression}")
+    return int(eval("".join(words), {"__builtins__": {}}))  # pylint: disable=eval-used
+
+
 def parse_defs(path, checker):
     defs = {}
+    macros = {}
+    statement = ""
+    first = 0
     with open(path, encoding="ascii") as handle:
         for number, line in enumerate(handle, 1):
             code = line.split("//", 1)[0].strip()
-            if not code.startswith("localparam"):
+            include = re.fullmatch(r'`include\s+"([\w.]+)"', code)
+            if include:
+                macros.update(parse_macros(os.path.join(os.path.dirname(path), include.group(1))))
                 continue
+
+            # Join a localparam that runs over several lines
+            if not statement:
+                if not code.startswith("localparam"):
+                    continue
+                first = number
+            statement = (statement + " " + code).strip()
+            if not statement.endswith(";"):
+                continue
+            code, statement = statement, ""
+
+            # Put in the bus widths of the included header
+            unknown = [name for name in re.findall(r"`(\w+)", code) if name not in macros]
+            if unknown:
+                checker.check(f"parse {os.path.basename(path)} line {first}", False,
+                              "unknown macro " + ", ".join(unknown))
+                continue
+            code = re.sub(r"`(\w+)", lambda m: macros[m.group(1)], code)
             match = re.fullmatch(
                 r"localparam\s+(?:integer\s+|\[\s*(\d+)\s*:\s*0\s*\]\s+)?(\w+)\s*=\s*(.+);", code)
             if not match:
-                checker.check(f"parse {os.path.basename(path)} line {number}", False, code)
+                checker.check(f"parse {os.path.basename(path)} line {first}", False, code)
                 continue
             try:
                 value, width, segments = parse_literal(match.group(3))
-            except ValueError as error:
-                checker.check(f"parse {os.path.basename(path)} line {number}", False, str(error))
-                continue
+            except ValueError:
+                try:
+                    value, width, segments = evaluate(match.group(3), defs), None, None
+                except (ValueError, SyntaxError) as error:
+                    checker.check(f"parse {os.path.basename(path)} line {first}", False,
+                                  str(error))
+                    continue
             if match.group(1) is not None:
                 width = int(match.group(1)) + 1
             defs[match.group(2)] = {"value": value, "width": width, "segments": segments}
+    if statement:
+        checker.check(f"parse {os.path.basename(path)} line {first}", False, "unterminated")
     return defs
 
 
@@ -208,6 +265,7 @@ def python_layout(width0, height0, levels):
         height = size(height0, level)
         result[f"image_block_beats {level}"] = height * (stride(width, 8) + stride(width, 4)) // 32
         result[f"image_flow_beats {level}"] = height * stride(width, 4) // 32
+        result[f"image_du_beats {level}"] = height * stride(width, 4) // 32
     return result
 
 
@@ -243,7 +301,7 @@ def c_program(header, names, cases):
         lines.append(f'  printf("layout {case} work_bytes %u\\n", '
                      f"rtm_work_bytes({args}, {levels}));")
         for level in (3, 4):
-            for helper in ("image_block_beats", "image_flow_beats"):
+            for helper in ("image_block_beats", "image_flow_beats", "image_du_beats"):
                 lines.append(f'  printf("layout {case} {helper} {level} %u\\n", '
                              f"rtm_{helper}({args}, {level}));")
     lines += ["  return 0;", "}", ""]
@@ -328,6 +386,8 @@ def main():
                  "RTM_COPY_OVERHEAD", "RTM_AXI_ID_CTX_BIT"]
     missing = [name for name in required if name not in defs]
     checker.check("RTL constants present", not missing, ", ".join(missing))
+    checker.check("packed buses end with their last field",
+                  defs.get("RTM_WIDTHS_OK", {}).get("value") == 1)
     if checker.failed:
         print(f"{checker.passed} passed, {checker.failed} failed")
         return 1
@@ -573,6 +633,26 @@ def main():
     for name, beats in images:
         print(f"1920 x 1080 image {name}: {beats} beats, {beats * 32} bytes, nominal copy "
               f"{beats + beats // 2 + overhead} cycles")
+
+    # Print the copies of repeated preemptions by the saved-plane rule: the
+    # first SPILL at a level, a later one, and the RESTORE after each
+    def copy_text(beats):
+        cycles = beats + beats // 2 + overhead if beats else 0
+        return f"{beats * 32} bytes, {cycles} cycles"
+
+    block3 = example["image_block_beats 3"]
+    flow4 = example["image_flow_beats 4"]
+    copies = (("first preemption at level 4", example["image_block_beats 4"], example["image_block_beats 4"]),
+              ("second preemption at level 4", example["image_du_beats 4"], example["image_block_beats 4"]),
+              ("preemption before the first pass at level 3", flow4, flow4),
+              ("first preemption at level 3", block3 + flow4, block3 + flow4),
+              ("first preemption at level 3 with B(4) saved before it", block3, block3 + flow4),
+              ("second preemption at level 3", example["image_du_beats 3"], block3 + flow4),
+              ("first preemption at level 2", example["image_flow_beats 3"], example["image_flow_beats 3"]),
+              ("second preemption at level 2", 0, example["image_flow_beats 3"]))
+    for name, spill, restore in copies:
+        print(f"1920 x 1080 {name}: SPILL {copy_text(spill)}, "
+              f"RESTORE {copy_text(restore)}")
 
     print(f"{checker.passed} passed, {checker.failed} failed")
     return 0 if checker.failed == 0 else 1

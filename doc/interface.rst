@@ -1534,10 +1534,10 @@ PYR pass. A descriptor that fails its check starts and ends in that step
 (section Descriptor validation and errors). The engine works for a context
 from the cycle it takes or resumes a job of that context until the job ends
 or is preempted. A job is preempted when it gives up the engine, after its
-SPILL ends or at the boundary itself when it has no live image, and each
-preemption adds one to ``CQ_PREEMPTS``. If the high context is no longer
-ready when the SPILL ends, the job keeps the engine, runs a RESTORE at once
-and counts no preemption. The cycles in which the engine works for the context count
+SPILL ends, or at the boundary itself when it has no live image or needs no
+SPILL (section Saved planes), and each preemption adds one to
+``CQ_PREEMPTS``. If the high context is no longer ready when the SPILL ends,
+the job keeps the engine, runs a RESTORE at once and counts no preemption. The cycles in which the engine works for the context count
 in T and ``CQ_CYCLES`` of its job, and the other cycles between the start and
 the record count in ``CQ_PREEMPT_CYCLES``.
 
@@ -1625,45 +1625,9 @@ bytes it copies on AXI and a RESTORE reads the bytes it copies. They are not
 counted in ``CQ_PASSES``.
 
 The image counts as saved, which ``GSTATUS.SAVED`` shows, from the last write
-response of its SPILL until its RESTORE ends. It is dropped when the job is
+response of its SPILL, or from the boundary when no SPILL is needed (section
+Saved planes), until its RESTORE ends. It is dropped when the job is
 aborted or fails. An empty image needs no SPILL and no RESTORE.
-
-Saved planes
-~~~~~~~~~~~~
-
-G of a level and F(l+1) do not change while level l runs, and only du does,
-so a second SPILL at the same level copies only what has changed. The image
-is made of up to three planes: G(l) and du(l), which make up segment A(l),
-and the du plane of level l+1, which makes up segment B(l+1). The job keeps a
-saved flag for each of the three planes:
-
-* A SPILL that ends with its last write response sets the flag of every plane
-  of the live image. A SPILL that an abort or an error ends early sets none.
-* A pass that writes a plane of the image in the scratchpad clears the flag
-  of that plane. SOLVE0 writes G(l) and du(l), GRAD writes G(l), and SOLVE,
-  FINAL, PROP and ZERO write du(l), except that a SOLVE at a striped level
-  that writes the second du plane in the work buffer writes no plane of the
-  image. A RESTORE writes the scratchpad only from the saved copy, so it
-  leaves every flag as it is.
-* The first pass of a new level, the end of the job, an abort and an error
-  clear every flag.
-
-A SPILL copies only the planes of the live image whose flag is clear. When the
-flag of G(l) is set and that of du(l) is clear, the copy of segment A(l)
-starts at the du plane, which is H(l) rows of ``flow_stride(W(l))`` bytes at
-``spad_du_offset(l)`` and at ``WORK_BASE + work_du_offset(l)``. If every plane
-of the live image is flagged, the preemption launches no SPILL pass, and the
-image counts as saved from the boundary. A RESTORE always copies the whole
-live image, because the high context has used the scratchpad.
-
-At level 3 of a default job, for example, the first preemption after SOLVE0
-copies G(3), du(3) and F(4) out (421,440 bytes) and back. A second preemption
-at level 3 copies du(3) out (129,600 bytes) and the whole image back. A second
-preemption at level 2 copies nothing out and F(3) (129,600 bytes) back.
-
-The deadline reservation of section Deadline and the start latency bound W_h
-below always count a SPILL of the whole live image, so neither depends on the
-flags.
 
 The nominal length of a copy of an image of B beats is
 ``C = B + floor(B / 2) + 512`` cycles (512 is ``RTM_COPY_OVERHEAD``), and C is
@@ -1695,6 +1659,106 @@ these images:
    * - B(3)
      - 129,600
      - 4,050
+     - 6,587
+
+Saved planes
+~~~~~~~~~~~~
+
+G of a level and F(l+1) do not change while level l runs, and only du does,
+so a second SPILL at the same level copies only what has changed. The image
+is made of up to three planes: G(l) and du(l), which make up segment A(l),
+and the du plane of level l+1, which makes up segment B(l+1). The job keeps a
+saved flag for each of the three planes:
+
+* A SPILL that ends with its last write response sets the flag of every plane
+  of the live image. A SPILL that an abort or an error ends early sets none.
+* A pass that writes a plane of the image in the scratchpad clears the flag
+  of that plane when it is launched. SOLVE0 writes G(l) and du(l), GRAD
+  writes G(l), and SOLVE, FINAL, PROP and ZERO write du(l), except that a
+  SOLVE at a striped level that writes the second du plane in the work
+  buffer writes no plane of the image. A RESTORE writes the scratchpad only
+  from the saved copy, so it leaves every flag as it is.
+* The end of a level, at the last write response of its last pass, clears
+  every flag, and so do the end of the job, an abort and an error.
+
+The flag of B(n+1) that a SPILL sets at the boundary before the first pass of
+level n therefore holds until level n ends, because no pass of level n writes
+that plane.
+
+A SPILL copies only the planes of the live image whose flag is clear. When the
+flag of G(l) is set and that of du(l) is clear, the copy of segment A(l)
+starts at the du plane, which is H(l) rows of ``flow_stride(W(l))`` bytes at
+``spad_du_offset(l)`` and at ``WORK_BASE + work_du_offset(l)``
+(``rtm_image_du_beats`` gives its beats). If every plane of the live image is
+flagged, the preemption launches no SPILL pass, and the image counts as saved
+from the boundary. A RESTORE always copies the whole live image, because the
+high context has used the scratchpad.
+
+The deadline reservation of section Deadline and the start latency bound W_h
+below always count a SPILL of the whole live image, so neither depends on the
+flags.
+
+For a default job at 1920 x 1080 with four levels the copies of each
+preemption are as follows (``make check-regs`` prints them). A preemption
+after a SPILL at the same level has at least one pass of the job between the
+two, as section Scheduling requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Next pass of the job
+     - Preemption
+     - SPILL bytes
+     - SPILL cycles
+     - RESTORE bytes
+     - RESTORE cycles
+   * - a later pass at level 4
+     - first at the level
+     - 97,920
+     - 5,102
+     - 97,920
+     - 5,102
+   * - a later pass at level 4
+     - after a SPILL at the level
+     - 32,640
+     - 2,042
+     - 97,920
+     - 5,102
+   * - the first pass at level 3
+     - any
+     - 32,640
+     - 2,042
+     - 32,640
+     - 2,042
+   * - a later pass at level 3
+     - first at the level
+     - 421,440
+     - 20,267
+     - 421,440
+     - 20,267
+   * - a later pass at level 3
+     - after a SPILL before the first pass at level 3 only
+     - 388,800
+     - 18,737
+     - 421,440
+     - 20,267
+   * - a later pass at level 3
+     - after a SPILL before a later pass at level 3
+     - 129,600
+     - 6,587
+     - 421,440
+     - 20,267
+   * - a pass at level 2
+     - first at the level
+     - 129,600
+     - 6,587
+     - 129,600
+     - 6,587
+   * - a pass at level 2
+     - after a SPILL at the level
+     - no SPILL
+     - 0
+     - 129,600
      - 6,587
 
 Start latency of the high context
@@ -1747,14 +1811,39 @@ Budget with two cameras
 
 Two default jobs take 9,843,632 cycles (4,921,816 each, ``make
 target-default``), under half of the 20 M cycles of a frame period at 30 fps
-and 600 MHz. A preemption at level 3 of a default job adds at most 40,534
+and 600 MHz. The first preemption at level 3 of a default job adds 40,534
 cycles of nominal copy length to its engine time and 842,880 bytes to its
-traffic. Added to the traffic that ``make target-default`` and ``make
-target-three-frame`` measured, a default job preempted once at level 3 moves
-57,853,216 bytes in two-frame mode and 59,231,424 bytes in three-frame mode,
-within 60 MB. A second preemption at level 3 adds 129,600 bytes of SPILL and
-421,440 bytes of RESTORE (section Saved planes), so a default job preempted at
-most twice stays within 60 MB in both frame modes.
+traffic, and a second one at level 3 adds 26,854 cycles and 551,040 bytes
+(section Saved planes). These copies, added to the traffic that ``make
+target-default`` and ``make target-three-frame`` measured for the job alone,
+give the traffic below. The sums were not measured by a run of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Preemptions at level 3
+     - Copies, bytes
+     - Two-frame job, bytes
+     - Three-frame job, bytes
+   * - none
+     - 0
+     - 57,010,336
+     - 58,388,544
+   * - one
+     - 842,880
+     - 57,853,216
+     - 59,231,424
+   * - two
+     - 1,393,920
+     - 58,404,256
+     - 59,782,464
+
+Any other two preemptions copy less than two at level 3, because G of a level
+is copied only by the first SPILL after the first pass of the level, and the
+level-3 image is the largest. A default job preempted at most twice therefore
+stays within the 60 MB target in both frame modes. A SPILL that is read back
+at once, because the high context was no longer ready when it ended, counts
+as a preemption in this sum.
 
 Descriptor validation and errors
 --------------------------------

@@ -326,6 +326,8 @@ modules each serve one step of the job:
      - measured pass lengths and the deadline check
    * - ``rtm_seq_pass``
      - channel commands of a pass
+   * - ``rtm_seq_saved``
+     - saved flags of the image planes and the plan of each SPILL and RESTORE
    * - ``rtm_seq_ctrl``
      - ``pcfg``, ``pass_start``, the datapath clear and the DMA control pulses
    * - ``rtm_seq_report``
@@ -414,9 +416,10 @@ captured descriptor and job configuration, the level, pass kind and pass
 count, the write-out and early-stop state, the stripe state, the measured
 pass lengths, the deadline counter T, the record fields and counters, the
 previous-pyramid record, the held error and the halt, and the image state
-(live segments, saved). ``run_ctx`` selects the state that drives the pass
-logic, the layout, the deadline check and the channel commands. A change of
-context changes ``run_ctx`` only, and nothing is copied between the states.
+(live segments, saved, and the saved flags of its three planes). ``run_ctx``
+selects the state that drives the pass logic, the layout, the deadline check
+and the channel commands. A change of context changes ``run_ctx`` only, and
+nothing is copied between the states.
 
 Each state also carries three flags for the scheduler:
 ``preempted`` (the job gave up the engine and waits to resume), ``saved``
@@ -454,9 +457,10 @@ At each boundary the scheduler latches the mode from ``sched_mode``, which
    first, because the next ``pass_start`` of either context clears the change
    sum of ``rtm_iter``.
 2. Within a job of the low context, when the high context is ready and the
-   job is ``allowed``, the job is preempted. Its SPILL runs first if its image
-   is live. At the end of the SPILL, or at once for an empty image, the job
-   sets ``preempted`` (and ``saved`` after a SPILL) and adds one preemption.
+   job is ``allowed``, the job is preempted. Its SPILL runs first if a plane
+   of its live image is not saved. At the end of the SPILL, or at once for an
+   empty image or one whose planes are all saved, the job sets ``preempted``
+   (and ``saved`` for a live image) and adds one preemption.
    If the high context is no longer ready when the SPILL ends, the job keeps
    the engine, runs its RESTORE at once and adds no preemption.
 3. Otherwise a job that has not ended launches its next pass (after its
@@ -487,7 +491,8 @@ crosses, which must take at most 64 cycles together:
 * the steps from the last write response of the low pass to the launch of
   the SPILL (pass end, early-stop test, decision),
 * the steps from the last write response of the SPILL to the take of the
-  high descriptor, or from the low pass to the take when the image is empty.
+  high descriptor, or from the low pass to the take when the job needs no
+  SPILL.
 
 Per-context counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -620,12 +625,28 @@ datapath unit and leaves ``pcfg`` unchanged.
 A RESTORE gives the same commands with the targets swapped, reading AXI and
 writing the scratchpad. Every command has H rows of the segment's row bytes
 at a stride equal to them, and a segment that is not live gets no command.
+A SPILL leaves out the planes whose saved flag is set. Segment A with a saved
+G plane becomes its du plane alone, H(n) rows of ``flow_stride(W(n))`` at
+``spad_du_offset(n)`` and ``WORK_BASE + work_du_offset(n)``, and a segment
+whose planes are all saved gets no command.
 The two segments run at once, and the copy ends, like any pass, when no
 channel is busy. A write channel follows its usual rules, so an AW leaves
 only when its whole burst is in the FIFO. A read channel issues a burst only
 when its own FIFO has room, so a full write FIFO holds the reads back through
 the read FIFO. An abort or an AXI error of the job stops the copy through the
 usual drain.
+
+``rtm_seq_saved`` keeps the three flags of a job, G(n), du(n) and the du
+plane of level n+1. The last write response of a SPILL sets the flags of the
+live planes, the launch of a pass clears the flags of the planes it writes,
+and the pass end of FINAL, PROP or ZERO, which ends the level, clears all
+three, as do the take of a job, its record, an abort and an AXI error. The
+module registers whether the live image has a plane that is not saved, so
+the decision at the boundary reads a flop, and it registers the plan of each
+copy (segment A, whether A starts at du, segment B) in the step before the
+launch, so the channel walk of ``rtm_seq_pass`` sees flops only. The plan
+then adds a 2:1 multiplexer in front of the work-buffer address adder and the
+row length of segment A.
 
 The AXI IDs take ``id_context`` as bit 4 and the channel number as bits 3:0.
 ``rtm_dma_resp`` matches each R beat and B response against the bursts

@@ -227,11 +227,28 @@ spilled. The review findings are those of the Design review chapter.
      - R19, R22
 
 By the formulas of the interface chapter (section Budget with two cameras),
-two preemptions that both spill the level-3 image take a default
+two preemptions that both spill the whole level-3 image take a default
 three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
 runs that case, fails, and stays in the suite as a known failure of
-``make test-top``. ``ctx_preempt_boundaries`` also runs on the striped build,
-``ctx_random_1`` and ``ctx_high_flood`` on the build without the scratchpad.
+``make test-top``. Its expected copies are still those of whole images,
+while the rule of section Saved planes of the interface chapter makes the
+second SPILL copy du(3) alone. ``ctx_preempt_boundaries`` also runs on the
+striped build, ``ctx_random_1`` and ``ctx_high_flood`` on the build without
+the scratchpad.
+
+The sequencer unit test (``make test-seq``) checks the commands and bytes of
+every SPILL and RESTORE of its two-context cases against its own model of
+the live image and the saved flags, which it keeps from the passes, copies
+and context switches it sees. Its case ``x_repeat`` preempts a low job of four
+levels at every boundary, on the striped build also with a striped level 3
+in the scratchpad, and it must see SPILLs of a du plane alone, SPILLs that
+leave out a saved flow plane and preemptions without a SPILL. The bound
+checker ``rtm_seq_saved_sva`` checks in every simulation that a flag is set
+only by the end of a SPILL, that du(l) is saved only together with G(l), that
+every flag is clear after a level change and outside a job, that a SPILL
+runs only for a plane that is not saved and copies every such plane and no
+other, that a RESTORE copies the whole live image, and that a job gives up
+the engine without a SPILL only with its live image saved.
 
 Coverage
 --------
@@ -488,7 +505,8 @@ folding it into the property and copying the whole queue.
      - unbounded (k-induction, 4 steps), cover at 40 steps
    * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``
      - every channel command of a pass lies in the buffer of its plane, with
-       the plane's stride and no more than its rows, for every pass kind and
+       the plane's stride and no more than its rows (for segment A of a copy,
+       the whole block or its du plane alone), for every pass kind and
        level of jobs up to 40 x 12 pixels, with and without the scratchpad
        and the post option, and for every stripe window of a build with 2
        stages and 8-pixel lines. The proof covers ``rtm_seq_pass`` and

@@ -93,7 +93,11 @@ module rtm_seq_saved_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_restore_q |-> copy_a == live_a_q && !copy_a_du && copy_b == live_b_q);
 
-  // Give up the engine without a SPILL only with the live image saved
+  // Give up the engine without a SPILL only with every live plane saved
+  a_yield_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary && yield && !cancel && !saved && !spill_needed |->
+      (!live_a || (saved_grad && saved_du)) && (!live_b || saved_flow));
   a_yield_saved :
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary && yield && !cancel && !spill_needed |=> saved == (live_a || live_b));

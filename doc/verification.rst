@@ -1129,6 +1129,34 @@ control logic.
      - ``test-dma`` ``stray_responses``: no ``stray_pulse[0]`` for the seven
        stray cycles of context 0
 
+The rows M63 to M66 were drawn with ``make mutants-draw MUTANT_COUNT=4
+MUTANT_DRAW_UNITS=seq MUTANT_SINCE=9f48401`` from the 15 unique candidate
+lines that the saved planes of the scratchpad image added to the sequencer.
+All four are in control logic, because every sequencer line counts as such.
+Each names the case ``x_repeat`` of the default build, and ``make mutants
+MUTANT_IDS="M63 M64 M65 M66"`` killed all four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M63
+     - a preemption needs a SPILL only when both segments have a plane that
+       is not saved
+     - ``a_yield_flags``, a preemption without a SPILL while a live plane is
+       not saved, which the testbench's own model of the flags also rejects
+   * - M64
+     - the flag of G(l) is never set
+     - ``a_du_with_grad``
+   * - M65
+     - segment A is planned from its du plane on in every copy
+     - ``a_restore_whole``, a RESTORE of du(l) alone
+   * - M66
+     - the SPILL decision at the boundary is inverted
+     - ``a_spill_needed``, a SPILL with every live plane saved
+
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
 They change the bypass of a column read that meets its own write-back, the
@@ -1193,7 +1221,8 @@ sequencer were extended, and the sequencer's record logic moved to
 hand from the edits that moved them. The draw now takes only lines whose
 text is unique in their file.
 
-``make mutants MUTANT_JOBS=2`` over the whole table of 49 rows passed: 44
+Before the rows M63 to M66 were added, ``make mutants MUTANT_JOBS=2`` over
+the whole table of 49 rows passed: 44
 mutants were killed by the targets of their rows, M11, M21, M24, M41 and M55
 were proved equivalent, and none was waived. The run took 30 min 41 s of
 wall time and 49 CPU-minutes on a shared machine of 8 cores, with the unit

@@ -233,11 +233,28 @@ spilled. The review findings are those of the Design review chapter.
      - R19, R22
 
 By the formulas of the interface chapter (section Budget with two cameras),
-two preemptions that both spill the level-3 image take a default
+two preemptions that both spill the whole level-3 image take a default
 three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
 runs that case, fails, and stays in the suite as a known failure of
-``make test-top``. ``ctx_preempt_boundaries`` also runs on the striped build,
-``ctx_random_1`` and ``ctx_high_flood`` on the build without the scratchpad.
+``make test-top``. Its expected copies are still those of whole images,
+while the rule of section Saved planes of the interface chapter makes the
+second SPILL copy du(3) alone. ``ctx_preempt_boundaries`` also runs on the
+striped build, ``ctx_random_1`` and ``ctx_high_flood`` on the build without
+the scratchpad.
+
+The sequencer unit test (``make test-seq``) checks the commands and bytes of
+every SPILL and RESTORE of its two-context cases against its own model of
+the live image and the saved flags, which it keeps from the passes, copies
+and context switches it sees. Its case ``x_repeat`` preempts a low job of four
+levels at every boundary, on the striped build also with a striped level 3
+in the scratchpad, and it must see SPILLs of a du plane alone, SPILLs that
+leave out a saved flow plane and preemptions without a SPILL. The bound
+checker ``rtm_seq_saved_sva`` checks in every simulation that a flag is set
+only by the end of a SPILL, that du(l) is saved only together with G(l), that
+every flag is clear after a level change and outside a job, that a SPILL
+runs only for a plane that is not saved and copies every such plane and no
+other, that a RESTORE copies the whole live image, and that a job gives up
+the engine without a SPILL only with its live image saved.
 
 Boundary cycles
 ~~~~~~~~~~~~~~~
@@ -613,7 +630,8 @@ folding it into the property and copying the whole queue.
      - unbounded (k-induction, 4 steps), cover at 40 steps
    * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``
      - every channel command of a pass lies in the buffer of its plane, with
-       the plane's stride and no more than its rows, for every pass kind and
+       the plane's stride and no more than its rows (for segment A of a copy,
+       the whole block or its du plane alone), for every pass kind and
        level of jobs up to 40 x 12 pixels, with and without the scratchpad
        and the post option, and for every stripe window of a build with 2
        stages and 8-pixel lines. The proof covers ``rtm_seq_pass`` and
@@ -1236,6 +1254,34 @@ control logic.
      - ``test-dma`` ``stray_responses``: no ``stray_pulse[0]`` for the seven
        stray cycles of context 0
 
+The rows M63 to M66 were drawn with ``make mutants-draw MUTANT_COUNT=4
+MUTANT_DRAW_UNITS=seq MUTANT_SINCE=9f48401`` from the 15 unique candidate
+lines that the saved planes of the scratchpad image added to the sequencer.
+All four are in control logic, because every sequencer line counts as such.
+Each names the case ``x_repeat`` of the default build, and ``make mutants
+MUTANT_IDS="M63 M64 M65 M66"`` killed all four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M63
+     - a preemption needs a SPILL only when both segments have a plane that
+       is not saved
+     - ``a_yield_flags``, a preemption without a SPILL while a live plane is
+       not saved, which the testbench's own model of the flags also rejects
+   * - M64
+     - the flag of G(l) is never set
+     - ``a_du_with_grad``
+   * - M65
+     - segment A is planned from its du plane on in every copy
+     - ``a_restore_whole``, a RESTORE of du(l) alone
+   * - M66
+     - the SPILL decision at the boundary is inverted
+     - ``a_spill_needed``, a SPILL with every live plane saved
+
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
 They change the bypass of a column read that meets its own write-back, the
@@ -1300,7 +1346,8 @@ sequencer were extended, and the sequencer's record logic moved to
 hand from the edits that moved them. The draw now takes only lines whose
 text is unique in their file.
 
-``make mutants MUTANT_JOBS=2`` over the whole table of 49 rows passed: 44
+Before the rows M63 to M66 were added, ``make mutants MUTANT_JOBS=2`` over
+the whole table of 49 rows passed: 44
 mutants were killed by the targets of their rows, M11, M21, M24, M41 and M55
 were proved equivalent, and none was waived. The run took 30 min 41 s of
 wall time and 49 CPU-minutes on a shared machine of 8 cores, with the unit

@@ -86,7 +86,8 @@ struct LoggedWrite {
   bool kept = false;
 };
 
-// One SPILL of a done job: the boundary it was matched to and its image
+// One SPILL of a done job: the boundary it was matched to, the live image
+// that its RESTORE reads back, and the part of it that the SPILL wrote
 struct SpillInfo {
   int boundary = -1;  // index of the last pass before it
   int kind = 0;
@@ -94,7 +95,14 @@ struct SpillInfo {
   int next_level = 0;
   int segments = 0;  // bit 0 A(3), 1 A(4), 2 B(3), 3 B(4)
   uint32_t bytes = 0;
+  uint32_t written = 0;
   bool kept = false;  // read back at once, with no preemption
+};
+
+// Image bytes that the SPILLs of a job wrote and its RESTOREs read
+struct CopyBytes {
+  uint32_t written = 0;
+  uint32_t read = 0;
 };
 
 // Each context has its own previous-pyramid record and write log, and the
@@ -311,9 +319,9 @@ void compare_job(Checker& check, const rtm::JobResult& result, const rtm::Comple
 int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rtm::StopPoint& stop, int occurrences,
                    int verbose);
 
-uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
-                      const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
-                      std::vector<SpillInfo>& spills);
+CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
+                       const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
+                       std::vector<SpillInfo>& spills);
 
 }  // namespace
 
@@ -389,6 +397,11 @@ void rtm_dpi_spill_info(int index, int* boundary, int* kind, int* level, int* ne
   *next_level = info.next_level;
   *segments = info.segments;
   *bytes = int(info.bytes);
+}
+
+int rtm_dpi_spill_written(int index) {
+  const std::vector<SpillInfo>& spills = state().spills[state().ctx];
+  return index >= 0 && size_t(index) < spills.size() ? int(spills[size_t(index)].written) : 0;
 }
 
 void rtm_dpi_mem_write_beat_ctx(unsigned int addr, const unsigned int* data, unsigned int strb, int ctx) {
@@ -551,6 +564,11 @@ void rtm_dpi_plan_info(int* checks, int* write_out, int* deadline, int* dl_level
   *dl_pass = plan.expect.dl_pass;
 }
 
+void rtm_dpi_plan_bytes(unsigned int* rd_bytes, unsigned int* wr_bytes) {
+  *rd_bytes = state().plan.expect.rd_bytes;
+  *wr_bytes = state().plan.expect.wr_bytes;
+}
+
 void rtm_dpi_plan_pass(int index, int* kind, int* level, int* rd_beats, int* wr_beats, int* spad_beats) {
   const rtm::JobResult& plan = state().plan;
   *kind = -1;
@@ -601,9 +619,9 @@ int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rt
     Checker check(cfg, &result);
     std::vector<LoggedWrite> passes_log;
     std::vector<SpillInfo> spills;
-    const uint32_t image_bytes = check_spills(check, st.build, cfg, result, st.log(), passes_log, spills);
-    result.expect.rd_bytes += image_bytes;
-    result.expect.wr_bytes += image_bytes;
+    const CopyBytes copied = check_spills(check, st.build, cfg, result, st.log(), passes_log, spills);
+    result.expect.rd_bytes += copied.read;
+    result.expect.wr_bytes += copied.written;
     compare_job(check, result, seen, passes_log);
     if (best < 0 || check.mismatches() < best) {
       best = check.mismatches();
@@ -627,7 +645,8 @@ int check_done_job(const rtm::JobCfg& cfg, const rtm::Completion& seen, const rt
 
 namespace {
 
-// A segment of the scratchpad image and its place in the work buffer
+// A segment of the scratchpad image, or the part of one that a SPILL
+// copies, and its place in the work buffer
 struct ImageSegment {
   int bit;
   uint32_t work;
@@ -640,18 +659,22 @@ bool spad_level(const rtm::Build& build, const rtm::JobCfg& cfg, int level) {
          rtm::spad_fits(cfg.width, cfg.height, uint32_t(build.spad_kib) * 1024u);
 }
 
+uint32_t grad_plane_bytes(const rtm::JobCfg& cfg, int level) {
+  return uint32_t(rtm::level_height(cfg.height, level)) * rtm::grad_stride(rtm::level_width(cfg.width, level));
+}
+
+uint32_t du_plane_bytes(const rtm::JobCfg& cfg, int level) {
+  return uint32_t(rtm::level_height(cfg.height, level)) * rtm::flow_stride(rtm::level_width(cfg.width, level));
+}
+
 ImageSegment block_segment(const rtm::JobCfg& cfg, int level) {
-  const int w = rtm::level_width(cfg.width, level);
-  const uint32_t h = uint32_t(rtm::level_height(cfg.height, level));
   return {level - 3, cfg.work_base + rtm::work_grad_offset(cfg.width, cfg.height, level),
-          rtm::spad_grad_offset(cfg.width, cfg.height, level), h * (rtm::grad_stride(w) + rtm::flow_stride(w))};
+          rtm::spad_grad_offset(cfg.width, cfg.height, level), grad_plane_bytes(cfg, level) + du_plane_bytes(cfg, level)};
 }
 
 ImageSegment flow_segment(const rtm::JobCfg& cfg, int level) {
-  const int w = rtm::level_width(cfg.width, level);
-  const uint32_t h = uint32_t(rtm::level_height(cfg.height, level));
   return {level - 1, cfg.work_base + rtm::work_du_offset(cfg.width, cfg.height, level),
-          rtm::spad_du_offset(cfg.width, cfg.height, level), h * rtm::flow_stride(w)};
+          rtm::spad_du_offset(cfg.width, cfg.height, level), du_plane_bytes(cfg, level)};
 }
 
 // Live image at the boundary after pass `boundary`, from the level of the
@@ -668,6 +691,61 @@ std::vector<ImageSegment> live_image(const rtm::Build& build, const rtm::JobCfg&
   if (next + 1 <= cfg.levels && spad_level(build, cfg, next + 1)) image.push_back(flow_segment(cfg, next + 1));
   return image;
 }
+
+// Saved flags of the G and du planes of levels 3 and 4 (interface
+// specification, Saved planes), indexed by level
+struct SavedPlanes {
+  bool grad[5] = {};
+  bool du[5] = {};
+
+  void clear() { *this = SavedPlanes(); }
+
+  // A pass clears the flags of the planes it writes in the scratchpad, and
+  // the first pass of a level clears every flag before it runs
+  void after_pass(const rtm::JobCfg& cfg, const rtm::JobResult& result, size_t p) {
+    if (p == 0 || result.passes[p].level != result.passes[p - 1].level) clear();
+    for (const rtm::PlaneWrite& plane : result.passes[p].writes) {
+      if (!plane.spad || plane.rows == 0) continue;
+      const uint64_t first = plane.base;
+      const uint64_t last = uint64_t(plane.base) + uint64_t(plane.stride) * (plane.rows - 1) + plane.row_bytes;
+      for (int level = 3; level <= 4; level++) {
+        const uint64_t grad_at = rtm::spad_grad_offset(cfg.width, cfg.height, level);
+        const uint64_t du_at = rtm::spad_du_offset(cfg.width, cfg.height, level);
+        if (first < grad_at + grad_plane_bytes(cfg, level) && last > grad_at) grad[level] = false;
+        if (first < du_at + du_plane_bytes(cfg, level) && last > du_at) du[level] = false;
+      }
+    }
+  }
+
+  // The part of a live segment whose planes are not saved: segment A(l)
+  // whole, its G or du plane alone, or nothing. Segment B(l) is du(l).
+  std::vector<ImageSegment> unsaved(const rtm::JobCfg& cfg, const ImageSegment& segment) const {
+    const bool block = segment.bit < 2;
+    const int level = block ? segment.bit + 3 : segment.bit + 1;
+    const bool grad_saved = block && grad[level];
+    const bool du_saved = du[level];
+    const uint32_t grad_bytes = block ? grad_plane_bytes(cfg, level) : 0;
+    std::vector<ImageSegment> parts;
+    if (du_saved && (grad_saved || !block)) return parts;
+    if (!grad_saved && !du_saved) {
+      parts.push_back(segment);
+    } else if (grad_saved) {
+      parts.push_back({segment.bit, segment.work + grad_bytes, segment.spad + grad_bytes, segment.bytes - grad_bytes});
+    } else {
+      parts.push_back({segment.bit, segment.work, segment.spad, grad_bytes});
+    }
+    return parts;
+  }
+
+  void save(const std::vector<ImageSegment>& image) {
+    for (const ImageSegment& segment : image) {
+      const bool block = segment.bit < 2;
+      const int level = block ? segment.bit + 3 : segment.bit + 1;
+      if (block) grad[level] = true;
+      du[level] = true;
+    }
+  }
+};
 
 bool in_image_area(const rtm::Build& build, const rtm::JobCfg& cfg, uint32_t addr) {
   for (int level = 3; level <= 4; level++) {
@@ -686,16 +764,16 @@ uint32_t axi_write_beats(const rtm::PassResult& pass) {
   return beats;
 }
 
-// Compare the SPILL beats of one preemption with an image: every beat of
-// every segment exactly once with all strobes, and every byte that the job
-// wrote to the scratchpad before the boundary equal. Returns a reason, or
-// an empty string.
+// Compare the SPILL beats of one preemption with the segments it must copy:
+// every beat of every segment exactly once with all strobes, and every byte
+// that the job wrote to the scratchpad before the boundary equal. Returns a
+// reason, or an empty string.
 std::string match_image(const std::vector<ImageSegment>& image, const std::vector<const LoggedWrite*>& beats,
                         const std::vector<uint8_t>& spad, const std::vector<uint8_t>& known) {
   size_t expected = 0;
   for (const ImageSegment& segment : image) expected += segment.bytes / 32u;
   if (beats.size() != expected) {
-    return std::to_string(beats.size()) + " beats written, the image has " + std::to_string(expected);
+    return std::to_string(beats.size()) + " beats written, the unsaved planes have " + std::to_string(expected);
   }
   std::unordered_map<uint32_t, int> seen;
   for (const LoggedWrite* w : beats) {
@@ -705,7 +783,7 @@ std::string match_image(const std::vector<ImageSegment>& image, const std::vecto
     }
     char text[160];
     if (!home) {
-      std::snprintf(text, sizeof text, "beat at 0x%08x lies outside the live segments", w->addr);
+      std::snprintf(text, sizeof text, "beat at 0x%08x lies outside the unsaved planes", w->addr);
       return text;
     }
     if (++seen[w->addr] > 1) {
@@ -731,13 +809,13 @@ std::string match_image(const std::vector<ImageSegment>& image, const std::vecto
 // Split the write log of a done job at its marks: a preemption, or a RESTORE
 // that follows its SPILL at once because the other context was no longer
 // ready when the SPILL ended. Beats in the image area are SPILL beats: they
-// must close their stretch of the log and equal the live image at a boundary
-// that the AXI writes before them allow. The other beats go to passes_log
-// for the pass comparison. Returns the image bytes spilled, which RESTORE
-// reads back.
-uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
-                      const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
-                      std::vector<SpillInfo>& spills) {
+// must close their stretch of the log and equal the unsaved planes of the
+// live image at a boundary that the AXI writes before them allow. The other
+// beats go to passes_log for the pass comparison. Returns the bytes that the
+// SPILLs wrote and the RESTOREs read back, which is the whole live image.
+CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
+                       const std::vector<LoggedWrite>& log, std::vector<LoggedWrite>& passes_log,
+                       std::vector<SpillInfo>& spills) {
   // AXI write beats of the passes up to each boundary
   std::vector<uint64_t> written(result.passes.size(), 0);
   uint64_t sum = 0;
@@ -750,7 +828,11 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
   // preempted at the boundary after PYR, its only pass, before that check
   const bool cut_after_pyr = result.expect.deadline && result.expect.no_flow && result.passes.size() == 1;
 
-  uint32_t total = 0;
+  // Saved flags as the last matched SPILL left them at its boundary
+  SavedPlanes saved;
+  size_t saved_at = 0;
+
+  CopyBytes total;
   uint64_t pass_beats = 0;
   int last_boundary = -1;
   std::vector<const LoggedWrite*> image_beats;
@@ -786,7 +868,7 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
     bool matched = false;
     bool repeat = false;
     const bool kept = log[i].kept;
-    for (size_t b = 0; b < result.passes.size() && !matched; b++) {
+    for (size_t b = saved_at; b < result.passes.size() && !matched; b++) {
       if (b + 1 == result.passes.size() && !(cut_after_pyr && !kept)) continue;
       if (written[b] != pass_beats) continue;
       if (int(b) <= last_boundary) {
@@ -807,8 +889,16 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
           }
         }
       }
+
+      // The SPILL copies the planes of the live image that are not saved
+      SavedPlanes flags = saved;
+      for (size_t p = saved_at + 1; p <= b; p++) flags.after_pass(cfg, result, p);
       const std::vector<ImageSegment> image = live_image(build, cfg, result, b);
-      const std::string why = match_image(image, image_beats, spad, known);
+      std::vector<ImageSegment> copied;
+      for (const ImageSegment& segment : image) {
+        for (const ImageSegment& part : flags.unsaved(cfg, segment)) copied.push_back(part);
+      }
+      const std::string why = match_image(copied, image_beats, spad, known);
       if (!why.empty()) {
         reason += (reason.empty() ? "after pass " : "; after pass ") + std::to_string(b) + ": " + why;
         continue;
@@ -828,8 +918,13 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
         info.segments |= 1 << segment.bit;
         info.bytes += segment.bytes;
       }
+      for (const ImageSegment& part : copied) info.written += part.bytes;
       spills.push_back(info);
-      total += info.bytes;
+      total.written += info.written;
+      total.read += info.bytes;
+      flags.save(image);
+      saved = flags;
+      saved_at = b;
       if (!kept) last_boundary = int(b);
       matched = true;
     }
@@ -838,7 +933,7 @@ uint32_t check_spills(Checker& check, const rtm::Build& build, const rtm::JobCfg
         reason = repeat ? "preempted again with no pass since the last preemption"
                         : "no pass boundary after " + std::to_string(pass_beats) + " AXI write beats of the passes";
       }
-      check.fail("%s %zu: SPILL of %zu beats matches no live image (%s)",
+      check.fail("%s %zu: SPILL of %zu beats matches no live image under the saved flags (%s)",
                  kept ? "SPILL read back at once" : "preemption", spills.size() + 1, image_beats.size(),
                  reason.c_str());
       SpillInfo unknown;

@@ -192,7 +192,8 @@ void rtm_dpi_mem_write_beat(unsigned int addr, const unsigned int* data, unsigne
 void rtm_dpi_mem_write_beat_ctx(unsigned int addr, const unsigned int* data, unsigned int strb, int ctx);
 // Mark where the context gave up the engine to the other one. A done job's
 // check takes the beats in its image area before each mark as the SPILL of
-// that preemption, and compares them with the live image of a boundary.
+// that preemption, and compares them with the planes of the image live at a
+// boundary whose saved flags are clear there.
 void rtm_dpi_log_mark(int ctx);
 // Mark where the context read back its SPILL at once with no preemption,
 // because the other context was no longer ready when the SPILL ended. The
@@ -200,11 +201,15 @@ void rtm_dpi_log_mark(int ctx);
 void rtm_dpi_log_restore(int ctx);
 // The SPILLs matched by the last done-job check of the selected context: the
 // index, kind and level of the pass before each (index -1 where none
-// matched), the level of the pass after it, the segments (bit 0 A(3), 1 A(4),
-// 2 B(3), 3 B(4)) and the bytes
+// matched), the level of the pass after it, the segments of the live image
+// (bit 0 A(3), 1 A(4), 2 B(3), 3 B(4)) and their bytes, which the RESTORE
+// reads back
 int rtm_dpi_spill_count();
 void rtm_dpi_spill_info(int index, int* boundary, int* kind, int* level, int* next_level, int* segments,
                         int* bytes);
+// Bytes that SPILL wrote: the planes of the live image whose saved flag was
+// clear at its boundary
+int rtm_dpi_spill_written(int index);
 // 1 when that SPILL was read back at once, 0 when a preemption followed it
 int rtm_dpi_spill_kept(int index);
 int rtm_dpi_mem_load_file(const char* path, unsigned int base);
@@ -220,6 +225,8 @@ int rtm_dpi_job_check_at(const unsigned int* desc, const unsigned int* cmpl, int
 // count of passes, or -1 when the model fails. The engine state is kept.
 int rtm_dpi_job_plan(const unsigned int* desc, int refuse);
 void rtm_dpi_plan_info(int* checks, int* write_out, int* deadline, int* dl_level, int* dl_pass);
+// AXI bytes that the record of the plan's job run alone gives
+void rtm_dpi_plan_bytes(unsigned int* rd_bytes, unsigned int* wr_bytes);
 // AXI beats of a pass of the plan, read and written, and beats written to the
 // scratchpad; kind -1 past the end
 void rtm_dpi_plan_pass(int index, int* kind, int* level, int* rd_beats, int* wr_beats, int* spad_beats);

@@ -1434,6 +1434,124 @@ void test_dpi_check(const std::string& dir) {
     }
   }
 
+  // Two SPILLs of one job under the saved flags of its planes
+  {
+    enum Mark { Preemption, Restore };
+    struct Plane {
+      uint32_t spad, work, bytes;
+    };
+    struct Stop {
+      size_t boundary;
+      std::vector<Plane> planes;  // copied by the SPILL, in order
+      Mark mark;
+    };
+    struct Scenario {
+      const char* name;
+      int level2_cap;
+      std::vector<Stop> stops;
+      uint32_t restored, spilled;  // image bytes added to the record
+      bool expect_clean;
+    };
+    const int w3 = rtm::level_width(cfg.width, 3), h3 = rtm::level_height(cfg.height, 3);
+    const Plane grad3 = {rtm::spad_grad_offset(cfg.width, cfg.height, 3),
+                         cfg.work_base + rtm::work_grad_offset(cfg.width, cfg.height, 3),
+                         uint32_t(h3) * rtm::grad_stride(w3)};
+    const Plane du3 = {rtm::spad_du_offset(cfg.width, cfg.height, 3),
+                       cfg.work_base + rtm::work_du_offset(cfg.width, cfg.height, 3),
+                       uint32_t(h3) * rtm::flow_stride(w3)};
+    const Plane block3 = {grad3.spad, grad3.work, grad3.bytes + du3.bytes};
+
+    // Level 2 with a cap of 1 runs SOLVE0 and PROP, with a cap of 3 SOLVE0, SOLVE and FINAL
+    const Scenario scenarios[] = {
+        {"A(3), then du(3) alone after SOLVE at level 3", 1,
+         {{1, {block3}, Preemption}, {2, {du3}, Preemption}}, 2 * block3.bytes, block3.bytes + du3.bytes, true},
+        {"A(3) read back at once, then du(3) alone", 1,
+         {{1, {block3}, Restore}, {2, {du3}, Preemption}}, 2 * block3.bytes, block3.bytes + du3.bytes, true},
+        {"A(3), then A(3) whole again after SOLVE", 1,
+         {{1, {block3}, Preemption}, {2, {block3}, Preemption}}, 2 * block3.bytes, 2 * block3.bytes, false},
+        {"A(3), then du(3) alone, counted as two whole images", 1,
+         {{1, {block3}, Preemption}, {2, {du3}, Preemption}}, 2 * block3.bytes, 2 * block3.bytes, false},
+        {"A(3), then G(3) alone after SOLVE", 1,
+         {{1, {block3}, Preemption}, {2, {grad3}, Preemption}}, 2 * block3.bytes, block3.bytes + grad3.bytes, false},
+        {"A(3), then B(3) after FINAL, which wrote du(3)", 1,
+         {{1, {block3}, Preemption}, {3, {du3}, Preemption}}, block3.bytes + du3.bytes, block3.bytes + du3.bytes,
+         true},
+        {"B(3) after FINAL, then B(3) again after the first pass of level 2", 1,
+         {{3, {du3}, Preemption}, {4, {du3}, Preemption}}, 2 * du3.bytes, 2 * du3.bytes, true},
+        {"B(3) after FINAL, then no SPILL after the first pass of level 2", 1,
+         {{3, {du3}, Preemption}, {4, {}, Preemption}}, 2 * du3.bytes, du3.bytes, false},
+        {"B(3) after SOLVE0 at level 2, then no SPILL after SOLVE", 3,
+         {{4, {du3}, Preemption}, {5, {}, Preemption}}, 2 * du3.bytes, du3.bytes, true},
+        {"B(3) after SOLVE0 at level 2, then B(3) again after SOLVE", 3,
+         {{4, {du3}, Preemption}, {5, {du3}, Preemption}}, 2 * du3.bytes, 2 * du3.bytes, false},
+        {"B(3) after SOLVE0 at level 2, no SPILL after SOLVE, RESTORE left out", 3,
+         {{4, {du3}, Preemption}, {5, {}, Preemption}}, du3.bytes, du3.bytes, false},
+    };
+    for (const Scenario& scenario : scenarios) {
+      rtm::JobCfg job = cfg;
+      job.caps[1] = scenario.level2_cap;
+      rtm::Engine engine(build);
+      const rtm::JobResult result = engine.run_job(job, reader, {});
+
+      // Replay the passes up to each stop, then its SPILL from the model's
+      // scratchpad at that boundary, then its mark
+      std::vector<uint8_t> spad(512 * 1024, 0);
+      size_t next = 0;
+      for (const Stop& stop : scenario.stops) {
+        rtm::JobResult part;
+        part.passes.assign(result.passes.begin() + long(next), result.passes.begin() + long(stop.boundary) + 1);
+        replay(part, -1, ~0u);
+        for (const auto& pass : part.passes) {
+          for (const auto& plane : pass.writes) {
+            if (!plane.spad) continue;
+            for (uint32_t y = 0; y < plane.rows; y++)
+              for (uint32_t x = 0; x < plane.row_bytes; x++)
+                spad[plane.base + y * plane.stride + x] = plane.data[size_t(y) * plane.row_bytes + x];
+          }
+        }
+        for (const Plane& plane : stop.planes) {
+          for (uint32_t offset = 0; offset < plane.bytes; offset += 32) {
+            unsigned int data[8] = {};
+            for (uint32_t b = 0; b < 32; b++) data[b / 4] |= uint32_t(spad[plane.spad + offset + b]) << (8 * (b % 4));
+            rtm_dpi_mem_write_beat(plane.work + offset, data, 0xFFFFFFFFu);
+          }
+        }
+        if (stop.mark == Preemption) rtm_dpi_log_mark(0);
+        if (stop.mark == Restore) rtm_dpi_log_restore(0);
+        next = stop.boundary + 1;
+      }
+      rtm::JobResult rest;
+      rest.passes.assign(result.passes.begin() + long(next), result.passes.end());
+      replay(rest, -1, ~0u);
+
+      rtm::Completion done = result.expect;
+      done.rd_bytes += scenario.restored;
+      done.wr_bytes += scenario.spilled;
+      pack_desc(job, desc);
+      rtm::pack_cmpl(done, cmpl);
+      const int mismatches = rtm_dpi_job_check(desc, cmpl, 1);
+
+      // A clean run matches every stop at its boundary with the bytes of its planes
+      bool matched = rtm_dpi_spill_count() == int(scenario.stops.size());
+      std::string seen;
+      for (int k = 0; k < rtm_dpi_spill_count(); k++) {
+        int boundary = -2, kind = 0, level = 0, next_level = 0, segments = 0, bytes = 0;
+        rtm_dpi_spill_info(k, &boundary, &kind, &level, &next_level, &segments, &bytes);
+        const int written = rtm_dpi_spill_written(k);
+        seen += (k ? ", " : "") + std::to_string(written) + " of " + std::to_string(bytes) + " bytes after pass " +
+                std::to_string(boundary);
+        if (size_t(k) < scenario.stops.size()) {
+          uint32_t planes = 0;
+          for (const Plane& plane : scenario.stops[size_t(k)].planes) planes += plane.bytes;
+          matched = matched && boundary == int(scenario.stops[size_t(k)].boundary) && uint32_t(written) == planes;
+        }
+      }
+      report(std::string("DPI job check, saved planes, ") + scenario.name,
+             scenario.expect_clean ? mismatches == 0 && matched : mismatches > 0,
+             std::to_string(mismatches) + " mismatches, SPILLs " + seen);
+    }
+  }
+
   // A preemption after the last pass only of a job that its first deadline
   // check cut after PYR
   {

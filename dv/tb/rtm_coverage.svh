@@ -69,8 +69,10 @@ covergroup rtm_cg_early with function sample(int level);
 endgroup
 
 // Preemptions of done jobs: mode in effect, the low job's pass before the
-// boundary, and its scratchpad image (segments: bit 0 A(3), 1 A(4), 2 B(3), 3 B(4))
-covergroup rtm_cg_preempt with function sample(int mode, int kind, bit striped, int segments);
+// boundary, its scratchpad image (segments: bit 0 A(3), 1 A(4), 2 B(3), 3 B(4))
+// and how much of a live image its SPILL copied (2 all, 1 part, 0 none)
+covergroup rtm_cg_preempt with function sample(int mode, int kind, bit striped, int segments,
+                                               int copied);
   cp_mode: coverpoint mode {
     bins context0_high = {RTM_SCHED_CTX0_HIGH};
     bins context1_high = {RTM_SCHED_CTX1_HIGH};
@@ -91,6 +93,11 @@ covergroup rtm_cg_preempt with function sample(int mode, int kind, bit striped, 
     bins both = {9};
   }
   mode_by_image: cross cp_mode, cp_image;
+  cp_copied: coverpoint copied {
+    bins whole = {2};
+    bins unsaved_part = {1};
+    bins saved = {0};
+  }
 endgroup
 
 covergroup rtm_cg_copy with function sample(bit spill, bit restore);
@@ -148,9 +155,10 @@ class rtm_coverage;
 `endif
   endfunction
 
-  function void sample_preemption(int mode, int kind, int level, bit striped, int segments);
+  function void sample_preemption(int mode, int kind, int level, bit striped, int segments,
+                                  int copied);
 `ifdef RTM_COVERAGE
-    preempt_cg.sample(mode, kind, striped, segments);
+    preempt_cg.sample(mode, kind, striped, segments, copied);
 `endif
   endfunction
 

@@ -22,7 +22,9 @@ class rtm_scoreboard;
   } running_t;
 
   // A SPILL of a done job as the model matched it; kept when the job read
-  // it back at once instead of giving up the engine
+  // it back at once instead of giving up the engine. bytes is the live
+  // image, which RESTORE reads back, and written the part of it that SPILL
+  // wrote.
   typedef struct {
     int boundary;
     int kind;
@@ -30,6 +32,7 @@ class rtm_scoreboard;
     int next_level;
     int segments;
     int bytes;
+    int written;
     bit kept;
   } spill_t;
 
@@ -70,8 +73,10 @@ class rtm_scoreboard;
   int unsigned       spills_seen = 0;
   int unsigned       restores_seen = 0;
 
-  // Preemptions of done jobs that gave up the engine with a live image
+  // Preemptions of done jobs whose SPILL wrote image bytes, and those that
+  // gave up the engine with a live image that was saved already
   int unsigned       spilled_preemptions = 0;
+  int unsigned       saved_preemptions = 0;
 
   virtual rtm_sys_if sys;
   virtual rtm_axi_if axi;
@@ -657,30 +662,37 @@ class rtm_scoreboard;
     int count = rtm_dpi_spill_count();
     int preemption = 0;
     longint spilled = 0;
+    longint restored = 0;
     if (entry.preemptions.size() == 0 && count == 0 && pass_log.copy_write_beats == 0 &&
         pass_log.copy_read_beats == 0)
       return;
     for (int k = 0; k < count; k++) begin
       int boundary, kind, level, next_level, segments, bytes;
+      int written = rtm_dpi_spill_written(k);
       bit kept = rtm_dpi_spill_kept(k) != 0;
       bit striped;
       rtm_dpi_spill_info(k, boundary, kind, level, next_level, segments, bytes);
-      last_spills.push_back('{boundary, kind, level, next_level, segments, bytes, kept});
+      last_spills.push_back('{boundary, kind, level, next_level, segments, bytes, written, kept});
       striped = chain_w > 0 && level >= 1 && rtm_level_width(entry.job.width, level) > chain_w;
-      spilled += bytes;
+      spilled += written;
+      restored += bytes;
       if (kept) begin
-        rtm_report::note($sformatf("%s: %s SPILL read back at once after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d bytes",
+        rtm_report::note($sformatf("%s: %s SPILL read back at once after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d of its %0d bytes written",
                                    label(), entry.job.describe(), boundary,
-                                   rtm_plan::kind_name(kind), level, next_level, segments, bytes));
+                                   rtm_plan::kind_name(kind), level, next_level, segments, written,
+                                   bytes));
         continue;
       end
       cov.sample_preemption(preemption < entry.modes.size() ? entry.modes[preemption] : -1, kind,
-                            level, striped, segments);
+                            level, striped, segments, bytes == 0 ? -1 : written == bytes ? 2 :
+                            written > 0 ? 1 : 0);
       preemption++;
-      if (bytes > 0) spilled_preemptions++;
-      rtm_report::note($sformatf("%s: %s preemption %0d after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d bytes",
+      if (written > 0) spilled_preemptions++;
+      else if (bytes > 0) saved_preemptions++;
+      rtm_report::note($sformatf("%s: %s preemption %0d after pass %0d (%s%0d), before level %0d, image segments 0x%0h, %0d of its %0d bytes written",
                                  label(), entry.job.describe(), preemption, boundary,
-                                 rtm_plan::kind_name(kind), level, next_level, segments, bytes));
+                                 rtm_plan::kind_name(kind), level, next_level, segments, written,
+                                 bytes));
     end
     rtm_report::check(preemption == entry.preemptions.size(),
                       $sformatf("%s: %s: the model matched %0d SPILLs or empty images to the %0d preemptions seen",
@@ -690,10 +702,10 @@ class rtm_scoreboard;
     if (pass_log.copy_read_beats > 0) restores_seen++;
     cov.sample_copies(pass_log.copy_write_beats > 0, pass_log.copy_read_beats > 0);
     rtm_report::check(pass_log.copy_write_beats * RTM_BEAT_BYTES == spilled &&
-                      pass_log.copy_read_beats * RTM_BEAT_BYTES == spilled,
-                      $sformatf("%s: %s: SPILL wrote %0d and RESTORE read %0d image bytes at the port, the live images hold %0d",
+                      pass_log.copy_read_beats * RTM_BEAT_BYTES == restored,
+                      $sformatf("%s: %s: SPILL wrote %0d and RESTORE read %0d image bytes at the port, the saved flags give %0d and the live images hold %0d",
                                 label(), entry.job.describe(),
                                 pass_log.copy_write_beats * RTM_BEAT_BYTES,
-                                pass_log.copy_read_beats * RTM_BEAT_BYTES, spilled));
+                                pass_log.copy_read_beats * RTM_BEAT_BYTES, spilled, restored));
   endfunction
 endclass

@@ -45,6 +45,7 @@ package rtm_tb_pkg;
     output int segments,
     output int bytes
   );
+  import "DPI-C" function int rtm_dpi_spill_written(input int index);
   import "DPI-C" function int rtm_dpi_mem_load_file(
     input string path,
     input int unsigned base
@@ -87,6 +88,10 @@ package rtm_tb_pkg;
     output int deadline,
     output int dl_level,
     output int dl_pass
+  );
+  import "DPI-C" function void rtm_dpi_plan_bytes(
+    output int unsigned rd_bytes,
+    output int unsigned wr_bytes
   );
   import "DPI-C" function void rtm_dpi_plan_pass(
     input int index,

@@ -1,5 +1,34 @@
 // Steps shared by the two-context tests
 
+// A stretch of the work buffer that a copy moves on the channels of one
+// segment (A(l) is 2 * l, B(l) is 2 * l + 1)
+typedef struct {
+  int        segment;
+  bit [31:0] addr;
+  longint    bytes;
+} rtm_copy_range_t;
+
+// What one SPILL writes and its RESTORE reads back
+class rtm_copy_set;
+  rtm_copy_range_t spill[$];
+  rtm_copy_range_t restore[$];
+
+  static function longint total(rtm_copy_range_t ranges[$]);
+    longint bytes = 0;
+    foreach (ranges[i]) bytes += ranges[i].bytes;
+    return bytes;
+  endfunction
+
+  static function string text(rtm_copy_range_t ranges[$]);
+    string result = "";
+    foreach (ranges[i])
+      result = {result, result == "" ? "" : ", ",
+                $sformatf("%s(%0d) %0d bytes at 0x%08h", ranges[i].segment % 2 == 0 ? "A" : "B",
+                          ranges[i].segment / 2, ranges[i].bytes, ranges[i].addr)};
+    return result == "" ? "nothing" : result;
+  endfunction
+endclass
+
 // One handover of the engine from a low job to the other context and back
 class rtm_ctx_batch;
   longint first_take = -1;
@@ -10,9 +39,12 @@ class rtm_ctx_batch;
   int     queued = 0;
   int     late_pushes = 0;
 
-  // Image segments of the low job, in beats, keyed by rtm_test_ctx_base::segment
+  // Image segments of the low job, in beats, keyed by rtm_test_ctx_base::segment,
+  // and the bursts of the copies
   int     spill[int];
   int     restore[int];
+  rtm_copy_range_t spill_bursts[$];
+  rtm_copy_range_t restore_bursts[$];
 
   // Low requests outside the image after the batch, and the time from the
   // last RESTORE data to the next SPILL write or take of the other context
@@ -344,6 +376,7 @@ class rtm_test_ctx_base extends rtm_test_directed;
     rtm_ctx_batch current = null;
     rtm_ctx_batch previous = null;
     int spill[int];
+    rtm_copy_range_t spill_bursts[$];
     longint last_low = start;
     batches.delete();
     orphans = 0;
@@ -361,7 +394,9 @@ class rtm_test_ctx_base extends rtm_test_directed;
             current.queued = pushes_before(high, e.cycle) - takes_before(high, e.cycle);
             current.late_pushes = pushes_before(high, e.cycle + 3, 19);
             current.spill = spill;
+            current.spill_bursts = spill_bursts;
             spill.delete();
+            spill_bursts.delete();
             if (previous != null && previous.next_copy < 0) previous.next_copy = e.cycle;
           end
           current.jobs++;
@@ -388,16 +423,19 @@ class rtm_test_ctx_base extends rtm_test_directed;
       // Sort the low requests into SPILL, RESTORE and pass requests
       if (e.kind == CtxWrite && e.segment >= 0) begin
         spill[e.segment] = (spill.exists(e.segment) ? spill[e.segment] : 0) + e.beats;
+        spill_bursts.push_back('{e.segment, e.addr, 32 * longint'(e.beats)});
         if (previous != null && previous.next_copy < 0) previous.next_copy = e.cycle;
       end else if (e.kind == CtxRead && e.segment >= 0) begin
         if (previous != null && previous.pass_requests == 0 && previous.next_copy < 0 &&
             spill.size() == 0) begin
           previous.restore[e.segment] =
               (previous.restore.exists(e.segment) ? previous.restore[e.segment] : 0) + e.beats;
+          previous.restore_bursts.push_back('{e.segment, e.addr, 32 * longint'(e.beats)});
           previous.restore_end = e.cycle;
         end else if (spill.size() != 0) begin
           orphans++;
           spill.delete();
+          spill_bursts.delete();
         end
       end else if (e.kind inside {CtxRead, CtxWrite} && previous != null) begin
         previous.pass_requests++;
@@ -407,6 +445,250 @@ class rtm_test_ctx_base extends rtm_test_directed;
       current.back = finish;
       batches.push_back(current);
     end
+  endfunction
+
+  // Planes of the image that pass i of a plan writes in the scratchpad
+  // (interface specification, Saved planes). At a striped level the even
+  // SOLVE passes write the second du plane, which is no part of the image.
+  function void plane_writes(rtm_job job, rtm_plan plan, int i, output bit grad, output bit du);
+    int kind = plan.passes[i].kind;
+    int level = plan.passes[i].level;
+    int solves = 0;
+    grad = 0;
+    du = 0;
+    if (!has_image(job) || level < 3) return;
+    for (int j = 1; j <= i; j++)
+      if (plan.passes[j].level == level && plan.passes[j].kind == RTM_PASS_SOLVE) solves++;
+    grad = kind inside {RTM_PASS_SOLVE0, RTM_PASS_GRAD};
+    du = kind inside {RTM_PASS_SOLVE0, RTM_PASS_FINAL, RTM_PASS_PROP, RTM_PASS_ZERO} ||
+        (kind == RTM_PASS_SOLVE && !(plan.striped(level) && solves % 2 == 0));
+  endfunction
+
+  // Copies of the preemptions of a job at the given boundaries, each the
+  // index of the last pass before it, in order and read-backs included. A
+  // RESTORE reads the whole live image back, and a SPILL writes the planes
+  // of it whose saved flag is clear, A(l) from its du plane when G(l) is
+  // saved. A boundary of -1 gives no copies.
+  function void rule_copies(rtm_job job, rtm_plan plan, int boundaries[$], ref rtm_copy_set copies[$]);
+    bit saved_grad[5] = '{default: 0};
+    bit saved_du[5] = '{default: 0};
+    int at = 0;
+    copies.delete();
+    foreach (boundaries[k]) begin
+      rtm_copy_set set = new();
+      int b = boundaries[k];
+      int next;
+      bit started = 0;
+      copies.push_back(set);
+      if (b < 0 || b + 1 >= plan.passes.size()) continue;
+
+      // Flags through the passes since the last boundary
+      for (int i = at + 1; i <= b; i++) begin
+        bit grad, du;
+        if (plan.passes[i].level != plan.passes[i-1].level) begin
+          saved_grad = '{default: 0};
+          saved_du = '{default: 0};
+        end
+        plane_writes(job, plan, i, grad, du);
+        if (grad) saved_grad[plan.passes[i].level] = 0;
+        if (du) saved_du[plan.passes[i].level] = 0;
+      end
+      if (b > at) at = b;
+
+      // Live image at the boundary and its unsaved planes
+      next = plan.passes[b+1].level;
+      for (int i = 1; i <= b; i++) if (plan.passes[i].level == next) started = 1;
+      if (has_image(job) && started && next >= 3) begin
+        longint grad_bytes = longint'(rtm_level_height(job.height, next)) *
+            rtm_grad_stride(rtm_level_width(job.width, next));
+        longint block_bytes = rtm_image_block_bytes(job.width, job.height, next);
+        set.restore.push_back('{2 * next, work_grad(job, next), block_bytes});
+        if (!saved_grad[next] && !saved_du[next])
+          set.spill.push_back('{2 * next, work_grad(job, next), block_bytes});
+        else if (!saved_du[next])
+          set.spill.push_back('{2 * next, work_du(job, next), block_bytes - grad_bytes});
+        else if (!saved_grad[next])
+          set.spill.push_back('{2 * next, work_grad(job, next), grad_bytes});
+        saved_grad[next] = 1;
+        saved_du[next] = 1;
+      end
+      if (has_image(job) && next + 1 >= 3 && next + 1 <= job.levels) begin
+        rtm_copy_range_t flow = '{2 * (next + 1) + 1, work_du(job, next + 1),
+                                  rtm_image_flow_bytes(job.width, job.height, next + 1)};
+        set.restore.push_back(flow);
+        if (!saved_du[next+1]) set.spill.push_back(flow);
+        saved_du[next+1] = 1;
+      end
+    end
+  endfunction
+
+  // Whether the bursts of a copy cover exactly the expected ranges, each
+  // byte once and each on the channels of its segment
+  static function string tiling_problem(rtm_copy_range_t expected[$], rtm_copy_range_t bursts[$]);
+    int used = 0;
+    foreach (expected[r]) begin
+      rtm_copy_range_t covering[$];
+      longint next;
+      longint last = longint'(expected[r].addr) + expected[r].bytes;
+      foreach (bursts[i])
+        if (bursts[i].segment == expected[r].segment && longint'(bursts[i].addr) < last &&
+            longint'(bursts[i].addr) + bursts[i].bytes > longint'(expected[r].addr))
+          covering.push_back(bursts[i]);
+      covering.sort() with (item.addr);
+      next = expected[r].addr;
+      foreach (covering[i]) begin
+        if (longint'(covering[i].addr) != next)
+          return $sformatf("%s(%0d): burst at 0x%08h where 0x%08h was next",
+                           expected[r].segment % 2 == 0 ? "A" : "B", expected[r].segment / 2,
+                           covering[i].addr, next);
+        next += covering[i].bytes;
+      end
+      if (next != last)
+        return $sformatf("%s(%0d): copied up to 0x%08h of [0x%08h, 0x%08h)",
+                         expected[r].segment % 2 == 0 ? "A" : "B", expected[r].segment / 2, next,
+                         expected[r].addr, last);
+      used += covering.size();
+    end
+    if (used != bursts.size())
+      return $sformatf("%0d of %0d bursts lie outside the expected ranges", bursts.size() - used,
+                       bursts.size());
+    return "";
+  endfunction
+
+  // SPILLs of a low job as the model matched them, after its record
+  function bit matched_spills(int low, rtm_job job, output rtm_plan plan,
+                              ref rtm_scoreboard::spill_t spills[$]);
+    rtm_scoreboard sb = env.sbs[low];
+    plan = sb.last_plan;
+    spills = sb.last_spills;
+    return sb.last_record[RTM_CMPL_TAG_LSB+:32] == job.tag && plan != null && plan.job.tag == job.tag;
+  endfunction
+
+  // Every SPILL and RESTORE around a preemption against the rule, at the
+  // boundaries where the model matched them. The bursts must cover exactly
+  // the planes that the rule gives, and the rule's bytes must equal the
+  // model's, which implements it on its own.
+  function void check_copies(int low, rtm_job job, ref rtm_ctx_batch batches[$], input longint finish);
+    rtm_scoreboard::spill_t spills[$];
+    rtm_copy_set copies[$];
+    rtm_plan plan;
+    int boundaries[$];
+    int k = 0;
+    string what = job.describe();
+    if (!matched_spills(low, job, plan, spills)) begin
+      rtm_report::fail($sformatf("%s: no pass list and SPILL match of this job at its record", what));
+      return;
+    end
+    foreach (spills[i]) boundaries.push_back(spills[i].boundary);
+    rule_copies(job, plan, boundaries, copies);
+    foreach (spills[i]) begin
+      rtm_copy_set set = copies[i];
+      string where = $sformatf("%s: %s after pass %0d", what,
+                               spills[i].kept ? "SPILL read back at once" : $sformatf("preemption %0d", k + 1),
+                               spills[i].boundary);
+      if (spills[i].boundary < 0) begin
+        rtm_report::fail($sformatf("%s: the model matched no boundary, so no copy can be predicted", where));
+        if (!spills[i].kept) k++;
+        continue;
+      end
+      rtm_report::check(rtm_copy_set::total(set.spill) == spills[i].written &&
+                        rtm_copy_set::total(set.restore) == spills[i].bytes,
+                        $sformatf("%s: the rule gives a SPILL of %0d and a RESTORE of %0d bytes, the model %0d and %0d",
+                                  where, rtm_copy_set::total(set.spill),
+                                  rtm_copy_set::total(set.restore), spills[i].written,
+                                  spills[i].bytes));
+      if (spills[i].kept) continue;
+      if (k < batches.size()) begin
+        rtm_ctx_batch b = batches[k];
+        string problem = tiling_problem(set.spill, b.spill_bursts);
+        rtm_report::check(problem == "",
+                          $sformatf("%s: SPILL writes %s (%0d bursts) as the saved flags give: %s",
+                                    where, rtm_copy_set::text(set.spill), b.spill_bursts.size(),
+                                    problem == "" ? "yes" : problem));
+        if (k < batches.size() - 1 || b.back < finish) begin
+          problem = tiling_problem(set.restore, b.restore_bursts);
+          rtm_report::check(problem == "",
+                            $sformatf("%s: RESTORE reads the whole live image, %s (%0d bursts): %s",
+                                      where, rtm_copy_set::text(set.restore), b.restore_bursts.size(),
+                                      problem == "" ? "yes" : problem));
+        end
+      end
+      k++;
+    end
+    rtm_report::check(k == batches.size(),
+                      $sformatf("%s: the model matched %0d preemptions, the port shows %0d batches", what,
+                                k, batches.size()));
+  endfunction
+
+  // Pass list and record bytes of a job run alone, from the model
+  function bit model_alone(rtm_job job, output rtm_plan plan, output longint read,
+                           output longint written);
+    int unsigned rd_bytes, wr_bytes;
+    plan = new(env.stages, job, env.chain_w);
+    read = 0;
+    written = 0;
+    if (!plan.from_model(0)) begin
+      rtm_report::fail($sformatf("%s: model pass list", job.describe()));
+      return 0;
+    end
+    rtm_dpi_plan_bytes(rd_bytes, wr_bytes);
+    read = rd_bytes;
+    written = wr_bytes;
+    return 1;
+  endfunction
+
+  // Index of the n-th pass of a kind at a level, -1 if there is none
+  static function int pass_index(rtm_plan plan, int kind, int level, int nth = 1);
+    int count = 0;
+    foreach (plan.passes[i])
+      if (plan.passes[i].kind == kind && plan.passes[i].level == level) begin
+        count++;
+        if (count == nth) return i;
+      end
+    return -1;
+  endfunction
+
+  static function string boundary_text(int boundaries[$]);
+    string text = "";
+    foreach (boundaries[i]) text = {text, i == 0 ? "" : ", ", $sformatf("%0d", boundaries[i])};
+    return text == "" ? "none" : text;
+  endfunction
+
+  // The copies that the rule gives at the boundaries a test aimed at. The
+  // model must have matched the job's SPILLs there, and CQ_RD_BYTES and
+  // CQ_WR_BYTES must be exactly those of the job alone plus the copies.
+  function void check_planned_copies(int low, rtm_job job, bit [RTM_CMPL_W-1:0] record,
+                                     int boundaries[$], ref rtm_copy_set copies[$]);
+    rtm_scoreboard::spill_t spills[$];
+    rtm_plan plan, alone;
+    int matched[$];
+    longint read, written;
+    longint restored = 0;
+    longint spilled = 0;
+    string what = job.describe();
+    if (!matched_spills(low, job, plan, spills)) begin
+      rtm_report::fail($sformatf("%s: no pass list and SPILL match of this job at its record", what));
+      return;
+    end
+    foreach (spills[i]) matched.push_back(spills[i].kept ? -2 : spills[i].boundary);
+    rtm_report::check(boundary_text(matched) == boundary_text(boundaries),
+                      $sformatf("%s: preempted after passes %s of %s, aimed at %s (-2 is a SPILL read back at once)",
+                                what, boundary_text(matched), plan.describe(), boundary_text(boundaries)));
+    rule_copies(job, plan, boundaries, copies);
+    foreach (copies[k]) begin
+      spilled += rtm_copy_set::total(copies[k].spill);
+      restored += rtm_copy_set::total(copies[k].restore);
+      rtm_report::note($sformatf("%s: preemption %0d after pass %0d: SPILL %s, RESTORE %s", what, k + 1,
+                                 boundaries[k], rtm_copy_set::text(copies[k].spill),
+                                 rtm_copy_set::text(copies[k].restore)));
+    end
+    if (!model_alone(job, alone, read, written)) return;
+    rtm_report::check(field(record, RTM_CMPL_RD_BYTES_LSB) == read + restored,
+                      $sformatf("%s: CQ_RD_BYTES %0d is the job alone (%0d) plus its RESTOREs (%0d)",
+                                what, field(record, RTM_CMPL_RD_BYTES_LSB), read, restored));
+    rtm_report::check(field(record, RTM_CMPL_WR_BYTES_LSB) == written + spilled,
+                      $sformatf("%s: CQ_WR_BYTES %0d is the job alone (%0d) plus its SPILLs (%0d)",
+                                what, field(record, RTM_CMPL_WR_BYTES_LSB), written, spilled));
   endfunction
 
   // Check the preemption fields of a low job's record against its batches,
@@ -459,32 +741,34 @@ class rtm_test_ctx_base extends rtm_test_directed;
       rtm_report::check(b.jobs >= 1 && b.jobs <= b.queued + b.late_pushes,
                         $sformatf("%s: preemption %0d runs %0d jobs, %0d were queued at its first take (%0d pushed just before)",
                                   what, k + 1, b.jobs, b.queued, b.late_pushes));
-      problem = image_problem(job, b.spill);
-      rtm_report::check(problem == "", $sformatf("%s: SPILL before preemption %0d is a whole image (%s): %s",
-                                                 what, k + 1, image_text(b.spill),
-                                                 problem == "" ? "yes" : problem));
       if (!has_image(job))
         rtm_report::check(b.spill.size() == 0 && b.restore.size() == 0,
                           $sformatf("%s: no copy without a scratchpad image (SPILL %s, RESTORE %s)",
                                     what, image_text(b.spill), image_text(b.restore)));
-      if (k < batches.size() - 1 || b.back < finish)
-        rtm_report::check(same_image(b.spill, b.restore),
-                          $sformatf("%s: RESTORE after preemption %0d reads back what its SPILL wrote (%s, %s)",
-                                    what, k + 1, image_text(b.spill), image_text(b.restore)));
+      if (k < batches.size() - 1 || b.back < finish) begin
+        problem = image_problem(job, b.restore);
+        rtm_report::check(problem == "",
+                          $sformatf("%s: RESTORE after preemption %0d is a whole image (%s): %s",
+                                    what, k + 1, image_text(b.restore),
+                                    problem == "" ? "yes" : problem));
+      end
     end
+    check_copies(low, job, batches, finish);
 
     // Between two batches the low job runs a pass other than RESTORE. A pass
     // in the scratchpad makes no request, so it is shown by requests, by a
-    // change of the image, or by a gap that holds one pixel a clock of its level.
+    // change of the live image that the RESTOREs read, or by a gap that holds
+    // one pixel a clock of its level.
     for (int k = 0; k + 1 < batches.size(); k++) begin
       rtm_ctx_batch b = batches[k];
       int level = resume_level(b.restore);
       longint least = level > 0 ?
           longint'(rtm_level_width(job.width, level)) * rtm_level_height(job.height, level) : -1;
       longint gap = b.restore_end >= 0 && b.next_copy >= 0 ? b.next_copy - b.restore_end : -1;
-      bit changed = !same_image(b.restore, batches[k+1].spill);
+      bit seen_next = k + 2 < batches.size() || batches[k+1].back < finish;
+      bit changed = seen_next && !same_image(b.restore, batches[k+1].restore);
       string evidence = b.pass_requests > 0 ? $sformatf("%0d requests", b.pass_requests) :
-          changed ? $sformatf("image %s became %s", image_text(b.restore), image_text(batches[k+1].spill)) :
+          changed ? $sformatf("image %s became %s", image_text(b.restore), image_text(batches[k+1].restore)) :
           (least > 0 && gap >= least) ? $sformatf("%0d cycles after the RESTORE, one pass at level %0d takes %0d at least", gap, level, least) :
           "";
       rtm_report::check(evidence != "",
@@ -708,6 +992,32 @@ class rtm_test_ctx_base extends rtm_test_directed;
           events[i].segment >= 0 && events[i].kind == (write ? CtxWrite : CtxRead))
         beats[events[i].segment] = (beats.exists(events[i].segment) ? beats[events[i].segment] : 0) +
             events[i].beats;
+  endfunction
+
+  // GSTATUS read back to back while polling is set, with the cycle each read ended
+  typedef struct {
+    longint    cycle;
+    bit [31:0] value;
+  } gstatus_sample_t;
+
+  gstatus_sample_t gstatus_samples[$];
+  bit              polling = 0;
+
+  task poll_gstatus();
+    bit [31:0] value;
+    while (polling) begin
+      gstatus(value);
+      gstatus_samples.push_back('{cycle(), value});
+      env.wait_cycles(2);
+    end
+  endtask
+
+  function void start_polling();
+    gstatus_samples.delete();
+    polling = 1;
+    fork
+      poll_gstatus();
+    join_none
   endfunction
 
   // Memory that sustains the pass rates, as the deadline tests use

@@ -32,12 +32,17 @@ class rtm_test_ctx_boundaries extends rtm_test_ctx;
     return text;
   endfunction
 
-  // Record fields of a preempted run against the run alone: the image bytes
-  // of every SPILL come back in RESTORE, and count in both byte counters
+  // Record fields of a preempted run against the run alone: the bytes that
+  // every SPILL wrote count in CQ_WR_BYTES, and its whole live image, which
+  // RESTORE reads back, in CQ_RD_BYTES
   function void compare_records(bit [RTM_CMPL_W-1:0] alone, bit [RTM_CMPL_W-1:0] seen,
                                 int low, string what);
     longint image = 0;
-    foreach (env.sbs[low].last_spills[k]) image += env.sbs[low].last_spills[k].bytes;
+    longint written = 0;
+    foreach (env.sbs[low].last_spills[k]) begin
+      image += env.sbs[low].last_spills[k].bytes;
+      written += env.sbs[low].last_spills[k].written;
+    end
     rtm_report::check(seen[RTM_CMPL_STATUS_LSB+:32] == alone[RTM_CMPL_STATUS_LSB+:32] &&
                       seen[RTM_CMPL_PASSES_LSB+:32] == alone[RTM_CMPL_PASSES_LSB+:32] &&
                       seen[RTM_CMPL_CLAMPED_LSB+:32] == alone[RTM_CMPL_CLAMPED_LSB+:32],
@@ -48,11 +53,11 @@ class rtm_test_ctx_boundaries extends rtm_test_ctx;
     rtm_report::check(longint'(seen[RTM_CMPL_RD_BYTES_LSB+:32]) ==
                       longint'(alone[RTM_CMPL_RD_BYTES_LSB+:32]) + image &&
                       longint'(seen[RTM_CMPL_WR_BYTES_LSB+:32]) ==
-                      longint'(alone[RTM_CMPL_WR_BYTES_LSB+:32]) + image,
-                      $sformatf("%s: CQ_RD_BYTES %0d and CQ_WR_BYTES %0d are the run alone's %0d and %0d plus %0d image bytes",
+                      longint'(alone[RTM_CMPL_WR_BYTES_LSB+:32]) + written,
+                      $sformatf("%s: CQ_RD_BYTES %0d and CQ_WR_BYTES %0d are the run alone's %0d and %0d plus %0d bytes of RESTORE and %0d of SPILL",
                                 what, seen[RTM_CMPL_RD_BYTES_LSB+:32],
                                 seen[RTM_CMPL_WR_BYTES_LSB+:32], alone[RTM_CMPL_RD_BYTES_LSB+:32],
-                                alone[RTM_CMPL_WR_BYTES_LSB+:32], image));
+                                alone[RTM_CMPL_WR_BYTES_LSB+:32], image, written));
     rtm_report::check(seen[RTM_CMPL_PREEMPTS_LSB+:32] == 1 && alone[RTM_CMPL_PREEMPTS_LSB+:32] == 0 &&
                       alone[RTM_CMPL_PREEMPT_CYCLES_LSB+:32] == 0,
                       $sformatf("%s: CQ_PREEMPTS %0d, alone %0d with %0d cycles preempted", what,

@@ -44,6 +44,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_global_abort.svh"
   `include "rtm_test_ctx_deadline.svh"
   `include "rtm_test_ctx_traffic_tri.svh"
+  `include "rtm_test_ctx_saved.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -262,6 +263,14 @@ package rtm_top_tests_pkg;
       end
       "ctx_traffic_tri_level3": begin
         rtm_test_ctx_traffic_tri test = new(env, 3);
+        return test;
+      end
+      "ctx_traffic_level3": begin
+        rtm_test_ctx_traffic_tri test = new(env, 3, 0);
+        return test;
+      end
+      "ctx_saved_level2", "ctx_saved_new_level", "ctx_saved_abort": begin
+        rtm_test_ctx_saved test = new(env, name);
         return test;
       end
       default: return null;

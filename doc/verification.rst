@@ -141,9 +141,26 @@ Each of these tests runs against the model, which runs every job alone, so a job
 same flow, confidence and record fields as the same job without preemption,
 except for the fields that preemption changes by definition. Those are
 ``CQ_CYCLES``, ``CQ_PREEMPTS`` and ``CQ_PREEMPT_CYCLES``, which the testbench
-counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``, which must equal the
-bytes of the job alone plus twice the image bytes of each preemption that
-spilled. The review findings are those of the Design review chapter.
+counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``. ``CQ_RD_BYTES`` must
+equal the bytes of the job alone plus the whole live image of every RESTORE,
+and ``CQ_WR_BYTES`` those of the job alone plus the planes that each SPILL
+copies under the saved flags of the interface chapter (section Saved planes).
+The review findings are those of the Design review chapter.
+
+The copies are predicted twice, from the specification and never from the
+design. The model's job check takes the beats that the job wrote into its
+image area before each preemption as one SPILL and matches them to a pass
+boundary. It follows the saved flag of each plane through the scratchpad
+writes of the model's passes, and the beats must be exactly the planes of the
+live image whose flag is clear there, with the scratchpad bytes of the model.
+The two-context tests follow the flags again, from the pass kinds that the
+interface chapter lists, at the boundaries that the model matched. There,
+the AW bursts of each SPILL and the AR bursts of each RESTORE must cover
+exactly the expected planes, each byte once and on the channels of its
+segment, and the bytes of both predictions must agree. The directed tests of
+the saved planes also check that the preemptions fell at the boundaries they
+aimed at, and compare the two byte counters with the job alone plus the
+copies.
 
 .. list-table::
    :header-rows: 1
@@ -210,14 +227,36 @@ spilled. The review findings are those of the Design review chapter.
        testbench's count
      - R21
    * - ``ctx_traffic_tri``
-     - the traffic of a low job preempted twice in three-frame mode, from
-       the engine counters and the memory model, against 60 MB, with both
-       preemptions at level 4
+     - a low job in three-frame mode preempted after SOLVE0 at level 4 and
+       again after the next pass, whose SPILL copies du(4) alone. Its
+       copies applied to the default three-frame job at 1920 x 1080 must
+       stay within 60 MB
      - R22
    * - ``ctx_traffic_tri_level3``
-     - the same with both preemptions while the level-3 image is live, a
-       known failure (below)
+     - the same with both preemptions at level 3, where the second SPILL
+       copies du(3) alone and both RESTOREs read A(3) and B(4)
      - R22
+   * - ``ctx_traffic_level3``
+     - the same in two-frame mode, against the default two-frame job
+     - R22
+   * - ``ctx_saved_level2``
+     - a low job preempted after SOLVE0 at level 2, which spills F(3), and
+       again after the next level-2 pass, where F(3) is saved and no SPILL
+       runs. Both RESTOREs read F(3). ``GSTATUS`` read back to back must show
+       the low job preempted and saved while the other context runs its job,
+       and neither while the low job runs the pass between
+     -
+   * - ``ctx_saved_new_level``
+     - a low job preempted after SOLVE0 at level 4 and after SOLVE0 at
+       level 3. The second SPILL copies A(3) and B(4) whole, because the
+       first pass of level 3 clears the flags that the first SPILL set
+     -
+   * - ``ctx_saved_abort``
+     - a low job preempted after SOLVE0 at level 3 and aborted at a random
+       point from the start of its RESTORE on. A new job of the same context
+       on the same buffers is then preempted twice at level 3, and its first
+       SPILL copies the whole image and its second du(3) alone
+     -
    * - ``target-two-camera``
      - full size, outside ``make ci``: a default low job, with a default high
        job pushed while level 3 of the low job is in the scratchpad. It
@@ -226,12 +265,24 @@ spilled. The review findings are those of the Design review chapter.
        and traffic of the low job against 6.0 M and 60 MB
      - R19, R22
 
-By the formulas of the interface chapter (section Budget with two cameras),
-two preemptions that both spill the level-3 image take a default
-three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
-runs that case, fails, and stays in the suite as a known failure of
-``make test-top``. ``ctx_preempt_boundaries`` also runs on the striped build,
-``ctx_random_1`` and ``ctx_high_flood`` on the build without the scratchpad.
+Each of the ``ctx_saved_*`` and ``ctx_traffic_*`` tests and every other
+directed two-context test checks the flow of the low job against the model
+bit for bit, and the byte counters exactly. The traffic tests add the
+copies that the rule gives at the same two boundaries of the default job to
+the model's byte counts of that job alone, so their 60 MB check does not
+depend on the design. In ``make test-top`` this gives 58,404,256 bytes for
+two preemptions at level 3 in two-frame mode, 59,782,464 bytes in
+three-frame mode and 58,714,944 bytes for two preemptions at level 4 in
+three-frame mode. The abort in ``ctx_saved_abort`` clears the saved
+flags, but so does the first pass of every level, and every plane of a live
+image has been written by a pass of its own job since then (except du(l)
+after GRAD at a striped level). A design that keeps the flags over an abort
+therefore shows the same traffic at the port in the default build, and the
+test checks only that the new job copies what the rule gives. No test keeps
+an image at a striped level, so the SOLVE passes that write the second du
+plane and clear no flag are predicted by both implementations but never run.
+``ctx_preempt_boundaries`` also runs on the striped build, ``ctx_random_1``
+and ``ctx_high_flood`` on the build without the scratchpad.
 
 Coverage
 --------
@@ -363,8 +414,9 @@ after 2^32 cycles.
 
 All 97 bins that remain in the plan are hit.
 
-Three cover points are planned for two contexts, each with its bins for
-both contexts as the low context:
+Four cover points are planned for two contexts. The first three have their
+bins for both contexts as the low context, and the SPILL bins are counted
+over both:
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +434,10 @@ both contexts as the low context:
      - the image at a preemption: empty in a build without the scratchpad,
        empty in a job that does not fit, empty in a fitting job, A(4), B(4),
        A(3) and B(4), and B(3), and a RESTORE of each image that was saved
+   * - SPILL of a live image
+     - the SPILL at a preemption copies the whole image, part of it, or
+       nothing because every plane is saved. ``ctx_traffic_*`` hit the part
+       and ``ctx_saved_level2`` the SPILL of nothing
 
 Code that no shipped build elaborates (a generate branch of an unused
 parameter value) has no point in any data file and is not counted.

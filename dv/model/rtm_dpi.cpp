@@ -701,9 +701,8 @@ struct SavedPlanes {
   void clear() { *this = SavedPlanes(); }
 
   // A pass clears the flags of the planes it writes in the scratchpad, and
-  // the first pass of a level clears every flag before it runs
+  // the last pass of a level clears every flag when it ends
   void after_pass(const rtm::JobCfg& cfg, const rtm::JobResult& result, size_t p) {
-    if (p == 0 || result.passes[p].level != result.passes[p - 1].level) clear();
     for (const rtm::PlaneWrite& plane : result.passes[p].writes) {
       if (!plane.spad || plane.rows == 0) continue;
       const uint64_t first = plane.base;
@@ -715,6 +714,7 @@ struct SavedPlanes {
         if (first < du_at + du_plane_bytes(cfg, level) && last > du_at) du[level] = false;
       }
     }
+    if (p + 1 == result.passes.size() || result.passes[p + 1].level != result.passes[p].level) clear();
   }
 
   // The part of a live segment whose planes are not saved: segment A(l)

@@ -482,16 +482,17 @@ class rtm_test_ctx_base extends rtm_test_directed;
       copies.push_back(set);
       if (b < 0 || b + 1 >= plan.passes.size()) continue;
 
-      // Flags through the passes since the last boundary
+      // Flags through the passes since the last boundary, every flag clear
+      // at the end of a level
       for (int i = at + 1; i <= b; i++) begin
         bit grad, du;
-        if (plan.passes[i].level != plan.passes[i-1].level) begin
-          saved_grad = '{default: 0};
-          saved_du = '{default: 0};
-        end
         plane_writes(job, plan, i, grad, du);
         if (grad) saved_grad[plan.passes[i].level] = 0;
         if (du) saved_du[plan.passes[i].level] = 0;
+        if (plan.passes[i+1].level != plan.passes[i].level) begin
+          saved_grad = '{default: 0};
+          saved_du = '{default: 0};
+        end
       end
       if (b > at) at = b;
 

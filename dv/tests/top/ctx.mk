@@ -23,7 +23,8 @@ TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_abort_spill ct
   ctx_deadline ctx_deadline_no_flow ctx_traffic_tri ctx_traffic_tri_level3
 
 # Saved planes: a second SPILL at one level copies only the planes written since
-TOP_TESTS_default += ctx_traffic_level3 ctx_saved_level2 ctx_saved_new_level ctx_saved_abort
+TOP_TESTS_default += ctx_traffic_level3 ctx_saved_level2 ctx_saved_new_level ctx_saved_level_start \
+  ctx_saved_abort
 TOP_TESTS_no_spad += ctx_high_flood
 
 # Known failures, each a line of the README's known issues

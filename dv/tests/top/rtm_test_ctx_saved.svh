@@ -4,6 +4,9 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
   // Cycles kept clear of a bus event around a GSTATUS read, which spans its APB access
   localparam int ReadSlack = 8;
 
+  // Runs of the low job spent aiming a push at one pass
+  localparam int Attempts = 5;
+
   function new(rtm_env test_env, string test_name);
     super.new(test_env);
     name = test_name;
@@ -165,6 +168,92 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
                       $sformatf("%s: the rule gives A(4) whole, then A(3) and B(4) whole", name));
   endtask
 
+  // A SPILL of B(4) at the end of level 4 leaves its flag set through level
+  // 3, so a preemption after SOLVE0 at level 3 copies A(3) alone. The push
+  // aims at the middle of FINAL at level 4 in the pass times of the job run
+  // alone, and moves by halves until the preemption falls after it.
+  task saved_level_start();
+    rtm_job low, run, first, second;
+    rtm_ctx_batch batches[$];
+    rtm_copy_set copies[$];
+    rtm_plan plan;
+    rtm_pass_t pass;
+    bit [RTM_CMPL_W-1:0] record;
+    longint at, low_at, high_at, start;
+    int final4;
+    int hit = -1;
+
+    phase("low job alone, for its pass times");
+    steady_memory();
+    env.mem.interleave_pct = 0;
+    low = tex_job("low, preempted at the end of level 4 and after SOLVE0 at level 3", 128, 96, 4, 1);
+    low.caps[3] = 8'd3;
+    low.caps[2] = 8'd3;
+    image_job[0] = low;
+    submit_on(0, low);
+    expect_on(0, low, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
+    plan = env.sbs[0].last_plan;
+    if (plan == null || plan.job.tag != low.tag) begin
+      rtm_report::fail($sformatf("%s: no pass times of the low job alone", name));
+      return;
+    end
+    final4 = pass_index(plan, RTM_PASS_FINAL, 4);
+    if (final4 < 0 || plan.passes[final4+1].kind != RTM_PASS_SOLVE0 ||
+        plan.passes[final4+1].level != 3) begin
+      rtm_report::fail($sformatf("%s: no FINAL at level 4 followed by SOLVE0 at level 3 in %s", name,
+                                 plan.describe()));
+      return;
+    end
+    pass = plan.passes[final4];
+    low_at = pass.start_low;
+    high_at = pass.end_high;
+    at = pass.end_low > pass.start_high ? (pass.start_high + pass.end_low) / 2 : (low_at + high_at) / 2;
+
+    for (int attempt = 1; attempt <= Attempts && hit != final4; attempt++) begin
+      phase($sformatf("attempt %0d: first high job pushed %0d cycles into the low job", attempt, at));
+      run = retag(low, $sformatf("%s, attempt %0d", low.name, attempt));
+      image_job[0] = run;
+      first = quick_job("high, at the end of level 4");
+      second = quick_job("high, pushed during the RESTORE of B(4)");
+      program_on(1, first);
+      submit_on(0, run);
+      while (!env.sbs[0].in_progress()) env.wait_cycles(1);
+      start = env.sbs[0].running[0].start;
+      while (env.sb.now < start + at) env.wait_cycles(1);
+      push_on(1, first);
+      program_on(1, second);
+      push_in_restore(0, run, first, second);
+      expect_on(1, first, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
+      expect_on(1, second, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
+      expect_on(0, run, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
+      record = last_record_on(0);
+      hit = -1;
+      foreach (env.sbs[0].last_spills[k])
+        if (!env.sbs[0].last_spills[k].kept) begin
+          hit = env.sbs[0].last_spills[k].boundary;
+          break;
+        end
+      rtm_report::note($sformatf("%s: attempt %0d preempted first after pass %0d, aimed at %0d", name,
+                                 attempt, hit, final4));
+      if (hit == final4) break;
+      if (hit < 0 || hit > final4) high_at = at;
+      else low_at = at;
+      at = (low_at + high_at) / 2;
+    end
+    rtm_report::check(hit == final4,
+                      $sformatf("%s: preempted after FINAL at level 4 within %0d attempts (last after pass %0d)",
+                                name, Attempts, hit));
+    if (hit != final4) return;
+
+    phase("copies and record against the rule");
+    check_two(run, record, final4, final4 + 1, batches, copies);
+    rtm_report::check(copies.size() == 2 && copies[0].spill.size() == 1 &&
+                      copies[0].spill[0].segment == 9 && copies[1].spill.size() == 1 &&
+                      copies[1].spill[0].segment == 6 &&
+                      copies[1].spill[0].bytes == rtm_image_block_bytes(run.width, run.height, 3),
+                      $sformatf("%s: the rule gives B(4), then A(3) alone with B(4) saved", name));
+  endtask
+
   // An abort of the low job after its first preemption; the next job of
   // the context spills its whole image first and du(3) alone second
   task saved_abort();
@@ -241,6 +330,7 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
     case (name)
       "ctx_saved_level2": saved_level2();
       "ctx_saved_new_level": saved_new_level();
+      "ctx_saved_level_start": saved_level_start();
       "ctx_saved_abort": saved_abort();
       default: rtm_report::fail($sformatf("no saved-plane case %s", name));
     endcase

@@ -269,7 +269,7 @@ package rtm_top_tests_pkg;
         rtm_test_ctx_traffic_tri test = new(env, 3, 0);
         return test;
       end
-      "ctx_saved_level2", "ctx_saved_new_level", "ctx_saved_abort": begin
+      "ctx_saved_level2", "ctx_saved_new_level", "ctx_saved_level_start", "ctx_saved_abort": begin
         rtm_test_ctx_saved test = new(env, name);
         return test;
       end

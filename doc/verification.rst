@@ -249,7 +249,14 @@ copies.
    * - ``ctx_saved_new_level``
      - a low job preempted after SOLVE0 at level 4 and after SOLVE0 at
        level 3. The second SPILL copies A(3) and B(4) whole, because the
-       first pass of level 3 clears the flags that the first SPILL set
+       end of level 4 clears the flags that the first SPILL set
+     -
+   * - ``ctx_saved_level_start``
+     - a low job preempted at the end of level 4, where its SPILL copies
+       B(4), and after SOLVE0 at level 3, where B(4) is still saved and the
+       SPILL copies A(3) alone. The first push aims at FINAL at level 4 from
+       the pass times of the job run alone on memory without stalls, and
+       moves by halves for up to five runs until the preemption falls there
      -
    * - ``ctx_saved_abort``
      - a low job preempted after SOLVE0 at level 3 and aborted at a random
@@ -274,13 +281,13 @@ depend on the design. In ``make test-top`` this gives 58,404,256 bytes for
 two preemptions at level 3 in two-frame mode, 59,782,464 bytes in
 three-frame mode and 58,714,944 bytes for two preemptions at level 4 in
 three-frame mode. The abort in ``ctx_saved_abort`` clears the saved
-flags, but so does the first pass of every level, and every plane of a live
-image has been written by a pass of its own job since then (except du(l)
-after GRAD at a striped level). A design that keeps the flags over an abort
-therefore shows the same traffic at the port in the default build, and the
-test checks only that the new job copies what the rule gives. No test keeps
-an image at a striped level, so the SOLVE passes that write the second du
-plane and clear no flag are predicted by both implementations but never run.
+flags, but so does the end of every level, and a new job writes every plane
+of its image before the plane becomes live (except du(l) after GRAD at a
+striped level). A design that keeps the flags over an abort therefore shows
+the same traffic at the port in the default build, and the test checks only
+that the new job copies what the rule gives. No test keeps an image at a
+striped level, so the SOLVE passes that write the second du plane and clear
+no flag are predicted by both implementations but never run.
 ``ctx_preempt_boundaries`` also runs on the striped build, ``ctx_random_1``
 and ``ctx_high_flood`` on the build without the scratchpad.
 
@@ -436,8 +443,9 @@ over both:
        A(3) and B(4), and B(3), and a RESTORE of each image that was saved
    * - SPILL of a live image
      - the SPILL at a preemption copies the whole image, part of it, or
-       nothing because every plane is saved. ``ctx_traffic_*`` hit the part
-       and ``ctx_saved_level2`` the SPILL of nothing
+       nothing because every plane is saved. ``ctx_traffic_*`` and
+       ``ctx_saved_level_start`` hit the part and ``ctx_saved_level2`` the
+       SPILL of nothing
 
 Code that no shipped build elaborates (a generate branch of an unused
 parameter value) has no point in any data file and is not counted.

@@ -27,9 +27,6 @@ TOP_TESTS_default += ctx_traffic_level3 ctx_saved_level2 ctx_saved_new_level ctx
   ctx_saved_abort
 TOP_TESTS_no_spad += ctx_high_flood
 
-# Known failures, each a line of the README's known issues
-TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3
-
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400
 

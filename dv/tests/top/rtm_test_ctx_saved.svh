@@ -41,7 +41,7 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
   endfunction
 
   // Push a high job during the RESTORE that follows the record of another
-  task push_in_restore(int low, rtm_job job, rtm_job earlier, rtm_job high);
+  task push_in_restore(int low, rtm_job earlier, rtm_job high);
     int delay;
     while (event_cycle(CtxRecord, 1 - low, earlier.tag) < 0) env.wait_cycles(4);
     wait_copy(low, 0, event_cycle(CtxRecord, 1 - low, earlier.tag), 40000,
@@ -90,7 +90,7 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
     program_on(1, second);
 
     phase("second high job pushed during the RESTORE, no SPILL expected before it");
-    push_in_restore(0, low, first, second);
+    push_in_restore(0, first, second);
     expect_on(1, first, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     expect_on(1, second, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     expect_on(0, low, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
@@ -118,6 +118,8 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
                                name, batches[0].leave, batches[0].first_take, batches[0].last_record,
                                batches[0].back, batches[0].restore_end, resumed, last,
                                batches[1].first_take, batches[1].last_record, batches[1].back));
+    rtm_report::check(resumed > batches[0].restore_end && last > resumed + 2 * ReadSlack,
+                      $sformatf("%s: the low pass between the preemptions seen at the port", name));
     check_status_window("preempted after its SPILL", batches[0].first_take + ReadSlack,
                         batches[0].last_record - ReadSlack, mask, preempted);
     check_status_window("running the pass between the preemptions", resumed + ReadSlack,
@@ -222,7 +224,7 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
       while (env.sb.now < start + at) env.wait_cycles(1);
       push_on(1, first);
       program_on(1, second);
-      push_in_restore(0, run, first, second);
+      push_in_restore(0, first, second);
       expect_on(1, first, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
       expect_on(1, second, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
       expect_on(0, run, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
@@ -304,7 +306,7 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
     wait_solve0(0, next, 3, 80000);
     push_on(1, second);
     program_on(1, third);
-    push_in_restore(0, next, second, third);
+    push_in_restore(0, second, third);
     expect_on(1, second, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     expect_on(1, third, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     expect_on(0, next, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);

@@ -141,9 +141,26 @@ Each of these tests runs against the model, which runs every job alone, so a job
 same flow, confidence and record fields as the same job without preemption,
 except for the fields that preemption changes by definition. Those are
 ``CQ_CYCLES``, ``CQ_PREEMPTS`` and ``CQ_PREEMPT_CYCLES``, which the testbench
-counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``, which must equal the
-bytes of the job alone plus twice the image bytes of each preemption that
-spilled. The review findings are those of the Design review chapter.
+counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``. ``CQ_RD_BYTES`` must
+equal the bytes of the job alone plus the whole live image of every RESTORE,
+and ``CQ_WR_BYTES`` those of the job alone plus the planes that each SPILL
+copies under the saved flags of the interface chapter (section Saved planes).
+The review findings are those of the Design review chapter.
+
+The copies are predicted twice, from the specification and never from the
+design. The model's job check takes the beats that the job wrote into its
+image area before each preemption as one SPILL and matches them to a pass
+boundary. It follows the saved flag of each plane through the scratchpad
+writes of the model's passes, and the beats must be exactly the planes of the
+live image whose flag is clear there, with the scratchpad bytes of the model.
+The two-context tests follow the flags again, from the pass kinds that the
+interface chapter lists, at the boundaries that the model matched. There,
+the AW bursts of each SPILL and the AR bursts of each RESTORE must cover
+exactly the expected planes, each byte once and on the channels of its
+segment, and the bytes of both predictions must agree. The directed tests of
+the saved planes also check that the preemptions fell at the boundaries they
+aimed at, and compare the two byte counters with the job alone plus the
+copies.
 
 .. list-table::
    :header-rows: 1
@@ -210,14 +227,43 @@ spilled. The review findings are those of the Design review chapter.
        testbench's count
      - R21
    * - ``ctx_traffic_tri``
-     - the traffic of a low job preempted twice in three-frame mode, from
-       the engine counters and the memory model, against 60 MB, with both
-       preemptions at level 4
+     - a low job in three-frame mode preempted after SOLVE0 at level 4 and
+       again after the next pass, whose SPILL copies du(4) alone. Its
+       copies applied to the default three-frame job at 1920 x 1080 must
+       stay within 60 MB
      - R22
    * - ``ctx_traffic_tri_level3``
-     - the same with both preemptions while the level-3 image is live, a
-       known failure (below)
+     - the same with both preemptions at level 3, where the second SPILL
+       copies du(3) alone and both RESTOREs read A(3) and B(4)
      - R22
+   * - ``ctx_traffic_level3``
+     - the same in two-frame mode, against the default two-frame job
+     - R22
+   * - ``ctx_saved_level2``
+     - a low job preempted after SOLVE0 at level 2, which spills F(3), and
+       again after the next level-2 pass, where F(3) is saved and no SPILL
+       runs. Both RESTOREs read F(3). ``GSTATUS`` read back to back must show
+       the low job preempted and saved while the other context runs its job,
+       and neither while the low job runs the pass between
+     -
+   * - ``ctx_saved_new_level``
+     - a low job preempted after SOLVE0 at level 4 and after SOLVE0 at
+       level 3. The second SPILL copies A(3) and B(4) whole, because the
+       end of level 4 clears the flags that the first SPILL set
+     -
+   * - ``ctx_saved_level_start``
+     - a low job preempted at the end of level 4, where its SPILL copies
+       B(4), and after SOLVE0 at level 3, where B(4) is still saved and the
+       SPILL copies A(3) alone. The first push aims at FINAL at level 4 from
+       the pass times of the job run alone on memory without stalls, and
+       moves by halves for up to five runs until the preemption falls there
+     -
+   * - ``ctx_saved_abort``
+     - a low job preempted after SOLVE0 at level 3 and aborted at a random
+       point from the start of its RESTORE on. A new job of the same context
+       on the same buffers is then preempted twice at level 3, and its first
+       SPILL copies the whole image and its second du(3) alone
+     -
    * - ``ctx_bsw``
      - the boundary cycles B_sw at the ports, with a low job preempted at
        every boundary it reaches and each high job pushed during the
@@ -232,15 +278,24 @@ spilled. The review findings are those of the Design review chapter.
        and traffic of the low job against 6.0 M and 60 MB
      - R19, R22
 
-By the formulas of the interface chapter (section Budget with two cameras),
-two preemptions that both spill the whole level-3 image take a default
-three-frame job to 60,074,304 bytes, over 60 MB. ``ctx_traffic_tri_level3``
-runs that case, fails, and stays in the suite as a known failure of
-``make test-top``. Its expected copies are still those of whole images,
-while the rule of section Saved planes of the interface chapter makes the
-second SPILL copy du(3) alone. ``ctx_preempt_boundaries`` also runs on the
-striped build, ``ctx_random_1`` and ``ctx_high_flood`` on the build without
-the scratchpad.
+Each of the ``ctx_saved_*`` and ``ctx_traffic_*`` tests and every other
+directed two-context test checks the flow of the low job against the model
+bit for bit, and the byte counters exactly. The traffic tests add the
+copies that the rule gives at the same two boundaries of the default job to
+the model's byte counts of that job alone, so their 60 MB check does not
+depend on the design. In ``make test-top`` this gives 58,404,256 bytes for
+two preemptions at level 3 in two-frame mode, 59,782,464 bytes in
+three-frame mode and 58,714,944 bytes for two preemptions at level 4 in
+three-frame mode. The abort in ``ctx_saved_abort`` clears the saved
+flags, but so does the end of every level, and a new job writes every plane
+of its image before the plane becomes live (except du(l) after GRAD at a
+striped level). A design that keeps the flags over an abort therefore shows
+the same traffic at the port in the default build, and the test checks only
+that the new job copies what the rule gives. No test keeps an image at a
+striped level, so the SOLVE passes that write the second du plane and clear
+no flag are predicted by both implementations but never run.
+``ctx_preempt_boundaries`` also runs on the striped build, ``ctx_random_1``
+and ``ctx_high_flood`` on the build without the scratchpad.
 
 The sequencer unit test (``make test-seq``) checks the commands and bytes of
 every SPILL and RESTORE of its two-context cases against its own model of
@@ -505,8 +560,9 @@ after 2^32 cycles.
 
 All 97 bins that remain in the plan are hit.
 
-Three cover points are planned for two contexts, each with its bins for
-both contexts as the low context:
+Four cover points are planned for two contexts. The first three have their
+bins for both contexts as the low context, and the SPILL bins are counted
+over both:
 
 .. list-table::
    :header-rows: 1
@@ -524,6 +580,11 @@ both contexts as the low context:
      - the image at a preemption: empty in a build without the scratchpad,
        empty in a job that does not fit, empty in a fitting job, A(4), B(4),
        A(3) and B(4), and B(3), and a RESTORE of each image that was saved
+   * - SPILL of a live image
+     - the SPILL at a preemption copies the whole image, part of it, or
+       nothing because every plane is saved. ``ctx_traffic_*`` and
+       ``ctx_saved_level_start`` hit the part and ``ctx_saved_level2`` the
+       SPILL of nothing
 
 Code that no shipped build elaborates (a generate branch of an unused
 parameter value) has no point in any data file and is not counted.

@@ -21,6 +21,10 @@ $(TOP_DIR)/default/ctx_preempt_boundaries.run $(TOP_DIR)/striped/ctx_preempt_bou
 # Directed tests of the design review findings
 TOP_TESTS_default += ctx_high_halted ctx_high_flood ctx_abort ctx_abort_spill ctx_global_abort \
   ctx_deadline ctx_deadline_no_flow ctx_traffic_tri ctx_traffic_tri_level3
+
+# Saved planes: a second SPILL at one level copies only the planes written since
+TOP_TESTS_default += ctx_traffic_level3 ctx_saved_level2 ctx_saved_new_level ctx_saved_level_start \
+  ctx_saved_abort
 TOP_TESTS_no_spad += ctx_high_flood
 
 # Boundary cycles of a preemption at the port, against B_sw and W_h
@@ -29,7 +33,7 @@ TOP_TESTS_default += ctx_bsw
 # Known failures, each a line of the README's known issues. ctx_bsw counts
 # the start-up of the next pass in the boundary, because the specification
 # gives no figure for it, and then measures 70 cycles against B_sw of 64.
-TOP_KNOWN_FAIL += default/ctx_traffic_tri_level3 default/ctx_bsw
+TOP_KNOWN_FAIL += default/ctx_bsw
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

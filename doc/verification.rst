@@ -411,15 +411,20 @@ three-frame mode, and the directed tests below hit the rest.
    * - ``cover_deadline_zero``
      - no scratchpad
      - refusal of ZERO at the coarsest level of a four-level, a
-       three-level and a two-level job (caps of 0). A refusal of ZERO at
-       level 1 is left to the random runs.
+       three-level and a two-level job, and at level 1 of a three-level
+       64 x 48 job (caps of 0)
 
 The deadline tests search the budget by bisection until each pass of the
 list is the refused one, with 800 cycles of latency on every burst. A
 refusal after the first pass of a level needs a pass that runs over its
 nominal length, which slow memory gives on the build without the
-scratchpad. ZERO passes below the coarsest level are refused only in that
-case too, and the random runs hit them. Note that channel bin 0 is also hit by
+scratchpad. A ZERO pass below the coarsest level is refused only in that
+case too. The search for ZERO at level 1 therefore runs with 2,000 cycles of
+latency, at which ZERO at level 2 (nominal length 1,984 cycles) waits one
+latency for its reads of F(3) and another for its writes. Every job of the
+search is checked against the model like any other: the flow it writes, the
+record, and the deadline fields of ``CQ_STATUS`` against the deadline rule
+applied at the port. Note that channel bin 0 is also hit by
 descriptor errors, which report channel 0.
 
 These figures were measured by ``make coverage`` over every run of ``make

@@ -56,7 +56,7 @@ class rtm_test_cover_axi_errors extends rtm_test_record_base;
     env.read_status(status);
     rtm_report::check(!status[RTM_STATUS_HALTED],
                       $sformatf("%s: halt left (STATUS 0x%08h)", job.name, status));
-    env.sb.cov.sample_error(code, channel);
+    env.sb.cov.sample_axi_error(code, channel);
   endtask
 
   virtual task run();
@@ -87,6 +87,12 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
   // Memory latency of every burst; slow enough that a pass outlasts its
   // nominal length, which a PROP refusal needs
   int unsigned latency = 800;
+
+  // ZERO at level 2 of a 64 x 48 job has a nominal length of 1,984 cycles,
+  // and its reads of F(3) and then its writes each wait one latency. 2,000
+  // cycles make it outlast that length, which opens a window of budgets that
+  // refuse ZERO at level 1.
+  int unsigned zero_level1_latency = 2000;
   int unsigned run_limit = 40;
   int unsigned runs = 0;
 
@@ -214,13 +220,16 @@ class rtm_test_cover_deadline extends rtm_test_record_base;
 
     // Levels 4 and 3 of a four-level job, then levels 2 and 1 of a smaller one.
     // A ZERO pass below the coarsest level is refused only when the pass
-    // above it ran over its nominal length, which no budget can force, so
-    // ZERO is searched at the coarsest level of a four-, a three- and a
-    // two-level job.
+    // above it ran over its nominal length, which no budget can force. ZERO
+    // is searched at the coarsest level of a four-, a three- and a two-level
+    // job, and at level 1 of a three-level job on memory slow enough that
+    // ZERO at level 2 overruns.
     if (cap == 0) begin
       search(128, 96, 4, 4, 4);
       search(128, 96, 3, 3, 3);
       search(64, 48, 2, 2, 2);
+      latency = zero_level1_latency;
+      search(64, 48, 3, 1, 1);
     end else begin
       search(128, 96, 4, 4, 3);
       search(64, 48, 2, 2, 1);

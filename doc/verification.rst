@@ -386,11 +386,14 @@ run time. The target fails when an excluded point is hit or when an entry
 matches no point.
 
 The cover points of the test plan are the pass kind by level, the outcome
-with the record flags, the descriptor and AXI errors by channel, the deadline
-refusal by pass kind and level, the queue fill with refused pushes, and early
-stop by level. The random runs hit most bins, ``validate`` hits the ALIGN
-error on the default build and the MODE error on the build without
-three-frame mode, and the directed tests below hit the rest.
+with the record flags, the error code with its source (a descriptor check or
+an AXI response), the channel of every AXI error, the deadline refusal by
+pass kind and level, the queue fill with refused pushes, and early stop by
+level. A descriptor error reports channel 0 in ``ERR_STATUS``, so it is
+counted in the descriptor bin of the source and never in a channel bin. The
+random runs hit most bins, ``validate`` hits the ALIGN error on the default
+build and the MODE error on the build without three-frame mode, and the
+directed tests below hit the rest.
 
 .. list-table::
    :header-rows: 1
@@ -424,8 +427,7 @@ latency, at which ZERO at level 2 (nominal length 1,984 cycles) waits one
 latency for its reads of F(3) and another for its writes. Every job of the
 search is checked against the model like any other: the flow it writes, the
 record, and the deadline fields of ``CQ_STATUS`` against the deadline rule
-applied at the port. Note that channel bin 0 is also hit by
-descriptor errors, which report channel 0.
+applied at the port.
 
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.

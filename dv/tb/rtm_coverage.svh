@@ -27,7 +27,9 @@ covergroup rtm_cg_outcome with function sample(int outcome, int flags);
   }
 endgroup
 
-covergroup rtm_cg_error with function sample(int code, int channel);
+// Descriptor errors report channel 0 in ERR_STATUS, so only AXI errors
+// sample the channel
+covergroup rtm_cg_error with function sample(int code, int channel, bit axi);
   cp_code: coverpoint code {
     bins size = {RTM_ERR_SIZE};
     bins levels = {RTM_ERR_LEVELS};
@@ -39,7 +41,11 @@ covergroup rtm_cg_error with function sample(int code, int channel);
     bins axi_read = {RTM_ERR_AXI_READ};
     bins axi_write = {RTM_ERR_AXI_WRITE};
   }
-  cp_channel: coverpoint channel {bins channel[] = {[0:9]};}
+  cp_source: coverpoint axi {
+    bins descriptor = {0};
+    bins axi = {1};
+  }
+  cp_channel: coverpoint channel iff (axi) {bins channel[] = {[0:9]};}
 endgroup
 
 covergroup rtm_cg_deadline with function sample(int kind, int level);
@@ -136,9 +142,15 @@ class rtm_coverage;
 `endif
   endfunction
 
-  function void sample_error(int code, int channel);
+  function void sample_descriptor_error(int code);
 `ifdef RTM_COVERAGE
-    error_cg.sample(code, channel);
+    error_cg.sample(code, 0, 1'b0);
+`endif
+  endfunction
+
+  function void sample_axi_error(int code, int channel);
+`ifdef RTM_COVERAGE
+    error_cg.sample(code, channel, 1'b1);
 `endif
   endfunction
 

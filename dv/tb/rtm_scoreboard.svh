@@ -403,7 +403,7 @@ class rtm_scoreboard;
     rtm_report::check(outcome_of(record) == RTM_OUT_ERROR && err_code_of(record) == expected,
                       $sformatf("%s: invalid descriptor ends with error 0x%02h, record shows outcome %0d error 0x%02h",
                                 job.describe(), expected, outcome_of(record), err_code_of(record)));
-    cov.sample_error(expected, 0);
+    cov.sample_descriptor_error(expected);
   endfunction
 
   // Deadline check the engine refused at, from the record: the check of the

@@ -243,7 +243,7 @@ class rtm_test_random extends rtm_test;
     env.read_status(status);
     rtm_report::check(!status[RTM_STATUS_HALTED],
                       $sformatf("%s: halt left (STATUS 0x%08h)", what, status));
-    if (code >= RTM_ERR_AXI_READ) env.sb.cov.sample_error(code, channel);
+    if (code >= RTM_ERR_AXI_READ) env.sb.cov.sample_axi_error(code, channel);
   endtask
 
   // Wait until the memory has read bursts in flight or the job has ended

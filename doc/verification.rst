@@ -429,6 +429,23 @@ search is checked against the model like any other: the flow it writes, the
 record, and the deadline fields of ``CQ_STATUS`` against the deadline rule
 applied at the port.
 
+Two branches of the scheduler need an abort that lands in one cycle after
+a pass boundary, which the ports do not show, so the sequencer unit test
+reaches them with its case ``x_abort_boundary`` in every build of
+``make test-seq``. A low job of two levels, which never has a scratchpad
+image, is taken, and the high context is given a descriptor during its PYR.
+The testbench then empties the high queue and pulses its abort in the cycle
+after the boundary at which the scheduler decided to preempt, as
+``CMD.ABORT`` does when its write completes in the boundary cycle. The low
+job gives up the engine with an empty batch, which the scheduler counts as
+a batch of one, and the grant to the high context returns to the choice
+because the high context no longer takes the engine. The case runs with
+each context as the high one. It checks that the high context takes no job,
+that the engine goes to it and back once, that the record of the low job
+counts one preemption, because the job gave up the engine at the boundary
+(interface chapter, section Scheduling), with the preempted cycles that the
+testbench counts, and that its passes follow the rules of a job run alone.
+
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.
 

@@ -2259,6 +2259,7 @@ module tb_seq #(
   int seen_x_abort_preempted;
   int seen_x_abort_copy;
   int seen_x_halted_high;
+  int seen_x_abort_boundary;
   int seen_x_batch;
 
   // Offer the head of each queue while its completion queue has room
@@ -2888,6 +2889,85 @@ module tb_seq #(
     x_end();
   endtask
 
+  // CMD.ABORT of the high context lands in the cycle after a low boundary
+  // that decided to preempt. The low job gives up the engine to a context
+  // whose queue is already empty, so the engine must come back to it.
+  task automatic test_x_abort_boundary();
+    for (int high = 0; high < 2; high++) begin
+      int low = 1 - high;
+      job_t job;
+      bit hit = 1'b0;
+      bit [31:0] preemptions;
+      longint taken;
+      int away = 0;
+      int back = 0;
+      int guard = 0;
+
+      x_begin($sformatf("abort of high context %0d in the cycle after a preempting boundary", high),
+              high ? RTM_SCHED_CTX1_HIGH : RTM_SCHED_CTX0_HIGH);
+
+      // Queue a low job of two levels, which never has a scratchpad image
+      do begin
+        job = small_job();
+        job.levels = 2;
+      end while (expected_check(job) != 0);
+      if (low == 0) xq0.push_back(job);
+      else xq1.push_back(job);
+      while ((low == 0 ? xjobs0.size() : xjobs1.size()) == 0) @(negedge clk);
+
+      // Give the high context a descriptor during PYR of the low job
+      if (high == 1) xq1.push_back(small_job());
+      else xq0.push_back(small_job());
+
+      // Empty the high queue and pulse its abort in the cycle of the yield.
+      // Drive the lanes here as well, because the offer process may already
+      // have run at this edge.
+      while (!hit && guard < JOB_TIMEOUT) begin
+        @(negedge clk);
+        guard++;
+        if (dut.yield_cmd[low]) begin
+          check(dut.yielded[low], $sformatf("context %0d yields at the boundary without a SPILL", low));
+          if (high == 1) begin
+            xq1.delete();
+            desc1_valid <= 1'b0;
+            desc_count[7:4] <= 4'd0;
+            abort1_cmd <= 1'b1;
+          end else begin
+            xq0.delete();
+            desc_valid <= 1'b0;
+            desc_count[3:0] <= 4'd0;
+            abort_cmd <= 1'b1;
+          end
+          hit = 1'b1;
+          @(negedge clk);
+          abort_cmd  <= 1'b0;
+          abort1_cmd <= 1'b0;
+        end
+      end
+      check(hit, $sformatf("context %0d reaches a boundary that preempts it", low));
+      if (hit) seen_x_abort_boundary++;
+
+      // Check the return to the low job and its record
+      x_settle();
+      check_x_jobs(low == 0 ? 1 : 0, low == 1 ? 1 : 0);
+      check_x_log(-1);
+      preemptions = (low == 0) ? xjobs0[0].record[255:224] : xjobs1[0].record[255:224];
+      check(preemptions == 32'd1, $sformatf(
+            "context %0d counts the preemption it yielded for, record shows %0d", low,
+            preemptions));
+      taken = (low == 0) ? xjobs0[0].t_take : xjobs1[0].t_take;
+      foreach (xswitches[k]) begin
+        if (xswitches[k].t <= taken) continue;
+        if (xswitches[k].to == high) away++;
+        else back++;
+      end
+      check(away == 1 && back == 1, $sformatf(
+            "the engine went to context %0d and back once during the job, %0d and %0d switches",
+            high, away, back));
+      x_end();
+    end
+  endtask
+
   // Random jobs on both contexts with mode changes at random times
   task automatic test_x_random(input int count);
     x_begin("random traffic and mode changes", RTM_SCHED_EQUAL);
@@ -3008,14 +3088,16 @@ module tb_seq #(
     if (case_on("x_flood")) test_x_flood();
     if (case_on("x_abort")) test_x_abort();
     if (case_on("x_halt")) test_x_halt();
+    if (case_on("x_abort_boundary")) test_x_abort_boundary();
     if (case_on("x_random")) test_x_random(30);
     $display(
-        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d",
+        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d abort at boundary %0d",
         seen_x_spill, seen_x_restore, seen_x_preempt, seen_x_batch, seen_x_abort_preempted,
-        seen_x_abort_copy, seen_x_halted_high);
+        seen_x_abort_copy, seen_x_halted_high, seen_x_abort_boundary);
     if (cases == "") begin
       check(seen_x_preempt > 0 && seen_x_batch > 0 && seen_x_abort_preempted > 0 &&
-                seen_x_halted_high > 0 && (SPAD_EN == 0 || (seen_x_spill > 0 &&
+                seen_x_halted_high > 0 && seen_x_abort_boundary == 2 &&
+                (SPAD_EN == 0 || (seen_x_spill > 0 &&
                 seen_x_restore > 0 && seen_x_abort_copy > 0)),
             "every two-context scenario was exercised");
     end

@@ -459,17 +459,17 @@ test`` and ``make test-top`` at the default seeds.
      - 100.0 % (18 of 18)
      - 100.0 % (66 of 66)
    * - csr
-     - 100.0 % (81 of 81)
-     - 100.0 % (20 of 20)
+     - 100.0 % (91 of 91)
+     - 100.0 % (28 of 28)
    * - dma
-     - 100.0 % (53 of 53)
-     - 100.0 % (96 of 96)
+     - 100.0 % (57 of 57)
+     - 100.0 % (106 of 106)
    * - grad
-     - 100.0 % (175 of 175)
-     - 100.0 % (86 of 86)
+     - 100.0 % (180 of 180)
+     - 100.0 % (88 of 88)
    * - iter
-     - 100.0 % (67 of 67)
-     - 100.0 % (122 of 122)
+     - 100.0 % (68 of 68)
+     - 100.0 % (124 of 124)
    * - post
      - 100.0 % (25 of 25)
      - 100.0 % (80 of 80)
@@ -477,11 +477,11 @@ test`` and ``make test-top`` at the default seeds.
      - 100.0 % (10 of 10)
      - 100.0 % (30 of 30)
    * - pyr
-     - 100.0 % (44 of 44)
-     - 100.0 % (80 of 80)
+     - 100.0 % (50 of 50)
+     - 100.0 % (84 of 84)
    * - seq
-     - 100.0 % (150 of 150)
-     - 99.0 % (198 of 200)
+     - 100.0 % (187 of 187)
+     - 100.0 % (268 of 268)
    * - spad
      - 100.0 % (16 of 16)
      - 100.0 % (16 of 16)
@@ -490,11 +490,10 @@ test`` and ``make test-top`` at the default seeds.
      - 100.0 % (128 of 128)
 
 A line point is a statement block as Verilator counts it. Line coverage of
-the whole RTL is 100.0 % (702 of 702 points) and branch coverage 99.8 % (922
-of 924) after the exclusions, and 97.5 % and 95.1 % without them. The two
-branches not hit are the saturation of the job cycle counter of the completion record
-and of the pass-length counter of the sequencer, which a test reaches only
-after 2^32 cycles.
+the whole RTL is 100.0 % (765 of 765 points) and branch coverage 100.0 %
+(1,018 of 1,018) after the exclusions. When the same data is read by
+``scripts/coverage.py`` with an empty exclusion list, the figures are
+97.6 % and 95.7 %.
 
 .. list-table::
    :header-rows: 1
@@ -503,14 +502,14 @@ after 2^32 cycles.
      - Reason
    * - 33 lines (62 points) of ``rtm_ram_1p`` and ``rtm_ram_1r1w``
      - constant functions of the RAM macro choice, run only at elaboration
-   * - the default arms of the state cases of ``rtm_seq`` and
-       ``rtm_seq_layout``
+   * - the default arms of the state cases of ``rtm_seq_job``,
+       ``rtm_seq_layout`` and ``rtm_seq_sched``
      - the state registers are reset to idle and only loaded with named
        states
    * - queue bins of a refused push with an empty or a partly full queue
      - a push is refused only when the queue is full
 
-All 97 bins that remain in the plan are hit.
+All 126 bins that remain in the plan are hit.
 
 Three cover points are planned for two contexts, each with its bins for
 both contexts as the low context:

@@ -458,11 +458,14 @@ run time. The target fails when an excluded point is hit or when an entry
 matches no point.
 
 The cover points of the test plan are the pass kind by level, the outcome
-with the record flags, the descriptor and AXI errors by channel, the deadline
-refusal by pass kind and level, the queue fill with refused pushes, and early
-stop by level. The random runs hit most bins, ``validate`` hits the ALIGN
-error on the default build and the MODE error on the build without
-three-frame mode, and the directed tests below hit the rest.
+with the record flags, the error code with its source (a descriptor check or
+an AXI response), the channel of every AXI error, the deadline refusal by
+pass kind and level, the queue fill with refused pushes, and early stop by
+level. A descriptor error reports channel 0 in ``ERR_STATUS``, so it is
+counted in the descriptor bin of the source and never in a channel bin. The
+random runs hit most bins, ``validate`` hits the ALIGN error on the default
+build and the MODE error on the build without three-frame mode, and the
+directed tests below hit the rest.
 
 .. list-table::
    :header-rows: 1
@@ -483,16 +486,37 @@ three-frame mode, and the directed tests below hit the rest.
    * - ``cover_deadline_zero``
      - no scratchpad
      - refusal of ZERO at the coarsest level of a four-level, a
-       three-level and a two-level job (caps of 0). A refusal of ZERO at
-       level 1 is left to the random runs.
+       three-level and a two-level job, and at level 1 of a three-level
+       64 x 48 job (caps of 0)
 
 The deadline tests search the budget by bisection until each pass of the
 list is the refused one, with 800 cycles of latency on every burst. A
 refusal after the first pass of a level needs a pass that runs over its
 nominal length, which slow memory gives on the build without the
-scratchpad. ZERO passes below the coarsest level are refused only in that
-case too, and the random runs hit them. Note that channel bin 0 is also hit by
-descriptor errors, which report channel 0.
+scratchpad. A ZERO pass below the coarsest level is refused only in that
+case too. The search for ZERO at level 1 therefore runs with 2,000 cycles of
+latency, at which ZERO at level 2 (nominal length 1,984 cycles) waits one
+latency for its reads of F(3) and another for its writes. Every job of the
+search is checked against the model like any other: the flow it writes, the
+record, and the deadline fields of ``CQ_STATUS`` against the deadline rule
+applied at the port.
+
+Two branches of the scheduler need an abort that lands in one cycle after
+a pass boundary, which the ports do not show, so the sequencer unit test
+reaches them with its case ``x_abort_boundary`` in every build of
+``make test-seq``. A low job of two levels, which never has a scratchpad
+image, is taken, and the high context is given a descriptor during its PYR.
+The testbench then empties the high queue and pulses its abort in the cycle
+after the boundary at which the scheduler decided to preempt, as
+``CMD.ABORT`` does when its write completes in the boundary cycle. The low
+job gives up the engine with an empty batch, which the scheduler counts as
+a batch of one, and the grant to the high context returns to the choice
+because the high context no longer takes the engine. The case runs with
+each context as the high one. It checks that the high context takes no job,
+that the engine goes to it and back once, that the record of the low job
+counts one preemption, because the job gave up the engine at the boundary
+(interface chapter, section Scheduling), with the preempted cycles that the
+testbench counts, and that its passes follow the rules of a job run alone.
 
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.
@@ -507,17 +531,17 @@ test`` and ``make test-top`` at the default seeds.
      - 100.0 % (18 of 18)
      - 100.0 % (66 of 66)
    * - csr
-     - 100.0 % (81 of 81)
-     - 100.0 % (20 of 20)
+     - 100.0 % (91 of 91)
+     - 100.0 % (28 of 28)
    * - dma
-     - 100.0 % (53 of 53)
-     - 100.0 % (96 of 96)
+     - 100.0 % (57 of 57)
+     - 100.0 % (106 of 106)
    * - grad
-     - 100.0 % (175 of 175)
-     - 100.0 % (86 of 86)
+     - 100.0 % (180 of 180)
+     - 100.0 % (88 of 88)
    * - iter
-     - 100.0 % (67 of 67)
-     - 100.0 % (122 of 122)
+     - 100.0 % (68 of 68)
+     - 100.0 % (124 of 124)
    * - post
      - 100.0 % (25 of 25)
      - 100.0 % (80 of 80)
@@ -525,11 +549,11 @@ test`` and ``make test-top`` at the default seeds.
      - 100.0 % (10 of 10)
      - 100.0 % (30 of 30)
    * - pyr
-     - 100.0 % (44 of 44)
-     - 100.0 % (80 of 80)
+     - 100.0 % (50 of 50)
+     - 100.0 % (84 of 84)
    * - seq
-     - 100.0 % (150 of 150)
-     - 99.0 % (198 of 200)
+     - 100.0 % (187 of 187)
+     - 100.0 % (268 of 268)
    * - spad
      - 100.0 % (16 of 16)
      - 100.0 % (16 of 16)
@@ -538,11 +562,10 @@ test`` and ``make test-top`` at the default seeds.
      - 100.0 % (128 of 128)
 
 A line point is a statement block as Verilator counts it. Line coverage of
-the whole RTL is 100.0 % (702 of 702 points) and branch coverage 99.8 % (922
-of 924) after the exclusions, and 97.5 % and 95.1 % without them. The two
-branches not hit are the saturation of the job cycle counter of the completion record
-and of the pass-length counter of the sequencer, which a test reaches only
-after 2^32 cycles.
+the whole RTL is 100.0 % (765 of 765 points) and branch coverage 100.0 %
+(1,018 of 1,018) after the exclusions. When the same data is read by
+``scripts/coverage.py`` with an empty exclusion list, the figures are
+97.6 % and 95.7 %.
 
 .. list-table::
    :header-rows: 1
@@ -551,14 +574,14 @@ after 2^32 cycles.
      - Reason
    * - 33 lines (62 points) of ``rtm_ram_1p`` and ``rtm_ram_1r1w``
      - constant functions of the RAM macro choice, run only at elaboration
-   * - the default arms of the state cases of ``rtm_seq`` and
-       ``rtm_seq_layout``
+   * - the default arms of the state cases of ``rtm_seq_job``,
+       ``rtm_seq_layout`` and ``rtm_seq_sched``
      - the state registers are reset to idle and only loaded with named
        states
    * - queue bins of a refused push with an empty or a partly full queue
      - a push is refused only when the queue is full
 
-All 97 bins that remain in the plan are hit.
+All 126 bins that remain in the plan are hit.
 
 Four cover points are planned for two contexts. The first three have their
 bins for both contexts as the low context, and the SPILL bins are counted

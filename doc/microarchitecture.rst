@@ -547,17 +547,21 @@ and ``rtm_dma_resp`` registers R and B, matches each response to an
 outstanding burst of its ID and holds the first error.
 
 The streams of RD0 to RD3 leave their channels through a register
-slice of two entries (``rtm_dma_skid``), which keeps the rate of one beat a
-clock. The ready of the pyramid or the warp unit then reaches only the slice,
-and the FIFO and the credit count of the channel see the registered ready of
-the slice. Each slice adds one cycle of latency to its stream, and RD4 and RD5
-have none. ``ch_busy`` of a sliced channel stays high until the consumer has
-taken the last beat, and ``clear`` empties the slice with the FIFO. The
-nominal pass lengths of the interface specification are unchanged, because
-the extra cycle is part of the pipeline fill of a pass.
+slice (``rtm_dma_slice``). The slice has two entries, written in turn from the
+FIFO, and its output is the entry that a registered read pointer selects.
+The ready of the pyramid or the warp unit only advances the read pointer and
+updates the two occupancy flops (the valid and the ready of the slice), so it
+reaches none of the data flops. The FIFO and the credit count of the channel
+see the registered ready of the slice, which is low only while both entries
+are full. A consumer that keeps ready high gets one beat a clock without a
+gap. Each slice adds one cycle of latency to its stream, and RD4 and RD5 have
+none. ``ch_busy`` of a sliced channel stays high until the consumer has taken
+the last beat, and ``clear`` empties the slice with the FIFO. The nominal pass
+lengths of the interface specification are unchanged, because the extra
+cycle is part of the pipeline fill of a pass.
 
 In the layout build the read channels are hard blocks without a slice, and
-``rtm_dma`` places the three slices beside their blocks. A block goes idle
+``rtm_dma`` places the four slices beside their blocks. A block goes idle
 as soon as its last beat enters the slice, so ``rtm_dma`` holds ``ch_busy``
 high while the slice still shows a beat. The streams and ``ch_busy`` then
 behave as in the other builds.

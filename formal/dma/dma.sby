@@ -113,6 +113,7 @@ bit: setundef -anyseq
 
 [file files.f]
 rtm_dma_skid.v
+rtm_dma_slice.v
 rtm_dma_rr_arb.v
 rtm_dma_walker.v
 rtm_dma_rd_chan.v
@@ -131,6 +132,7 @@ rtl/rtm_defs.vh
 rtl/common/rtm_fifo.v
 rtl/common/rtm_ram_1r1w.v
 rtl/dma/rtm_dma_skid.v
+rtl/dma/rtm_dma_slice.v
 rtl/dma/rtm_dma_rr_arb.v
 rtl/dma/rtm_dma_walker.v
 rtl/dma/rtm_dma_rd_chan.v

@@ -628,14 +628,14 @@ module rtm_dma_fv #(
       end
     end
 
-    // Check the slices of the channels under proof. They fill the skid entry only behind a
-    // full output entry and only after a cycle of ready low, and the channel stays busy while
-    // its stream shows a beat.
+    // Check the slices of the channels under proof. A slice is full (ready low) only while it
+    // shows a beat and only after a cycle of ready low, and the channel stays busy while its
+    // stream shows a beat.
     for (c = 0; c < RD_CHANNELS; c = c + 1) begin : g_slice
       if (c <= RTM_CH_RD3) begin : g_sliced
         reg  ready_reg;
-        wire out_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.out_valid_reg;
-        wire skid_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.skid_valid_reg;
+        wire out_valid = u_dma.g_rd[c].u_chan.g_out_reg.u_out.valid_reg;
+        wire slice_full = !u_dma.g_rd[c].u_chan.g_out_reg.u_out.ready_reg;
 
         always @(posedge clk) begin
           ready_reg <= m_rd_ready[c];
@@ -643,8 +643,8 @@ module rtm_dma_fv #(
 
         always @(*) begin
           if (running) begin
-            a_slice_order : assert (!skid_valid || out_valid);
-            a_slice_rate : assert (!ready_reg || !skid_valid);
+            a_slice_order : assert (!slice_full || out_valid);
+            a_slice_rate : assert (!ready_reg || !slice_full);
             a_slice_busy : assert (!m_rd_valid[c] || ch_busy[c]);
           end
         end

@@ -1,4 +1,5 @@
 rtl/dma/rtm_dma_skid.v
+rtl/dma/rtm_dma_slice.v
 rtl/dma/rtm_dma_rr_arb.v
 rtl/dma/rtm_dma_walker.v
 rtl/dma/rtm_dma_rd_chan.v

@@ -290,11 +290,12 @@ module rtm_dma #(
       );
 
       if ((BLOCK_SLICE != 0) && (c <= RTM_CH_RD3)) begin : g_out_reg
-        rtm_dma_skid #(
+        rtm_dma_slice #(
             .DATA_W(DATA_W + 2)
         ) u_out (
             .clk    (clk),
-            .rst_n  (rst_n & ~clear),
+            .rst_n  (rst_n),
+            .clear  (clear),
             .s_valid(chan_valid),
             .s_ready(chan_ready),
             .s_data ({chan_data, chan_eol, chan_eof}),

@@ -270,15 +270,16 @@ module rtm_dma_rd_chan #(
   assign frame_end = row_end && (rows_left_reg == {{(RTM_DIM_W - 1) {1'b0}}, 1'b1});
   assign beat      = fifo_data & tail_mask;
 
-  // Register the stream on request. The consumer's ready then reaches only the output
-  // registers, and never the FIFO or the credit count in the same cycle.
+  // Register the stream on request. The consumer's ready then reaches only the occupancy and
+  // read pointer of the slice, and never its entries, the FIFO or the credit count.
   generate
     if (OUT_REG != 0) begin : g_out_reg
-      rtm_dma_skid #(
+      rtm_dma_slice #(
           .DATA_W(RTM_AXI_DATA_W + 2)
       ) u_out (
           .clk    (clk),
-          .rst_n  (rst_n & ~clear),
+          .rst_n  (rst_n),
+          .clear  (clear),
           .s_valid(fifo_valid),
           .s_ready(fifo_ready),
           .s_data ({beat, row_end, frame_end}),

@@ -1,1 +1,2 @@
 rtl/dma/rtm_dma_sva.sv
+rtl/dma/rtm_dma_slice_sva.sv

@@ -405,6 +405,12 @@ folding it into the property and copying the whole queue.
    * - ``fifo:flop``, ``fifo:ram``
      - nothing lost, duplicated or reordered, count, full and empty
      - unbounded (PDR)
+   * - ``slice:prove``, ``slice:cover``
+     - the read stream slice of the DMA loses, duplicates and reorders no
+       beat, shows valid and ready from its occupancy, holds the beat on
+       offer and is never full after a cycle with ready high. The ready of
+       the consumer reaches only its valid, its ready and its read pointer.
+     - unbounded (PDR), cover at 8 steps
    * - ``pack:prove``
      - unpack then pack is the identity on rows of 1 to 12 pixels
      - unbounded (PDR), 8-bit pixels
@@ -758,9 +764,40 @@ and requires 2,048 stream beats in 2,048 cycles. Its first stream beat must
 follow its first R beat exactly one cycle later than on RD4, which has no
 slice.
 
+Every instance of ``rtm_dma_slice`` also carries a checker of its own
+(``rtm_dma_slice_sva``), which keeps a model queue of two beats. It checks
+the occupancy against valid and ready, that the beat on offer holds until it
+is taken, that every beat leaves once and in push order, and that ready is
+high in the cycle after a cycle with the consumer ready. The same properties
+are proved on the slice alone (``slice:prove``) with a harness that follows
+two arbitrary beats, as the FIFO proof does. Before that proof, the script
+of the task elaborates the slice by itself and fails unless the consumer
+ready reaches, through logic without a register, exactly three flops, which
+must be the valid, the ready and the read pointer. ``slice:cover`` reaches a
+full slice, a beat taken from a full slice, both followed beats leaving, and
+three cycles in a row with a beat in and a beat out.
+
+Two tasks run on a copy of the slice with a deliberate test bug that the
+task plants with ``sed``, as for the stage hold proof below. The product is
+never changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Deliberate test bug in the copy of ``rtm_dma_slice``
+     - Expected result
+   * - ``slice:bug_ready``
+     - ready stays high when the second entry is written
+     - ``a_depth`` fails with a counterexample
+   * - ``slice:bug_entry``
+     - the free entry is also written on a pop, which loses no beat but puts
+       the consumer ready on the enable of the entry
+     - the flop list check stops the run and names ``entry0_reg``
+
 ``make test-dma DMA_UNIT_BLOCK=1`` runs the same cases on the layout build
 of ``rtm_dma``, with the channels built from their source at their defaults
-and the slices of RD0 to RD2 placed in ``rtm_dma``, as the hard blocks of
+and the slices of RD0 to RD3 placed in ``rtm_dma``, as the hard blocks of
 the layout have them. It is not part of ``make ci``.
 
 The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two

@@ -17,7 +17,8 @@ FORMAL_RUNS := \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
-  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug
+  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug \
+  slice:prove slice:cover slice:bug_ready slice:bug_entry
 
 .PHONY: formal
 formal:

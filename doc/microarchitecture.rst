@@ -224,6 +224,21 @@ with the other products. Each part wraps at the accumulator width and only
 their sum is the product. The filter keeps its number of stages, so the pass
 lengths do not change.
 
+Warp output
+-----------
+
+``rtm_warp`` joins each luma tuple in an output FIFO of 32 entries, whose
+read side is a multiplexer over the entries. The tuple then passes through an
+output register with a skid entry before it leaves on ``m_luma``, so the
+valid and the tuple that ``rtm_grad`` sees come straight from flops. The
+ready of ``rtm_grad`` reaches only this stage, and the FIFO sees its
+registered ready, which is low only while the skid entry is full. A gradient
+unit that keeps ready high gets one tuple a clock. The stage adds one cycle
+of latency to the luma stream, which is part of the pipeline fill of the pass
+like the stages of the gradient pipeline. ``clear`` and ``pass_start`` empty
+it with the FIFO. The issue credit counts only the FIFO and the samples in
+flight, because the stage takes a tuple only when it has room.
+
 Gradient pipeline
 -----------------
 

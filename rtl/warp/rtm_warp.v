@@ -132,6 +132,15 @@ module rtm_warp #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire out_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire head_valid;
+  wire head_ready;
+  wire [OUT_W-1:0] head_data;
+
+  // Output register and its skid entry
+  reg luma_valid_reg;
+  reg skid_valid_reg;
+  reg [OUT_W-1:0] luma_data_reg;
+  reg [OUT_W-1:0] skid_data_reg;
 
   // Latch the pass
   always @(posedge clk) begin
@@ -429,11 +438,43 @@ module rtm_warp #(
       .s_valid(sample_valid),
       .s_ready(out_fifo_ready),
       .s_data ({sample_tag[PIX_W+1], sample_tag[PIX_W], tuple}),
-      .m_valid(m_luma_valid),
-      .m_ready(m_luma_ready),
-      .m_data ({m_luma_eof, m_luma_eol, m_luma_data}),
+      .m_valid(head_valid),
+      .m_ready(head_ready),
+      .m_data (head_data),
       .count  (out_count)
   );
+
+  // Register the luma stream. The gradient unit then sees the data and valid straight from
+  // flops, and its ready reaches only this stage and never the FIFO read select.
+  wire luma_push = head_valid & ~skid_valid_reg;
+  wire luma_advance = m_luma_ready | ~luma_valid_reg;
+
+  assign head_ready = ~skid_valid_reg;
+  assign m_luma_valid = luma_valid_reg;
+  assign {m_luma_eof, m_luma_eol, m_luma_data} = luma_data_reg;
+
+  // Track occupancy
+  always @(posedge clk) begin
+    if (!rst_n || clear || pass_start) begin
+      luma_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (luma_advance) begin
+      luma_valid_reg <= skid_valid_reg | luma_push;
+      skid_valid_reg <= 1'b0;
+    end else if (luma_push) begin
+      skid_valid_reg <= 1'b1;
+    end
+  end
+
+  // Move the tuple
+  always @(posedge clk) begin
+    if (luma_advance) begin
+      luma_data_reg <= skid_valid_reg ? skid_data_reg : head_data;
+    end
+    if (!luma_advance && luma_push) begin
+      skid_data_reg <= head_data;
+    end
+  end
 
   // Count samples moved into the cached rows
   always @(posedge clk) begin

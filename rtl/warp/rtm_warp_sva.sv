@@ -62,7 +62,10 @@ module rtm_warp_sva #(
     input wire                sample_valid,
     input wire                out_fifo_ready,
     input wire [   CNT_W-1:0] out_count,
-    input wire [FLIGHT_W-1:0] flight_reg
+    input wire [FLIGHT_W-1:0] flight_reg,
+    input wire                head_valid,
+    input wire                head_ready,
+    input wire [        49:0] head_data
 );
 
   wire [DIM_W-1:0] width = width_max_reg + 1'b1;
@@ -207,6 +210,46 @@ module rtm_warp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       sample_valid |-> flight_reg != {FLIGHT_W{1'b0}});
 
+  // Model the output register and its skid entry as a queue of two tuples
+  wire head_pop = head_valid & head_ready;
+  wire luma_taken = m_luma_valid & m_luma_ready;
+  reg [49:0] stage_mem[0:1];
+  reg stage_head;
+  integer stage_held;
+  wire stage_tail = stage_head ^ (stage_held == 1);
+  wire [49:0] stage_head_word /* verilator public_flat_rd */ = stage_mem[stage_head];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear || pass_start) begin
+      stage_head <= 1'b0;
+      stage_held <= 0;
+    end else begin
+      if (head_pop) begin
+        stage_mem[stage_tail] <= head_data;
+      end
+      if (luma_taken) begin
+        stage_head <= ~stage_head;
+      end
+      stage_held <= stage_held + (head_pop ? 1 : 0) - (luma_taken ? 1 : 0);
+    end
+  end
+
+  // Hold at most two tuples, take none while full and pass them on once each and in order
+  a_stage_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) stage_held >= 0 && stage_held <= 2);
+  a_stage_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      m_luma_valid == (stage_held != 0));
+  a_stage_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) head_ready == (stage_held != 2));
+  a_stage_order :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      luma_taken |-> {m_luma_eof, m_luma_eol, m_luma_data} == stage_head_word);
+
+  // A gradient unit that keeps ready high never finds the stage full
+  a_stage_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) m_luma_ready |=> head_ready);
+
 endmodule
 
 bind rtm_warp rtm_warp_sva #(
@@ -268,5 +311,8 @@ bind rtm_warp rtm_warp_sva #(
     .sample_valid  (sample_valid),
     .out_fifo_ready(out_fifo_ready),
     .out_count     (out_count),
-    .flight_reg    (flight_reg)
+    .flight_reg    (flight_reg),
+    .head_valid    (head_valid),
+    .head_ready    (head_ready),
+    .head_data     (head_data)
 );

@@ -129,6 +129,7 @@ rtm_dma_burst_fv.sv
 
 [files]
 rtl/rtm_defs.vh
+rtl/rtm_widths.vh
 rtl/common/rtm_fifo.v
 rtl/common/rtm_ram_1r1w.v
 rtl/dma/rtm_dma_skid.v

@@ -1148,6 +1148,16 @@ control logic.
      - ``test-dma`` ``stray_responses``: no ``stray_pulse[0]`` for the seven
        stray cycles of context 0
 
+The rows M63 and M64 were drawn with ``make mutants-draw MUTANT_COUNT=2
+MUTANT_DRAW_UNITS=dma MUTANT_SINCE=9f48401`` from the six candidate lines of
+the read stream slice. M63 swaps the two entries at the output of the slice,
+and ``test-dma`` catches it by the data comparison of the testbench and
+``a_route_data`` of the path checker. M64 resets the slice only while reset
+and ``clear`` are both high, so the slice leaves reset with random occupancy,
+and the testbench sees beats on RD0 to RD3 that no transfer delivered.
+``make mutants MUTANT_UNITS="dma warp"`` killed all eleven rows of the two
+units, M63 and M64 included, in about 21 minutes of wall time.
+
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
 They change the bypass of a column read that meets its own write-back, the
@@ -1210,7 +1220,10 @@ their file. Their lines moved when the solver, the gradient unit and the
 sequencer were extended, and the sequencer's record logic moved to
 ``rtm_seq_report.v`` with M34 and M35. Their new line numbers were set by
 hand from the edits that moved them. The draw now takes only lines whose
-text is unique in their file.
+text is unique in their file. When the pass configuration and descriptor
+buses got named widths, ``make mutants-relocate`` moved eleven rows of csr,
+seq, iter, grad and post, and M11 and M30 were moved by hand to the line two
+below, as the other rows of their files were.
 
 ``make mutants MUTANT_JOBS=2`` over the whole table of 49 rows passed: 44
 mutants were killed by the targets of their rows, M11, M21, M24, M41 and M55

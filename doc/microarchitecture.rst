@@ -224,6 +224,21 @@ with the other products. Each part wraps at the accumulator width and only
 their sum is the product. The filter keeps its number of stages, so the pass
 lengths do not change.
 
+Warp output
+-----------
+
+``rtm_warp`` joins each luma tuple in an output FIFO of 32 entries, whose
+read side is a multiplexer over the entries. The tuple then passes through an
+output register with a skid entry before it leaves on ``m_luma``, so the
+valid and the tuple that ``rtm_grad`` sees come straight from flops. The
+ready of ``rtm_grad`` reaches only this stage, and the FIFO sees its
+registered ready, which is low only while the skid entry is full. A gradient
+unit that keeps ready high gets one tuple a clock. The stage adds one cycle
+of latency to the luma stream, which is part of the pipeline fill of the pass
+like the stages of the gradient pipeline. ``clear`` and ``pass_start`` empty
+it with the FIFO. The issue credit counts only the FIFO and the samples in
+flight, because the stage takes a tuple only when it has room.
+
 Gradient pipeline
 -----------------
 
@@ -552,17 +567,21 @@ and ``rtm_dma_resp`` registers R and B, matches each response to an
 outstanding burst of its ID and holds the first error.
 
 The streams of RD0 to RD3 leave their channels through a register
-slice of two entries (``rtm_dma_skid``), which keeps the rate of one beat a
-clock. The ready of the pyramid or the warp unit then reaches only the slice,
-and the FIFO and the credit count of the channel see the registered ready of
-the slice. Each slice adds one cycle of latency to its stream, and RD4 and RD5
-have none. ``ch_busy`` of a sliced channel stays high until the consumer has
-taken the last beat, and ``clear`` empties the slice with the FIFO. The
-nominal pass lengths of the interface specification are unchanged, because
-the extra cycle is part of the pipeline fill of a pass.
+slice (``rtm_dma_slice``). The slice has two entries, written in turn from the
+FIFO, and its output is the entry that a registered read pointer selects.
+The ready of the pyramid or the warp unit only advances the read pointer and
+updates the two occupancy flops (the valid and the ready of the slice), so it
+reaches none of the data flops. The FIFO and the credit count of the channel
+see the registered ready of the slice, which is low only while both entries
+are full. A consumer that keeps ready high gets one beat a clock without a
+gap. Each slice adds one cycle of latency to its stream, and RD4 and RD5 have
+none. ``ch_busy`` of a sliced channel stays high until the consumer has taken
+the last beat, and ``clear`` empties the slice with the FIFO. The nominal pass
+lengths of the interface specification are unchanged, because the extra
+cycle is part of the pipeline fill of a pass.
 
 In the layout build the read channels are hard blocks without a slice, and
-``rtm_dma`` places the three slices beside their blocks. A block goes idle
+``rtm_dma`` places the four slices beside their blocks. A block goes idle
 as soon as its last beat enters the slice, so ``rtm_dma`` holds ``ch_busy``
 high while the slice still shows a beat. The streams and ``ch_busy`` then
 behave as in the other builds.

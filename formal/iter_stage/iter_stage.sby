@@ -31,6 +31,7 @@ centre: chparam -set MIN_WIDTH 4 -set MAX_WIDTH 4 -set MIN_ROWS 2 -set MAX_ROWS 
 prep -top rtm_iter_stage_fv
 
 [files]
+rtl/rtm_widths.vh
 rtl/rtm_defs.vh
 rtl/common/rtm_ram_1r1w.v
 rtl/iter/rtm_iter_stage.v

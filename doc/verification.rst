@@ -1403,7 +1403,7 @@ MUTANT_IDS="M63 M64 M65 M66"`` killed all four.
      - the SPILL decision at the boundary is inverted
      - ``a_spill_needed``, a SPILL with every live plane saved
 
-The rows M67 and M68 (drawn as M63 and M64 on a branch of their own and renumbered when the two tables were joined) were drawn with ``make mutants-draw MUTANT_COUNT=2
+The rows M67 and M68 were drawn with ``make mutants-draw MUTANT_COUNT=2
 MUTANT_DRAW_UNITS=dma MUTANT_SINCE=9f48401`` from the six candidate lines of
 the read stream slice. M67 swaps the two entries at the output of the slice,
 and ``test-dma`` catches it by the data comparison of the testbench and

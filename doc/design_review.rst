@@ -270,11 +270,14 @@ The test or run column names the make target that runs the covering test.
        three-frame job over 60 MB.
      - Low
      - The low job runs at least one pass other than RESTORE before the next
-       preemption. Two preemptions that each spill the level-3 image still
-       take a default three-frame job to 60,074,304 bytes by the formulas,
-       over 60 MB (Interface chapter, section Budget with two cameras).
+       preemption. Two preemptions that each spilled the whole level-3 image
+       still took a default three-frame job to 60,074,304 bytes, so a SPILL
+       now copies only the planes written since the last SPILL of the level
+       (Interface chapter, section Saved planes), which gives 59,782,464
+       bytes.
      - ``test-top`` ``ctx_traffic_tri`` (traffic of a low job preempted
-       twice in three-frame mode, against 60 MB), ``target-two-camera``
+       twice in three-frame mode, against 60 MB), ``ctx_traffic_tri_level3``
+       and ``ctx_traffic_level3`` (both preemptions at level 3, three-frame
+       and two-frame), the ``ctx_saved_*`` tests, ``target-two-camera``
        (traffic of a default low job preempted once)
-     - passing at level 4; ``ctx_traffic_tri_level3`` (both preemptions at
-       level 3) is a known failure
+     - passing

@@ -7,6 +7,9 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
   // Cycles a low job may show no request after a batch before the next push goes anyway
   localparam int ResumeTimeout = 20000;
 
+  // Cycles a held push waits for SOLVE0 at level 2
+  localparam int HoldTimeout = 200000;
+
   typedef enum int {
     BswCommand,
     BswTake,
@@ -46,6 +49,9 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
   longint     record_cycle[2] = '{-1, -1};
   bit [31:0]  record_tag[2];
   longint     request_cycle[2] = '{-1, -1};
+
+  // First read of each pyramid level of the low job, per context
+  longint     pyramid_read[2][1:4];
 
   // Samples of the four steps that B_sw covers
   step_t      ready_steps[$];
@@ -120,6 +126,7 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
           int c = int'(env.axi_vif.arid[RTM_AXI_ID_CTX_BIT]);
           add_event(ar_since, BswRead, c, int'(env.axi_vif.arlen) + 1,
                     segment(c, 0, int'(env.axi_vif.arid[3:0]), env.axi_vif.araddr), 0);
+          note_pyramid_read(c, env.axi_vif.araddr, now);
           request_cycle[c] = now;
           ar_since = -1;
         end
@@ -146,6 +153,14 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
         add_event(now, BswReadLast, int'(env.axi_vif.rid[RTM_AXI_ID_CTX_BIT]), 0, -1, 0);
     end
   endtask
+
+  function void note_pyramid_read(int ctx, bit [31:0] addr, longint now);
+    rtm_job job = image_job[ctx];
+    if (job == null) return;
+    for (int l = 1; l < job.levels && l <= 4; l++)
+      if (addr >= pyramid_low(job, l) && addr < pyramid_high(job, l) && pyramid_read[ctx][l] < 0)
+        pyramid_read[ctx][l] = now;
+  endfunction
 
   function void start_port_log();
     port_log.delete();
@@ -352,9 +367,25 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
 
   // Preemptions at every boundary of a low job
 
+  // Once the low job has launched SOLVE0 at level 3, hold the next push
+  // until it launches SOLVE0 at level 2. A preemption at the end of level 3
+  // would save F(3) for the whole of level 2, and then no SPILL at level 2
+  // follows a pass that is seen at the port.
+  task hold_over_level3(int low, rtm_job job);
+    longint deadline = cycle() + HoldTimeout;
+    if (pyramid_read[low][3] < 0 || pyramid_read[low][2] >= 0) return;
+    say($sformatf("holding the next push of context %0d until SOLVE0 at level 2", 1 - low));
+    while (pyramid_read[low][2] < 0 && !(record_tag[low] == job.tag && record_cycle[low] >= 0) &&
+           cycle() < deadline)
+      env.wait_cycles(1);
+    rtm_report::check(pyramid_read[low][2] >= 0,
+                      $sformatf("%s: SOLVE0 at level 2 seen within %0d cycles of the hold",
+                                job.describe(), HoldTimeout));
+  endtask
+
   // Push a high job during the low job's PYR, and each later one as soon as
   // the low job is back, so that its wait starts at the RESTORE
-  task press(int low, rtm_job job, rtm_job model);
+  task press(int low, rtm_job job, rtm_job model, bit hold);
     int high = 1 - low;
     int count = 0;
     longint deadline;
@@ -366,6 +397,8 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     while (!(record_tag[low] == job.tag && record_cycle[low] >= 0)) begin
       rtm_job next = retag(model, $sformatf("%s %0d", model.name, count + 1));
       longint back;
+      if (hold && count > 0) hold_over_level3(low, job);
+      if (record_tag[low] == job.tag && record_cycle[low] >= 0) break;
       count++;
       repush_on(high, next);
       while (!(record_tag[high] == next.tag && record_cycle[high] >= 0) &&
@@ -383,7 +416,7 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
   endtask
 
   // Split the low job's time around every preemption and time each step
-  function void measure_job(int low, rtm_job job, string label);
+  function void measure_job(int low, rtm_job job, string label, bit hold);
     int high = 1 - low;
     longint start = tag_event(BswTake, low, job.tag);
     longint finish = tag_event(BswRecord, low, job.tag);
@@ -481,8 +514,10 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
       // The RESTORE timed at the last return, the pass after it and the switch now
       if (restore_cycles >= 0 && take_cycles >= 0 && (spill_cycles >= 0 || spill_first < 0))
         chains.push_back('{restore_cycles + (spill_cycles > 0 ? spill_cycles : 0) + take_cycles,
-                           $sformatf("%s: (b) %0d at the %s, (c) %0d, (d) %0d", boundary,
-                                     restore_cycles, restore_where, spill_cycles, take_cycles)});
+                           $sformatf("%s: (b) %0d at the %s, (c) %s, (d) %0d", boundary,
+                                     restore_cycles, restore_where,
+                                     spill_cycles >= 0 ? $sformatf("%0d", spill_cycles) : "none",
+                                     take_cycles)});
       restore_cycles = -1;
 
       // Start-up of the high job and the return to the low job
@@ -524,6 +559,9 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     end
     say($sformatf("%s: %0d preemptions, %0d SPILLs and %0d RESTOREs timed from a low pass, %0d takes straight after a low pass",
                   label, takes.size(), visible_spills, visible_restores, direct_takes));
+    if (hold)
+      rtm_report::check(visible_spills > 0,
+                        $sformatf("%s: a SPILL timed from the end of a low pass at the port", label));
   endfunction
 
   // Wait of every high job from the command that made it ready to its take
@@ -578,8 +616,8 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
                   takes.size(), longest, bound));
   endfunction
 
-  // One low job preempted at every boundary it reaches
-  task run_low(int low, rtm_job job, string label);
+  // One low job preempted at every boundary it reaches, or with a hold over the end of level 3
+  task run_low(int low, rtm_job job, string label, bit hold = 0);
     int high = 1 - low;
     rtm_job model = quick_job($sformatf("high, context %0d", high));
     rtm_ctx_batch batches[$];
@@ -590,19 +628,20 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     say($sformatf("%s: %s on context %0d, context %0d high", label, job.describe(), low, high));
     set_mode(mode_with_low(low));
     image_job[low] = job;
+    foreach (pyramid_read[c, l]) pyramid_read[c][l] = -1;
     program_on(high, model);
     start_background(high, null, 0);
     from = cycle();
     submit_on(low, job);
     fork
-      press(low, job, model);
+      press(low, job, model, hold);
     join_none
     expect_on(low, job, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     while (pressing) env.wait_cycles(1);
     stop_background(high, 200000);
 
     check_low_job(low, job, last_record_on(low), batches);
-    measure_job(low, job, label);
+    measure_job(low, job, label, hold);
     check_waits(low, job, from, label);
   endtask
 
@@ -675,6 +714,16 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     env.mem.stall_pct = 30;
     start_port_log();
     run_low(0, boundary_job("low, two-frame, required memory", 0), "context 0 low, required memory");
+
+    start_port_log();
+    run_low(1, boundary_job("low, three-frame, required memory, held", env.tri_en),
+            "context 1 low, required memory, held over the end of level 3", 1);
+
+    say("steady memory again");
+    steady_memory();
+    start_port_log();
+    run_low(0, boundary_job("low, two-frame, held", 0),
+            "context 0 low, steady memory, held over the end of level 3", 1);
 
     set_mode(RTM_SCHED_EQUAL);
     check_sum();

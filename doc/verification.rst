@@ -267,8 +267,9 @@ copies.
    * - ``ctx_bsw``
      - the boundary cycles B_sw at the ports, with a low job preempted at
        every boundary it reaches and each high job pushed during the
-       RESTORE before it, and the wait of every high job against W_h
-       (section Boundary cycles), a known failure
+       RESTORE before it, in two runs with no preemption at the end of
+       level 3, and the wait of every high job against W_h (section
+       Boundary cycles), a known failure
      - R22
    * - ``target-two-camera``
      - full size, outside ``make ci``: a default low job, with a default high
@@ -364,7 +365,11 @@ from the last R beat to the last scratchpad write, which ends the RESTORE.
 Only boundaries whose passes are seen at the ports are timed. In the default
 build the passes at levels 3 and 4 write only the scratchpad, and SOLVE and
 FINAL there make no request, so (c) is timed after SOLVE0 at level 2 and (b)
-before SOLVE0 at levels 3 and 2 and before the later passes at level 2.
+before SOLVE0 at levels 3 and 2 and before the later passes at level 2. A
+SPILL at level 2 copies B(3) only while its saved flag is clear (interface
+chapter, section Saved planes). A preemption at the end of level 3 sets the
+flag until level 2 ends, and then no SPILL at level 2 follows a pass, so (c)
+can only be timed in a run without that preemption.
 
 The test first times (a) on an idle engine: three pushes on each context, a
 pop that gives a full completion queue room for a queued job, and an error
@@ -378,6 +383,14 @@ rest of the RESTORE, one low pass and its SPILL, which is the worst case that
 the interface chapter names for W_h. The low job runs on context 0 in
 two-frame mode and on context 1 in three-frame mode with steady memory (20
 cycles, no stalls), and on context 0 with the required memory model.
+
+Two further runs hold the push over the end of level 3: context 1 in
+three-frame mode with the required memory model, and context 0 in two-frame
+mode with steady memory. Once the low job has read its level-3 pyramid, the
+next high job is pushed only after its first read of the level-2 pyramid,
+which SOLVE0 at level 2 makes. The job is then preempted after SOLVE0 at
+level 3 and next after SOLVE0 at level 2, where its SPILL copies B(3). Each
+of these runs must time at least one SPILL from the last B of a low pass.
 
 The check adds the largest sample of each step and compares the sum with
 B_sw. A step without a sample fails the test. The test also checks the wait
@@ -397,31 +410,42 @@ and to the first request of the high job.
      - a push (a pop 2, an error clear 3)
    * - (b)
      - 31 cycles
-     - RESTORE of B(3) before SOLVE and FINAL at level 2 (27 before SOLVE0)
+     - RESTORE of B(3) before SOLVE and FINAL at level 2 (27 before SOLVE0 at
+       levels 3 and 2)
    * - (c)
      - 26 cycles
-     - SOLVE0 at level 2, first AW of a 2-beat burst 30 cycles after the last B
+     - SOLVE0 at level 2 in both held runs, first AW of a 2-beat burst 30
+       cycles after the last B
    * - (d)
      - 9 cycles
-     - SOLVE0 at level 1 to the take (6 after a SPILL, PYR or FINAL at level 2)
+     - SOLVE0 and SOLVE at level 2 with no SPILL, and SOLVE0 at level 1 (6
+       after a SPILL, PYR or FINAL at level 2)
    * - Sum
      - 70 cycles
      - against B_sw of 64
    * - (b), (c) and (d) in one preemption
-     - 63 cycles
-     - RESTORE before SOLVE at level 2, SPILL after it, and the take
+     - 40 cycles
+     - RESTORE before SOLVE at level 2 (31) and the take (9), with no SPILL
    * - Wait of a high job
-     - 7,621 cycles to the take
-     - against W_h of 11,328 (PYR of the low job), 36 waits, at least 2,858
-       cycles of room to the first request
+     - 7,838 cycles to the take
+     - against W_h of 11,328 (PYR of the low job), 56 waits, at least 2,641
+       cycles of room to the first request, both in the held run with the
+       required memory model
 
-These figures come from ``make test-top`` (``ctx_bsw``). They were the same
-in all three runs of the low job and with ``TOP_SEED=2``, and the high job
-made its first request 849 cycles after its take in every case. The chain of
-63 cycles holds a second SPILL of B(3) at level 2, which the design and the
-model still make although section Saved planes of the interface chapter no
-longer asks for it. You can run the test alone with
-``make build/top/default/ctx_bsw.run`` once the default testbench is built.
+These figures come from ``make build/top/default/ctx_bsw.run``, the run of
+``ctx_bsw`` in ``make test-top``, which you can start alone once the default
+testbench is built. Each boundary gave the same figures in every run that
+timed it, and the high job made its first request 849 cycles after its take
+in every case. With ``TOP_SEED=2`` the steps were the same, and the stalls
+of the required memory model gave a longest wait of 7,861 cycles and at
+least 2,618 cycles of room.
+
+No preemption of this job shows (b), (c) and (d) together at the ports. A
+RESTORE at level 2 follows a preemption that left B(3) saved, so the pass
+after it ends without a SPILL, and the passes at levels 3 and 4 make no
+request. The largest chain, with (a) added, is 44 cycles. The preemption
+after SOLVE0 at level 2 in a held run has no RESTORE before it and gives
+(c) and (d) of 26 + 6 = 32 cycles.
 
 The sum exceeds B_sw, so ``ctx_bsw`` fails and is a known failure of
 ``make test-top``. Because every figure is an upper bound, the failure shows

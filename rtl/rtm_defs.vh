@@ -108,10 +108,14 @@ localparam [2:0] RTM_PASS_ZERO = 3'd5;
 localparam [2:0] RTM_PASS_GRAD = 3'd6;
 localparam [2:0] RTM_PASS_COPY = 3'd7;
 
-// Scratchpad port of the DMA. Addresses count 32-byte beats, and read data
-// returns a fixed number of cycles after the request handshake.
+// Scratchpad port of the DMA. Addresses count 32-byte beats. Read data return
+// in request order, from RTM_SPAD_RD_LAT to RTM_SPAD_RD_MAX_LAT cycles after
+// the handshake, and a read channel has at most RTM_SPAD_RD_OUT reads in
+// flight.
 localparam integer RTM_SPAD_ADDR_W = 14;
-localparam integer RTM_SPAD_RD_LAT = 3;
+localparam integer RTM_SPAD_RD_LAT = 4;
+localparam integer RTM_SPAD_RD_MAX_LAT = 22;
+localparam integer RTM_SPAD_RD_OUT = 5;
 localparam integer RTM_SPAD_MAX_KIB = 512;
 
 // DMA channels and AXI IDs. The ID is the channel number with the context

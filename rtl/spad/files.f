@@ -1,3 +1,4 @@
-rtl/spad/rtm_spad_arb.v
+rtl/spad/rtm_spad_slots.v
+rtl/spad/rtm_spad_order.v
 rtl/spad/rtm_spad_bank.v
 rtl/spad/rtm_spad.v

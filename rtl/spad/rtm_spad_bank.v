@@ -1,7 +1,6 @@
 // Scratchpad bank
 
 module rtm_spad_bank #(
-    parameter integer BANK   = 0,
     parameter integer BANK_W = 2,
     parameter integer DEPTH  = 4096,
     parameter integer ROW_W  = 12,
@@ -12,52 +11,32 @@ module rtm_spad_bank #(
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
-    input  wire [         READS+WRITES-1:0] req_valid,
-    // Bits above the bank depth are out of range and checked in the assertions
+    input  wire [         READS+WRITES-1:0] grant,
+    // The bank bits and the bits above the bank depth are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [(READS+WRITES)*ADDR_W-1:0] req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        WRITES*DATA_W-1:0] wr_data,
-    output wire [         READS+WRITES-1:0] grant,
     output wire [                READS-1:0] rd_reader,
     output wire [               DATA_W-1:0] rd_data
 );
 
   localparam integer REQS = READS + WRITES;
 
-  wire [  REQS-1:0] req;
+  // Granted request, one cycle after the grant
+  reg                  access_reg;
+  reg                  write_reg;
+  reg     [ READS-1:0] reader_reg;
+  reg     [ ROW_W-1:0] row_reg;
+  reg     [DATA_W-1:0] data_reg;
+  reg     [ ROW_W-1:0] row_next;
+  reg     [DATA_W-1:0] data_next;
 
-  // Granted request, one cycle after the handshake
-  reg               access_reg;
-  reg               write_reg;
-  reg  [ READS-1:0] reader_reg;
-  reg  [ ROW_W-1:0] row_reg;
-  reg  [DATA_W-1:0] data_reg;
-  reg  [ ROW_W-1:0] row_next;
-  reg  [DATA_W-1:0] data_next;
-
-  // Read in the RAM, two cycles after the handshake
-  reg  [ READS-1:0] out_reader_reg;
-
-  // Select the requesters of this bank, none in reset
-  genvar r;
-  generate
-    for (r = 0; r < REQS; r = r + 1) begin : g_req
-      assign req[r] = rst_n & req_valid[r] & (req_addr[r*ADDR_W+:BANK_W] == BANK[BANK_W-1:0]);
-    end
-  endgenerate
-
-  rtm_spad_arb #(
-      .N(REQS)
-  ) u_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (req),
-      .grant(grant)
-  );
+  // Read in the RAM, two cycles after the grant
+  reg     [ READS-1:0] out_reader_reg;
 
   // Mux the address and the write data of the winner
-  integer i;
+  integer              i;
   always @(*) begin
     row_next  = {ROW_W{1'b0}};
     data_next = {DATA_W{1'b0}};

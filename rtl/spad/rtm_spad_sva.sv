@@ -3,6 +3,7 @@
 module rtm_spad_sva #(
     parameter integer SPAD_KIB = 512,
     parameter integer BANKS    = 4,
+    parameter integer BANK_W   = 2,
     parameter integer READS    = 6,
     parameter integer WRITES   = 4,
     parameter integer ADDR_W   = 14,
@@ -20,7 +21,12 @@ module rtm_spad_sva #(
     input wire [WRITES*ADDR_W-1:0] s_wr_addr,
     input wire [WRITES*DATA_W-1:0] s_wr_data,
 
-    input wire [BANKS*(READS+WRITES)-1:0] bank_grant
+    input wire [       2*(READS+WRITES)-1:0] slot_valid,
+    input wire [       2*(READS+WRITES)-1:0] slot_load,
+    input wire [2*(READS+WRITES)*BANK_W-1:0] slot_bank,
+    input wire [           READS+WRITES-1:0] head_slot,
+    input wire [           READS+WRITES-1:0] grant,
+    input wire [   BANKS*(READS+WRITES)-1:0] bank_grant
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,10 +34,14 @@ module rtm_spad_sva #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer REQS = READS + WRITES;
-  localparam integer LAT = RTM_SPAD_RD_LAT;
+  localparam integer SLOTS = 2 * REQS;
+  localparam integer BANK_LAT = 3;
+  localparam integer MAX_LAT = RTM_SPAD_RD_MAX_LAT;
+  localparam integer MAX_OUT = RTM_SPAD_RD_OUT;
   localparam integer BEATS = SPAD_KIB * 1024 / RTM_BEAT_BYTES;
-  localparam integer FAIR_BOUND = REQS;
+  localparam integer FAIR_BOUND = 2 * REQS - 1;
   localparam integer WAIT_W = 8;
+  localparam integer OUT_W = 4;
 
   wire [REQS-1:0] valid = {s_wr_valid, s_rd_valid};
   wire [REQS-1:0] ready = {s_wr_ready, s_rd_ready};
@@ -52,30 +62,74 @@ module rtm_spad_sva #(
     resetting_reg <= !rst_n;
   end
 
-  // Track read handshakes to their response slot, dropped by reset
-  reg [READS-1:0] flight_reg[0:LAT-1];
-  reg [WAIT_W-1:0] wait_reg[0:REQS-1];
+  // Follow each read grant to its response slot, dropped by reset
+  reg [READS-1:0] flight_reg[0:BANK_LAT-1];
   integer stage;
-  integer req;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (stage = 0; stage < LAT; stage = stage + 1) begin
+      for (stage = 0; stage < BANK_LAT; stage = stage + 1) begin
         flight_reg[stage] <= {READS{1'b0}};
       end
     end else begin
-      flight_reg[0] <= fire;
-      for (stage = 1; stage < LAT; stage = stage + 1) begin
+      flight_reg[0] <= grant[READS-1:0];
+      for (stage = 1; stage < BANK_LAT; stage = stage + 1) begin
         flight_reg[stage] <= flight_reg[stage-1];
+      end
+    end
+  end
+
+  // Count reads in flight and the cycles since the last response
+  reg [OUT_W-1:0] out_reg[0:READS-1];
+  reg [WAIT_W-1:0] quiet_reg[0:READS-1];
+  integer port;
+
+  always @(posedge clk) begin
+    for (port = 0; port < READS; port = port + 1) begin
+      if (!rst_n) begin
+        out_reg[port]   <= {OUT_W{1'b0}};
+        quiet_reg[port] <= {WAIT_W{1'b0}};
+      end else begin
+        out_reg[port] <= out_reg[port] + {{(OUT_W - 1) {1'b0}}, fire[port]} -
+            {{(OUT_W - 1) {1'b0}}, m_rd_resp[port]};
+        if (m_rd_resp[port] || out_reg[port] == {OUT_W{1'b0}}) begin
+          quiet_reg[port] <= {WAIT_W{1'b0}};
+        end else if (quiet_reg[port] != {WAIT_W{1'b1}}) begin
+          quiet_reg[port] <= quiet_reg[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stamp each request with its handshake cycle and count the cycles it waits for its bank
+  reg [31:0] cycle_reg;
+  reg [31:0] stamp_reg[0:SLOTS-1];
+  reg [WAIT_W-1:0] age_reg[0:SLOTS-1];
+  integer slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_reg <= 32'd0;
+    end else begin
+      cycle_reg <= cycle_reg + 1'b1;
+    end
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (slot_load[slot]) begin
+        stamp_reg[slot] <= cycle_reg;
+        age_reg[slot]   <= {WAIT_W{1'b0}};
+      end else if (slot_valid[slot] && age_reg[slot] != {WAIT_W{1'b1}}) begin
+        age_reg[slot] <= age_reg[slot] + 1'b1;
       end
     end
   end
 
   // Keep each refused request for the stability check. Registers stand in for
   // $stable because Verilator mixes up its sampled values across generate loops.
-  reg [         REQS-1:0] refused_reg;
-  reg [  REQS*ADDR_W-1:0] addr_reg;
-  reg [WRITES*DATA_W-1:0] data_reg;
+  reg     [         REQS-1:0] refused_reg;
+  reg     [  REQS*ADDR_W-1:0] addr_reg;
+  reg     [WRITES*DATA_W-1:0] data_reg;
+  reg     [       WAIT_W-1:0] wait_reg    [0:REQS-1];
+  integer                     req;
 
   always @(posedge clk) begin
     refused_reg <= {REQS{rst_n}} & valid & ~ready;
@@ -94,6 +148,28 @@ module rtm_spad_sva #(
     end
   end
 
+  // Find the request each bank must serve: the oldest one waiting, by handshake cycle and then
+  // channel, if it heads its channel
+  reg [REQS-1:0] due;
+  integer channel;
+  integer other;
+  integer head;
+
+  always @(*) begin
+    for (channel = 0; channel < REQS; channel = channel + 1) begin
+      head = 2 * channel + {31'd0, head_slot[channel]};
+      due[channel] = rst_n && slot_valid[head];
+      for (other = 0; other < SLOTS; other = other + 1) begin
+        if (other / 2 != channel && slot_valid[other] &&
+            slot_bank[other*BANK_W+:BANK_W] == slot_bank[head*BANK_W+:BANK_W] &&
+            (stamp_reg[other] < stamp_reg[head] ||
+             (stamp_reg[other] == stamp_reg[head] && other / 2 < channel))) begin
+          due[channel] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Accept only the sizes the build supports
   initial begin
     a_size :
@@ -108,9 +184,13 @@ module rtm_spad_sva #(
   a_no_resp_in_reset :
   assert property (@(posedge clk) !rst_n && resetting_reg |-> m_rd_resp == {READS{1'b0}});
 
-  // Answer exactly the handshakes LAT cycles back, none from before a reset
+  // Answer exactly the grants BANK_LAT cycles back, none from before a reset
   a_resp_slot :
-  assert property (@(posedge clk) rst_n && running_reg |-> m_rd_resp == flight_reg[LAT-1]);
+  assert property (@(posedge clk) rst_n && running_reg |-> m_rd_resp == flight_reg[BANK_LAT-1]);
+
+  // Serve the oldest request of every bank, and only that one
+  a_grant_oldest :
+  assert property (@(posedge clk) grant == due);
 
   genvar r;
   genvar b;
@@ -125,9 +205,14 @@ module rtm_spad_sva #(
       a_in_range :
       assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid[r] |-> {18'd0, addr} < BEATS);
 
-      a_latency :
-      assert property (@(posedge clk) disable iff (!rst_n) fire[r] |-> ##LAT m_rd_resp[r]);
+      a_resp_asked :
+      assert property (@(posedge clk) disable iff (!rst_n) m_rd_resp[r] |-> out_reg[r] != 0);
 
+      a_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n) {28'd0, out_reg[r]} <= MAX_OUT);
+
+      a_latency :
+      assert property (@(posedge clk) disable iff (!rst_n) {24'd0, quiet_reg[r]} < MAX_LAT);
     end
 
     for (r = 0; r < WRITES; r = r + 1) begin : g_wr
@@ -144,13 +229,21 @@ module rtm_spad_sva #(
     end
 
     for (r = 0; r < REQS; r = r + 1) begin : g_req
-      a_ready_asked :
-      assert property (@(posedge clk) ready[r] |-> valid[r]);
+      // Accept while a slot of the channel is free
+      a_ready_room :
+      assert property (@(posedge clk) ready[r] == (rst_n && !(&slot_valid[2*r+:2])));
 
-      // Grant a waiting requester within FAIR_BOUND cycles
+      // Accept a waiting requester within FAIR_BOUND cycles
       a_fair :
       assert property (@(posedge clk) disable iff (!rst_n)
           valid[r] && !ready[r] |-> {{(32 - WAIT_W) {1'b0}}, wait_reg[r]} < FAIR_BOUND - 1);
+    end
+
+    for (r = 0; r < SLOTS; r = r + 1) begin : g_slot
+      // Grant every accepted request within FAIR_BOUND cycles
+      a_served :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_valid[r] |-> {{(32 - WAIT_W) {1'b0}}, age_reg[r]} < FAIR_BOUND);
     end
 
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
@@ -164,6 +257,7 @@ endmodule
 bind rtm_spad rtm_spad_sva #(
     .SPAD_KIB(SPAD_KIB),
     .BANKS   (BANKS),
+    .BANK_W  (BANK_W),
     .READS   (READS),
     .WRITES  (WRITES),
     .ADDR_W  (ADDR_W),
@@ -179,5 +273,10 @@ bind rtm_spad rtm_spad_sva #(
     .s_wr_ready(s_wr_ready),
     .s_wr_addr (s_wr_addr),
     .s_wr_data (s_wr_data),
+    .slot_valid(slot_valid),
+    .slot_load (slot_load),
+    .slot_bank (slot_bank),
+    .head_slot (head_slot),
+    .grant     (grant),
     .bank_grant(bank_grant)
 );

@@ -15,9 +15,12 @@ module tb_spad #(
   localparam int ADDR_W = RTM_SPAD_ADDR_W;
   localparam int DATA_W = RTM_AXI_DATA_W;
   localparam int LAT = RTM_SPAD_RD_LAT;
+  localparam int MAX_LAT = RTM_SPAD_RD_MAX_LAT;
+  localparam int BANK_LAT = 3;
+  localparam int SLOTS = 2;
   localparam int BEATS = SPAD_KIB * 1024 / RTM_BEAT_BYTES;
   localparam int BANKS = 4;
-  localparam int FAIR_BOUND = PORTS;
+  localparam int FAIR_BOUND = 2 * PORTS - 1;
   localparam int CASE_CYCLES = 200000;
   localparam int SHOW_ERRORS = 8;
   localparam int STREAM_BEATS = 256;
@@ -39,6 +42,7 @@ module tb_spad #(
 
   typedef struct {
     int    due;
+    int    accepted;
     int    addr;
     beat_t data;
   } expect_t;
@@ -166,6 +170,8 @@ module tb_spad #(
 
   beat_t model[int];
   int last_write[int];
+  event_t waiting[PORTS][$];
+  event_t last_written;
   expect_t expect_q[READS][$];
   event_t hs_log[$];
   event_t resp_log[$];
@@ -184,22 +190,24 @@ module tb_spad #(
   int err_data;
   int err_missing;
   int err_unexpected;
+  int err_ready;
   int err_bank;
-  int err_idle;
   int err_unknown;
   int err_reset_ready;
   int err_reset_resp;
   int reset_cycles;
   int reset_held_cycles;
   int max_wait;
+  int max_latency;
   int max_beats;
+  int dropped_writes;
   int wait_now[PORTS];
   int port_beats[PORTS];
   int first_valid[PORTS];
   int last_fire[PORTS];
 
   function automatic void report(input string what);
-    if (err_data + err_missing + err_unexpected + err_bank + err_idle + err_unknown +
+    if (err_data + err_missing + err_unexpected + err_ready + err_bank + err_unknown +
         err_reset_ready + err_reset_resp <= SHOW_ERRORS) begin
       $display("ERROR: %s: cycle %0d: %s", case_name, cycle, what);
     end
@@ -213,15 +221,17 @@ module tb_spad #(
     err_data = 0;
     err_missing = 0;
     err_unexpected = 0;
+    err_ready = 0;
     err_bank = 0;
-    err_idle = 0;
     err_unknown = 0;
     err_reset_ready = 0;
     err_reset_resp = 0;
     reset_cycles = 0;
     reset_held_cycles = 0;
     max_wait = 0;
+    max_latency = 0;
     max_beats = 0;
+    dropped_writes = 0;
     for (int port = 0; port < PORTS; port++) begin
       port_beats[port]  = 0;
       first_valid[port] = -1;
@@ -247,9 +257,57 @@ module tb_spad #(
     reset_cycles++;
     in_reset = 1'b1;
     for (int port = 0; port < READS; port++) expect_q[port].delete();
+    for (int port = READS; port < PORTS; port++) dropped_writes += waiting[port].size();
+    for (int port = 0; port < PORTS; port++) waiting[port].delete();
     for (int port = 0; port < PORTS; port++) begin
       fired[port] = 1'b0;
       wait_now[port] = 0;
+    end
+  endfunction
+
+  // Serve each bank the oldest waiting request on it, by handshake cycle and then port, if
+  // that request heads its port. All banks choose before any request leaves, so a port is
+  // served once a cycle at most. Reads take the model data, writes update the model.
+  function automatic void grant_banks();
+    int chosen[BANKS];
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int pick_port = -1;
+      int pick_index = -1;
+      for (int port = 0; port < PORTS; port++) begin
+        foreach (waiting[port][index]) begin
+          if (bank_of(
+                  waiting[port][index].addr
+              ) == bank && (pick_port < 0 || waiting[port][index].cycle <
+                            waiting[pick_port][pick_index].cycle)) begin
+            pick_port  = port;
+            pick_index = index;
+          end
+        end
+      end
+      chosen[bank] = (pick_index == 0) ? pick_port : -1;
+    end
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (chosen[bank] >= 0) begin
+        event_t taken = waiting[chosen[bank]].pop_front();
+        if (chosen[bank] < READS) begin
+          expect_t item;
+          item.due      = cycle + BANK_LAT;
+          item.accepted = taken.cycle;
+          item.addr     = taken.addr;
+          if (model.exists(taken.addr)) begin
+            item.data = model[taken.addr];
+          end else begin
+            item.data = 'x;
+            err_unknown++;
+            report($sformatf("read of address %0d, never written", taken.addr));
+          end
+          expect_q[chosen[bank]].push_back(item);
+        end else begin
+          model[taken.addr] = taken.data;
+          last_written = taken;
+        end
+      end
     end
   endfunction
 
@@ -258,8 +316,7 @@ module tb_spad #(
     logic [PORTS-1:0] ready = {wr_ready, rd_ready};
     logic [PORTS-1:0] fire = valid & ready;
     int addr[PORTS];
-    int bank_fires[BANKS];
-    bit bank_asked[BANKS];
+    int bank_reads[BANKS];
     int beats;
 
     if (in_reset) begin
@@ -272,7 +329,21 @@ module tb_spad #(
           int'(wr_addr[(port-READS)*ADDR_W+:ADDR_W]);
     end
 
+    // Accept while a slot of the port is free
+    for (int port = 0; port < PORTS; port++) begin
+      if (ready[port] != (waiting[port].size() < SLOTS)) begin
+        err_ready++;
+        report(
+            $sformatf(
+            "port %0d: ready %0d with %0d requests waiting", port, ready[port], waiting[port].size()
+            ));
+      end
+    end
+
+    grant_banks();
+
     // Check responses due in this cycle
+    for (int bank = 0; bank < BANKS; bank++) bank_reads[bank] = 0;
     for (int port = 0; port < READS; port++) begin
       while (expect_q[port].size() > 0 && expect_q[port][0].due < cycle) begin
         err_missing++;
@@ -289,6 +360,10 @@ module tb_spad #(
           seen.data  = rd_data[port*DATA_W+:DATA_W];
           resp_log.push_back(seen);
           n_resp++;
+          bank_reads[bank_of(seen.addr)]++;
+          if (cycle - expect_q[port][0].accepted > max_latency) begin
+            max_latency = cycle - expect_q[port][0].accepted;
+          end
           if (seen.data !== expect_q[port][0].data) begin
             err_data++;
             report($sformatf(
@@ -306,69 +381,35 @@ module tb_spad #(
         end
       end
     end
-
-    // Judge the handshakes of this cycle against the bank rules
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_fires[bank] = 0;
-      bank_asked[bank] = 1'b0;
+      if (bank_reads[bank] > 1) begin
+        err_bank++;
+        report($sformatf("bank %0d answered %0d reads in one cycle", bank, bank_reads[bank]));
+      end
     end
+
+    // Queue the handshakes of this cycle behind the waiting requests
     beats = 0;
     for (int port = 0; port < PORTS; port++) begin
-      if (valid[port]) bank_asked[bank_of(addr[port])] = 1'b1;
-      if (fire[port]) begin
-        bank_fires[bank_of(addr[port])]++;
-        beats++;
-      end
-    end
-    if (beats > max_beats) max_beats = beats;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (bank_fires[bank] > 1) begin
-        err_bank++;
-        report($sformatf("bank %0d took %0d requests", bank, bank_fires[bank]));
-      end
-      if (bank_asked[bank] && bank_fires[bank] == 0) begin
-        err_idle++;
-        report($sformatf("bank %0d idle while requested", bank));
-      end
-    end
-
-    // Take reads before writes, same-cycle pairs on one address were refused above
-    for (int port = 0; port < READS; port++) begin
-      if (fire[port]) begin
-        expect_t item;
-        event_t  seen;
-        item.due  = cycle + LAT;
-        item.addr = addr[port];
-        if (model.exists(addr[port])) begin
-          item.data = model[addr[port]];
-        end else begin
-          item.data = 'x;
-          err_unknown++;
-          report($sformatf("read of address %0d, never written", addr[port]));
-        end
-        if (last_write.exists(addr[port]) && cycle - last_write[addr[port]] <= LAT) n_hazards++;
-        expect_q[port].push_back(item);
-        seen.cycle = cycle;
-        seen.port  = port;
-        seen.addr  = addr[port];
-        seen.data  = 'x;
-        hs_log.push_back(seen);
-        n_reads++;
-      end
-    end
-    for (int port = READS; port < PORTS; port++) begin
       if (fire[port]) begin
         event_t seen;
         seen.cycle = cycle;
-        seen.port = port;
-        seen.addr = addr[port];
-        seen.data = wr_data[(port-READS)*DATA_W+:DATA_W];
-        model[addr[port]] = seen.data;
-        last_write[addr[port]] = cycle;
+        seen.port  = port;
+        seen.addr  = addr[port];
+        seen.data  = (port < READS) ? 'x : wr_data[(port-READS)*DATA_W+:DATA_W];
+        waiting[port].push_back(seen);
         hs_log.push_back(seen);
-        n_writes++;
+        beats++;
+        if (port < READS) begin
+          if (last_write.exists(addr[port]) && cycle - last_write[addr[port]] <= LAT) n_hazards++;
+          n_reads++;
+        end else begin
+          last_write[addr[port]] = cycle;
+          n_writes++;
+        end
       end
     end
+    if (beats > max_beats) max_beats = beats;
 
     // Measure waits and rates
     for (int port = 0; port < PORTS; port++) begin
@@ -413,6 +454,9 @@ module tb_spad #(
     for (int port = 0; port < PORTS; port++) begin
       if (port_valid[port] || port_queue[port].size() > 0) return 1'b1;
     end
+    for (int port = 0; port < PORTS; port++) begin
+      if (waiting[port].size() > 0) return 1'b1;
+    end
     for (int port = 0; port < READS; port++) begin
       if (expect_q[port].size() > 0) return 1'b1;
     end
@@ -436,15 +480,18 @@ module tb_spad #(
     check(err_data == 0, $sformatf(
           "%s: read data match the memory model (%0d responses)", case_name, n_resp));
     check(err_missing == 0 && err_unexpected == 0, $sformatf(
-          "%s: every response exactly %0d cycles after its request", case_name, LAT));
+          "%s: every response %0d cycles after the grant of its bank", case_name, BANK_LAT));
+    check(err_ready == 0, $sformatf("%s: ready exactly while a slot is free", case_name));
     check(err_unknown == 0, $sformatf("%s: every read hits a written address", case_name));
-    check(err_bank == 0, $sformatf("%s: at most one request per bank and cycle", case_name));
-    check(err_idle == 0, $sformatf("%s: no bank idle while requested", case_name));
+    check(err_bank == 0, $sformatf("%s: at most one read answered per bank and cycle", case_name));
     check(max_wait <= FAIR_BOUND - 1, $sformatf(
-          "%s: every request granted within %0d cycles (longest wait %0d)",
+          "%s: every request accepted within %0d cycles (longest wait %0d)",
           case_name,
           FAIR_BOUND,
           max_wait
+          ));
+    check(max_latency <= MAX_LAT, $sformatf(
+          "%s: every read answered within %0d cycles (longest %0d)", case_name, MAX_LAT, max_latency
           ));
     check(err_reset_ready == 0 && err_reset_resp == 0, $sformatf(
           "%s: no ready and no late response in reset", case_name));
@@ -558,7 +605,9 @@ module tb_spad #(
       if (last_fire[port] > last) last = last_fire[port];
     end
     check(n_reads + n_writes == PORTS * 200, "bank_conflict: every request completed");
-    check(max_beats == 1, $sformatf("bank_conflict: one handshake a cycle at most (%0d)", max_beats
+    check(last - first + 1 >= PORTS * 200 - PORTS * SLOTS, $sformatf(
+          "bank_conflict: no more than one request a cycle beyond the slots (%0d cycles)",
+          last - first + 1
           ));
     $display("case bank_conflict: bank %0d served %0d requests in %0d cycles", bank,
              n_reads + n_writes, last - first + 1);
@@ -571,6 +620,7 @@ module tb_spad #(
     int pairs = 0;
     int read_first = 0;
     int write_first = 0;
+    int together = 0;
     start_case("raw");
     for (int round = 0; round < 150; round++) begin
       int addr;
@@ -622,7 +672,8 @@ module tb_spad #(
         end
         if (resp_data(read_port, 0) !== second_data) direct_bad++;
       end else begin
-        if (fire_cycle(read_port, 0) < fire_cycle(write_port, 0)) begin
+        if (fire_cycle(read_port, 0) == fire_cycle(write_port, 0)) together++;
+        if (fire_cycle(read_port, 0) <= fire_cycle(write_port, 0)) begin
           read_first++;
           if (resp_data(read_port, 0) !== old) direct_bad++;
         end else begin
@@ -635,8 +686,9 @@ module tb_spad #(
     check(back_to_back == pairs, $sformatf(
           "raw: %0d of %0d sequences back to back", back_to_back, pairs));
     check(direct_bad == 0, "raw: each read returns the last write before it");
-    $display("case raw: same-cycle pairs granted read first %0d, write first %0d", read_first,
-             write_first);
+    check(together == 50, $sformatf(
+          "raw: %0d of 50 read and write pairs accepted in one cycle", together));
+    $display("case raw: pairs served read first %0d, write first %0d", read_first, write_first);
   endtask
 
   // Writes right behind reads of the same address
@@ -768,22 +820,12 @@ module tb_spad #(
         held_rounds++;
         drain();
       end else begin
-        int last_addr = -1;
+        int last_addr = last_written.addr;
         int read_ports[2];
         int write_ports[2];
         int banks[4];
         int addrs[4];
-        beat_t last_data;
-        for (int index = hs_log.size() - 1; index >= 0 && last_addr < 0; index--) begin
-          if (hs_log[index].port >= READS) begin
-            last_addr = hs_log[index].addr;
-            last_data = hs_log[index].data;
-          end
-        end
-        if (last_addr < 0) begin
-          last_addr = random_addr();
-          last_data = model[last_addr];
-        end
+        beat_t last_data = last_written.data;
         read_ports[0]  = int'($urandom_range(READS - 1, 0));
         read_ports[1]  = (read_ports[0] + 1) % READS;
         write_ports[0] = READS + int'($urandom_range(WRITES - 1, 0));
@@ -821,7 +863,9 @@ module tb_spad #(
           first_ok,
           first_tries
           ));
-    check(readback_bad == 0, "reset_mid_traffic: the last write before reset is kept");
+    check(readback_bad == 0, "reset_mid_traffic: the last write granted before reset is kept");
+    $display("case reset_mid_traffic: %0d writes still waiting at reset were dropped",
+             dropped_writes);
     check(held_rounds > 0 && reset_held_cycles > 0, $sformatf(
           "reset_mid_traffic: requests held through reset in %0d rounds", held_rounds));
   endtask

@@ -36,6 +36,7 @@ module rtm_dma_fv #(
     // Scratchpad side
     input wire [5:0] spad_rd_ready,
     input wire [3:0] spad_wr_ready,
+    input wire [5:0] spad_rd_answer,
 
     // Memory side
     input wire       m_axi_awready,
@@ -57,7 +58,7 @@ module rtm_dma_fv #(
   localparam integer RD_IDS = 8;
   localparam integer DATA_W = RTM_AXI_DATA_W;
   localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
-  localparam integer LAT = RTM_SPAD_RD_LAT;
+  localparam integer SPAD_OUT = RTM_SPAD_RD_OUT;
   localparam integer SPAD_BEATS = SPAD_KIB * 1024 / RTM_BEAT_BYTES;
   localparam integer MAX_BEATS = (MAX_ROW_BYTES + RTM_BEAT_BYTES - 1) / RTM_BEAT_BYTES;
   localparam integer RD_Q_W = $clog2(MAX_RD_OUT + 1);
@@ -478,10 +479,12 @@ module rtm_dma_fv #(
   end
 `endif
 
-  // Scratchpad: any backpressure, read data exactly LAT cycles after the
-  // handshake, none from before a reset
-  reg [LAT-1:0] spad_pipe_reg[0:NUM_RD-1];
+  // Scratchpad: any backpressure, read data in request order any number of
+  // cycles after the handshake, at most SPAD_OUT reads in flight on a channel,
+  // none from before a reset
+  reg [2:0] spad_out_reg[0:NUM_RD-1];
   wire [NUM_RD-1:0] spad_rd_fire = m_spad_rd_valid & spad_rd_ready;
+  wire [NUM_RD-1:0] spad_rd_idle;
 
   always @(*) begin
     if (!rst_n) assume (spad_rd_ready == 6'd0 && spad_wr_ready == 4'd0);
@@ -492,12 +495,16 @@ module rtm_dma_fv #(
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_spad
       always @(posedge clk) begin
         if (!rst_n) begin
-          spad_pipe_reg[c] <= {LAT{1'b0}};
+          spad_out_reg[c] <= 3'd0;
         end else begin
-          spad_pipe_reg[c] <= {spad_pipe_reg[c][LAT-2:0], spad_rd_fire[c]};
+          spad_out_reg[c] <= spad_out_reg[c] + {2'd0, spad_rd_fire[c]} - {2'd0, spad_rd_resp[c]};
         end
       end
-      assign spad_rd_resp[c] = spad_pipe_reg[c][LAT-1];
+      always @(*) begin
+        if ({29'd0, spad_out_reg[c]} >= SPAD_OUT) assume (!spad_rd_ready[c]);
+      end
+      assign spad_rd_idle[c] = (spad_out_reg[c] == 3'd0);
+      assign spad_rd_resp[c] = spad_rd_answer[c] && !spad_rd_idle[c];
     end
   endgenerate
 
@@ -544,11 +551,12 @@ module rtm_dma_fv #(
     end
   end
 
-  // Count the cycles since an abort in which memory has nothing left to answer
+  // Count the cycles since an abort in which memory and the scratchpad have nothing left to
+  // answer
   reg       abort_seen_reg;
   reg [3:0] settled_reg;
   wire settled = abort_seen_reg && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
-      rd_out_reg == {OUT_W{1'b0}} && wr_out_reg == {OUT_W{1'b0}};
+      rd_out_reg == {OUT_W{1'b0}} && wr_out_reg == {OUT_W{1'b0}} && (&spad_rd_idle);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -120,8 +120,10 @@ module rtm_dma_sva #(
   localparam [13:0] PAGE_END = 14'd4096;
   localparam integer QUEUE_DEPTH = 64;
   localparam integer SPAD_ADDR_W = 14;
-  localparam integer SPAD_RD_LAT = 3;
+  localparam integer SPAD_RD_MAX_LAT = 22;
+  localparam integer SPAD_RD_OUT = 5;
   localparam integer SPAD_OUT_W = 3;
+  localparam integer SPAD_WAIT_W = 5;
   localparam integer SLICES = 4;
   localparam [9:0] COPY_CHANNELS = 10'b00_1111_0000;
   localparam [5:0] COPY_SOURCES = 6'b11_0000;
@@ -441,17 +443,21 @@ module rtm_dma_sva #(
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_spad_rd
       wire fire = m_spad_rd_valid[c] && m_spad_rd_ready[c];
       reg [SPAD_OUT_W-1:0] out_reg;
-      reg [SPAD_RD_LAT-1:0] fire_pipe_reg;
+      reg [SPAD_WAIT_W-1:0] quiet_reg;
 
-      // Count requests in flight until their response
+      // Count requests in flight until their response, and the cycles since the last response
       always @(posedge clk) begin
         if (!rst_n) begin
-          out_reg       <= {SPAD_OUT_W{1'b0}};
-          fire_pipe_reg <= {SPAD_RD_LAT{1'b0}};
+          out_reg   <= {SPAD_OUT_W{1'b0}};
+          quiet_reg <= {SPAD_WAIT_W{1'b0}};
         end else begin
-          fire_pipe_reg <= {fire_pipe_reg[SPAD_RD_LAT-2:0], fire};
           out_reg <= out_reg + {{(SPAD_OUT_W - 1) {1'b0}}, fire} -
               {{(SPAD_OUT_W - 1) {1'b0}}, m_spad_rd_resp[c] && out_reg != 0};
+          if (m_spad_rd_resp[c] || out_reg == {SPAD_OUT_W{1'b0}}) begin
+            quiet_reg <= {SPAD_WAIT_W{1'b0}};
+          end else if (quiet_reg != {SPAD_WAIT_W{1'b1}}) begin
+            quiet_reg <= quiet_reg + 1'b1;
+          end
         end
       end
 
@@ -464,9 +470,9 @@ module rtm_dma_sva #(
       a_resp_in_flight :
       assert property (@(posedge clk) disable iff (!rst_n) m_spad_rd_resp[c] |-> out_reg != 0);
       a_in_flight_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) out_reg <= SPAD_RD_LAT[SPAD_OUT_W-1:0]);
+      assert property (@(posedge clk) disable iff (!rst_n) out_reg <= SPAD_RD_OUT[SPAD_OUT_W-1:0]);
       a_resp_latency :
-      assert property (@(posedge clk) disable iff (!rst_n) m_spad_rd_resp[c] == fire_pipe_reg[SPAD_RD_LAT-1]);
+      assert property (@(posedge clk) disable iff (!rst_n) quiet_reg < SPAD_RD_MAX_LAT[SPAD_WAIT_W-1:0]);
       a_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n) rd_spad_push[c] |-> rd_push_ready[c]);
       a_one_source :

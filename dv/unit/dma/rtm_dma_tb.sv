@@ -1190,8 +1190,10 @@ module rtm_dma_tb #(
     return d;
   endfunction
 
+  // Random ready also brings random read latency, ready always high the least latency
   function automatic void set_spad_traffic(int ready);
     spad.ready_percent = ready;
+    spad.extra_latency = (ready < 100) ? SPAD_RD_MAX_LAT - SPAD_RD_LAT : 0;
     spad_next_free = 32 * rng.range(0, 64);
   endfunction
 

@@ -18,7 +18,9 @@ package rtm_dma_tb_pkg;
   localparam int PAGE_BYTES = 4096;
   localparam int MAX_REPORTS = 40;
   localparam int SPAD_BYTES = 512 * 1024;
-  localparam int SPAD_RD_LAT = 3;
+  localparam int SPAD_RD_LAT = 4;
+  localparam int SPAD_RD_MAX_LAT = 22;
+  localparam int SPAD_RD_OUT = 5;
   localparam int COPY_BLOCK_RD = 5;
   localparam int COPY_BLOCK_WR = 6;
   localparam int COPY_FLOW_RD = 4;
@@ -746,9 +748,11 @@ package rtm_dma_tb_pkg;
     beat_t data;
   endclass
 
-  // Scratchpad with random ready per channel and a fixed read latency
+  // Scratchpad with random ready per channel. Reads return in order, from SPAD_RD_LAT cycles
+  // after the handshake up to extra_latency cycles later, with at most SPAD_RD_OUT in flight.
   class rtm_dma_spad;
     int ready_percent = 100;
+    int extra_latency = 0;
     rtm_dma_rng rng;
     longint now;
 
@@ -763,6 +767,7 @@ package rtm_dma_tb_pkg;
     int cursor_beat[NUM_CH];
     longint write_done_cycle[NUM_WR];
     rtm_dma_spad_read reads[$];
+    longint last_due[NUM_RD];
 
     // Statistics
     longint fires[NUM_CH];
@@ -800,7 +805,10 @@ package rtm_dma_tb_pkg;
         first_fire[c] = -1;
         last_fire[c] = -1;
       end
-      for (int c = 0; c < NUM_RD; c++) responses[c] = 0;
+      for (int c = 0; c < NUM_RD; c++) begin
+        responses[c] = 0;
+        last_due[c]  = -1;
+      end
       for (int w = 0; w < NUM_WR; w++) write_done_cycle[w] = -1;
       rd_ready = '0;
       rd_resp  = '0;
@@ -883,13 +891,18 @@ package rtm_dma_tb_pkg;
       end
 
       for (int c = 0; c < NUM_RD; c++) begin
-        rd_ready[c] = rng.chance(ready_percent);
+        int waiting = 0;
+        foreach (reads[i]) if (reads[i].channel == c) waiting++;
+        rd_ready[c] = rng.chance(ready_percent) && waiting < SPAD_RD_OUT;
         if (rd_valid[c] && rd_ready[c]) begin
           rtm_dma_spad_read r = new;
           void'(follow(c, rd_addr[c], "read"));
           r.channel = c;
           r.accepted = now;
           r.due = now + SPAD_RD_LAT;
+          if (extra_latency > 0) r.due += rng.range(0, extra_latency);
+          if (r.due <= last_due[c]) r.due = last_due[c] + 1;
+          last_due[c] = r.due;
           r.data = read_image(int'(rd_addr[c]));
           reads.push_back(r);
         end

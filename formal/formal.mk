@@ -6,7 +6,9 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 
 # Proofs and covers, as proof:task of formal/<proof>/<proof>.sby, the
-# longest first so that the parallel runs finish together
+# longest first so that the parallel runs finish together. spad:prove_full and
+# spad:cover_full, the request order at the ten channels of the design, do not
+# finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \

@@ -15,7 +15,9 @@ module rtm_spad_fv #(
   `include "rtm_defs.vh"
 
   localparam integer READS = RTM_NUM_RD;
-  localparam integer LAT = RTM_SPAD_RD_LAT;
+  localparam integer BANK_LAT = 3;
+  localparam integer MAX_OUT = RTM_SPAD_RD_OUT;
+  localparam integer OUT_W = 4;
 
   wire [      5:0] s_rd_ready;
   wire [      3:0] s_wr_ready;
@@ -45,33 +47,61 @@ module rtm_spad_fv #(
     if (!past_valid_reg) assume (!rst_n);
   end
 
-  // Shift every read handshake along to its response slot, a reset drops them
-  wire [READS-1:0] fire = s_rd_valid & s_rd_ready;
-  reg [READS-1:0] flight_reg[0:LAT-1];
+  // Shift every read grant along to its response slot, a reset drops them
+  wire [READS-1:0] grant = u_spad.grant[READS-1:0];
+  reg [READS-1:0] flight_reg[0:BANK_LAT-1];
   reg running_reg;
   integer stage;
 
   always @(posedge clk) begin
     running_reg <= rst_n;
     if (!rst_n) begin
-      for (stage = 0; stage < LAT; stage = stage + 1) begin
+      for (stage = 0; stage < BANK_LAT; stage = stage + 1) begin
         flight_reg[stage] <= {READS{1'b0}};
       end
     end else begin
-      flight_reg[0] <= fire;
-      for (stage = 1; stage < LAT; stage = stage + 1) begin
+      flight_reg[0] <= grant;
+      for (stage = 1; stage < BANK_LAT; stage = stage + 1) begin
         flight_reg[stage] <= flight_reg[stage-1];
       end
     end
   end
 
-  // Check each channel gets a response exactly LAT cycles after each of its
-  // handshakes and at no other time
-  always @(*) begin
-    if (past_valid_reg && rst_n && running_reg) begin
-      a_resp_slot : assert (m_rd_resp == flight_reg[LAT-1]);
+  // Count the reads of each channel from handshake to response
+  wire [READS-1:0] fire = s_rd_valid & s_rd_ready;
+  reg [OUT_W-1:0] out_reg[0:READS-1];
+  integer port;
+
+  always @(posedge clk) begin
+    for (port = 0; port < READS; port = port + 1) begin
+      if (!rst_n) begin
+        out_reg[port] <= {OUT_W{1'b0}};
+      end else begin
+        out_reg[port] <= out_reg[port] + {{(OUT_W - 1) {1'b0}}, fire[port]} -
+            {{(OUT_W - 1) {1'b0}}, m_rd_resp[port]};
+      end
     end
   end
+
+  // Check each channel gets a response exactly BANK_LAT cycles after each
+  // grant of its reads and at no other time, and only for a read it asked
+  always @(*) begin
+    if (past_valid_reg && rst_n && running_reg) begin
+      a_resp_slot : assert (m_rd_resp == flight_reg[BANK_LAT-1]);
+    end
+  end
+
+  genvar c;
+  generate
+    for (c = 0; c < READS; c = c + 1) begin : g_port
+      always @(*) begin
+        if (past_valid_reg && rst_n) begin
+          assert (!m_rd_resp[c] || out_reg[c] != {OUT_W{1'b0}});
+          assert ({{(32 - OUT_W) {1'b0}}, out_reg[c]} <= MAX_OUT);
+        end
+      end
+    end
+  endgenerate
 
   // Show two channels answered in one cycle from different banks
   always @(*) begin

@@ -1996,9 +1996,10 @@ Concurrent requests
      - The two du planes alternate between passes, so a stripe never reads a
        column written in the same pass.
    * - DMA channels meet on one scratchpad bank
-     - Each bank arbitrates round-robin between channels. The order between
-       channels is free, and each channel's accesses stay in order. The
-       planes of one pass never overlap, so the order does not change data.
+     - Each bank serves its requests in the order it accepted them, and
+       requests accepted in the same cycle in channel order. Each channel's
+       accesses stay in order. The planes of one pass never overlap, so the
+       order does not change data.
    * - R beats and B responses of several IDs
      - Any interleaving between IDs is accepted. Each ID is in order, as AXI
        requires.

@@ -592,10 +592,12 @@ Scratchpad port
 Every DMA channel has a scratchpad path beside its AXI path, and the target
 bit of its command selects one of them for the whole command. Read channel r
 presents one beat request at a time (``spad_rd_valid[r]``, ``spad_rd_addr``)
-and the scratchpad accepts it with ``spad_rd_ready[r]``. The data returns on
-``spad_rd_data`` with ``spad_rd_resp[r]`` exactly ``RTM_SPAD_RD_LAT`` cycles
-after the handshake, with no backpressure, so a read channel issues a request
-only when its FIFO has room for every beat in flight. Write channel w presents
+and the scratchpad accepts it with ``spad_rd_ready[r]``. The data return on
+``spad_rd_data`` with ``spad_rd_resp[r]`` in request order, after the
+latency that section Scratchpad banks gives, and with no backpressure, so a
+read channel issues a request only when its FIFO has room for every beat in
+flight. A read channel has at most ``RTM_SPAD_RD_OUT`` = 5 reads in flight.
+Write channel w presents
 the beat with its address (``spad_wr_valid[w]``, ``spad_wr_addr``,
 ``spad_wr_data``), and the beat is written once ``spad_wr_ready[w]`` accepts
 it. Addresses count 32-byte beats from the start of the scratchpad (the byte
@@ -682,23 +684,41 @@ bits above select the row, so a channel streaming consecutive beats moves to
 the next bank every clock. Up to four channels get one beat a clock each when
 they stream at different bank phases.
 
-Each bank serves one request a clock. It arbitrates round-robin among the
-channels that address it in that cycle (read channels 0 to 5, then write
-channels 0 to 3), and the grant is the channel's ready. A channel that holds
-valid is granted within 10 cycles.
+Every channel has two request slots at the port of the scratchpad
+(``rtm_spad_slots``). A request is accepted while a slot of its channel is
+free, so ``spad_rd_ready`` and ``spad_wr_ready`` come from the slot registers
+and never from a bank. A path that starts in the DMA therefore ends in the
+slots, and a path from the slots or the banks ends in the DMA, and no path
+crosses both unit boundaries. The ready of a cycle cannot wait for the grant
+of that cycle, so a channel must be able to hand over a request while its
+previous one is still in a slot. With two slots a channel whose bank serves
+it at once moves one beat a clock.
 
-A granted request is registered, the RAM is accessed in the next cycle, and
-the read data are registered on the way out. Data therefore return
-``RTM_SPAD_RD_LAT`` = 3 cycles after the handshake. Each bank carries out its
-requests in handshake order, so a read returns the data of the last write to
-the same address accepted before it, and never the data of a later write. Two
-requests to one address are never accepted in the same cycle, because they
-address the same bank.
+Each bank serves one request a clock (``rtm_spad_order``). It serves the
+oldest request waiting on it, if that request is also the oldest of its
+channel. Requests are ordered by their handshake cycle, and requests
+accepted in the same cycle by channel (read channels 0 to 5, then write
+channels 0 to 3). A bank stays idle while its oldest request waits behind an
+older request of the same channel on another bank. Every accepted request is
+served within 19 cycles of its handshake, and a channel that holds valid is
+accepted within 19 cycles (2 x 10 - 1 for the ten channels).
 
-While ``rst_n`` is low, every ready is low. A read whose response would fall
-after the first cycle of reset gets none. A write accepted before reset is
-still written, and the RAM keeps its contents. A request in the first cycle
-after reset is accepted.
+A served request is registered, the RAM is accessed in the next cycle, and
+the read data are registered on the way out, so the data return three
+cycles after the grant. A request spends at least one cycle in its slot, so a
+read returns from ``RTM_SPAD_RD_LAT`` = 4 to ``RTM_SPAD_RD_MAX_LAT`` = 22
+cycles after its handshake. Because each bank serves its requests in
+handshake order, a read returns the data of the last write to the same
+address accepted before it, and never the data of a later write. A read and
+a write to one address accepted in the same cycle are served in channel
+order, so the read returns the old data, and of two writes to one address in
+the same cycle the data of the higher write channel remain.
+
+While ``rst_n`` is low, every ready is low and no bank serves a request.
+Requests that still wait in a slot when ``rst_n`` falls are dropped, writes
+included. A write served before reset is still written, and the RAM keeps
+its contents. A read whose response would fall after the first cycle of
+reset gets none. A request in the first cycle after reset is accepted.
 
 .. list-table::
    :header-rows: 1

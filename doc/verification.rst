@@ -685,7 +685,7 @@ folding it into the property and copying the whole queue.
      - bounded, 16 steps, read channels only
    * - ``dma:drain``
      - after an abort, ``drained`` follows at most 4 cycles after memory
-       has answered every request
+       and the scratchpad have answered every request
      - bounded, 16 steps
    * - ``dma:ready``
      - RREADY and BREADY high out of reset, no W before its AW, and from the
@@ -723,13 +723,26 @@ folding it into the property and copying the whole queue.
        each walk task allows, and a burst of each of the ten IDs
      - reached within 24, 16, 14, 21 and 10 steps
    * - ``spad:prove``, ``spad:cover``
-     - a bank arbiter grants one requester at a time and every requester
-       within 10 cycles, and the longest wait is reached
-     - unbounded (PDR), cover at 16 steps
+     - each bank serves exactly its oldest request that heads its channel,
+       by handshake cycle and then channel, at most one a cycle, every
+       request within 2 x channels - 1 cycles of its handshake, and a waiting
+       channel is refused at most 2 x channels - 2 cycles in a row. The
+       harness counts the age of each request itself. Both bounds are
+       reached.
+     - unbounded (k-induction, smtbmc yices, 3 steps), four channels on two
+       banks (bounds 7 and 6), cover at 12 steps
+   * - ``spad:prove_full``, ``spad:cover_full``
+     - the same at the ten channels and four banks of the design (bounds 19
+       and 18)
+     - not run by ``make formal``. In trials on a shared machine the
+       induction step gave no answer in 60 minutes and the cover none at
+       step 21 in 38 minutes. The bounds of ten channels are checked by the
+       assertions ``a_served`` and ``a_fair`` of the scratchpad checker in
+       every simulation.
    * - ``spad:resp``, ``spad:resp_cover``
-     - every granted read returns exactly once, to the channel that asked,
-       ``RTM_SPAD_RD_LAT`` cycles after its handshake, and no response comes
-       without one
+     - every served read returns exactly once, to the channel that asked,
+       3 cycles after its grant, no response comes without a request, and
+       a channel has at most ``RTM_SPAD_RD_OUT`` reads in flight
      - unbounded (PDR), ``SPAD_KIB=32``, cover at 8 steps
    * - ``csr:queues``, ``csr:fields``, ``csr:cover``
      - descriptors leave in push order, each once, a push into a full queue is
@@ -832,9 +845,10 @@ bursts outstanding in each direction. The read tasks and ``dma:route`` give
 commands to the read channels only, and the write tasks to the write
 channels only. Memory answers in order within an ID and in any order across
 IDs, with any delay, error responses and stray IDs. The scratchpad accepts
-with any delay and answers a read after exactly its read latency. Read beats
-carry their channel and arrival number in byte 0, so the streams can be
-checked without a data model. The window and route properties are also bound
+with any delay and answers the reads of a channel in order, at any delay,
+with at most ``RTM_SPAD_RD_OUT`` in flight. Read beats carry their channel
+and arrival number in byte 0, so the streams can be checked without a data
+model. The window and route properties are also bound
 as concurrent checkers in every simulation (``rtm_dma_path_sva``). In
 simulation, the scratchpad bound is the port's 512 KiB, because the DMA does
 not know ``SPAD_KIB``.
@@ -1437,6 +1451,26 @@ and the testbench sees beats on RD0 to RD3 that no transfer delivered.
 ``make mutants MUTANT_UNITS="dma warp"`` killed all eleven rows of the two
 units, M67 and M68 included, in about 21 minutes of wall time.
 
+The rows M69 and M70 were drawn with ``make mutants-draw MUTANT_COUNT=2
+MUTANT_DRAW_UNITS=spad MUTANT_SINCE=9f48401`` from the 20 unique candidate
+lines that the request slots and the request order added to the scratchpad.
+``make mutants MUTANT_UNITS=spad`` killed both, and M45 after its move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M69
+     - a loaded request never shows as valid in its slot
+     - ``all_ports``: a port ready with two requests waiting in the
+       testbench's own slots
+   * - M70
+     - the grant loop runs one channel too far and overwrites the bank grants
+       of read channel 0 on banks 1 to 3
+     - ``fill``: a response without a request, and ``a_one_grant``
+
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
 They change the bypass of a column read that meets its own write-back, the
@@ -1493,6 +1527,9 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
 - M02 (sequencer job) lost its line when the sequencer was rewritten for two
   contexts and formatted with Verible, which took the alignment space out of
   its assignment.
+- M44 (scratchpad bank) and M48 (bank arbiter) lost their lines when the
+  round-robin arbiters of the banks made way for the request slots and the
+  request order of the scratchpad.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
 their file. Their lines moved when the solver, the gradient unit and the

@@ -99,7 +99,7 @@ Each line of the report holds these fields:
 | Capture cells | Cells of the path from that pin on, without the capturing element |
 | Start instance | Kept instance that holds the start point, `top` for a register of the top itself, `port` for an input of the top |
 
-A cell is counted once, by its output pin on the path. A buffer that the repair of the top places between two units lies before the pins of the capturing unit and is counted on the launching side. The capturing side holds every cell after the boundary, including those of a further unit that the path passes through, as in the paths that leave `rtm_dma` for the scratchpad and return. A bus with no constrained path through it is written as `unconstrained`, followed by the number of its leaf pins, so that an unused bus (no pin) can be told apart from one whose paths are false, such as the reset. If a listed pin is missing from the repaired netlist, the timing run stops before it writes the report.
+A cell is counted once, by its output pin on the path. A buffer that the repair of the top places between two units lies before the pins of the capturing unit and is counted on the launching side. The capturing side holds every cell after the boundary, including those of a further unit that the path passes through. A bus with no constrained path through it is written as `unconstrained`, followed by the number of its leaf pins, so that an unused bus (no pin) can be told apart from one whose paths are false, such as the reset. If a listed pin is missing from the repaired netlist, the timing run stops before it writes the report.
 
 The summary lists the buses of every unit in one table sorted by slack, and it flags each bus whose launching or capturing side is more than 8 cells deep. The worst boundary paths of the reduced top below took about 35 ps a cell, so 8 cells together with the clock-to-output delay of the launching register (about 100 ps) already fill most of the quarter period. A flagged bus does not fail the top, but a missing boundary report or a line that cannot be parsed does.
 

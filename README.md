@@ -149,7 +149,7 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (765 of 765), branches 99.8 % (1,016 of 1,018), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 124 of 124 bins hit, among them the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | Run on the two-context tree one commit before its last testbench fix, on 8 cores shared with a layout and the engineers' builds (load average up to 23). lint, elab, every unit test, the model self-test, the register header check, `coefficients` and `accuracy` passed within its first 55 minutes, and `test-top`, `formal`, `mutants` and `coverage` were still running when this round's results were written. The fix (one coverage object shared by the scoreboards of both contexts, whose second, unsampled instance had written undefined counts into the coverage file, and the sequencer's state-case exclusions moved to their lines) was then checked with `make test-top` (63 passed, 0 failed, 1 known failure) and `make coverage` over that run and the unit-test data (passed). `make formal` (53 of 53) and `make mutants` (49 of 49) had passed on the same RTL beforehand. The last complete run, before two contexts, took 40 min 18 s. | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL, table below | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL before the scratchpad slots, the read stream slices and the warp output register, table below. Not run on the present RTL | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the current RTL (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -193,24 +193,37 @@ ends in the row state of a write channel (7 cells before the boundary, 24
 after it).
 
 `make synth` also reports the worst setup path through every input bus of
-every unit of the top (134 buses timed, the "Unit boundaries" table of its
-summary), with the cells of the path before and after the boundary. The
-launching cells of a path that leaves a unit and comes back through another
-count on its launching side. The boundaries with more than 8 cells on both
-sides:
+every unit of the top (the "Unit boundaries" table of its summary), with the
+cells of the path before and after the boundary. The launching cells of a
+path that leaves a unit and comes back through another count on its
+launching side. The full-size run above found four buses with more than 8
+cells on both sides: the request and ready of the scratchpad, which made a
+round trip from `rtm_dma` through the arbiter of `rtm_spad` and back (22 and
+15 cells, and 19 and 14), the read select of the warp unit's output FIFO into
+the gradient unit's temporal difference (11 and 19), and the ready of the
+pyramid unit into the data registers of the RD0 slice (24 and 9). The
+scratchpad now takes every request into registered slots, the warp unit
+registers its output, and the slices of RD0 to RD3 take the consumer's ready
+into their read pointer and occupancy only. The full-size synthesis has not
+been run on this RTL.
+
+A reduced-size run of the present RTL (`make -f syn/syn.mk synth
+SYNTH_TOP=rtm_top SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1
+SPAD_KIB=32 POST_EN=1 TRI_EN=1"`, 512,580 cells, 168 buses) met timing with
++65.3 ps setup (the confidence path of `rtm_post`, 39 cells) and +2.6 ps
+hold. Its boundaries:
 
 | Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
-| `u_dma` `m_spad_wr_ready` | +279.7 | halt state of the DMA response unit | row count of a write channel in `u_dma`, through the scratchpad arbiter | 22, 15 |
-| `u_dma` `m_spad_rd_ready` | +324.3 | halt state of the DMA response unit | row count of a read channel in `u_dma`, through the scratchpad arbiter | 19, 14 |
-| `u_grad` `s_luma_data` | +369.6 | read select of the warp unit's output FIFO | temporal difference `t1_diff_reg` | 11, 19 |
-| `u_dma` `m_rd_ready` | +377.2 | width register of the pyramid unit | data register of the RD0 slice | 24, 9 |
+| `u_dma` `m_spad_wr_ready` | +771.1 | request slot of `rtm_spad` | ready count of a write channel | 5, 17 |
+| `u_dma` `m_spad_rd_ready` | +856.5 | request slot of `rtm_spad` | row count of a read channel | 4, 15 |
+| `u_grad` `s_luma_data` | +689.5 | output register of `rtm_warp` | temporal step of the gradient unit | 1, 19 |
+| `u_dma` `m_rd_ready` | +513.6 | pass configuration register of `rtm_seq` | FIFO count of RD4, through the solver's input | 13, 15 |
 
-The request and ready of the scratchpad make a round trip from `rtm_dma`
-through the arbiter of `rtm_spad` and back, and the path from the warp unit
-into the gradient unit runs through a FIFO read multiplexer on one side and a
-subtraction on the other. These are listed in the known issues. Every other
-boundary has 8 cells or fewer on at least one side.
+Only the ready of RD4, which has no slice, still has more than 8 cells on
+both sides. It starts at the pass configuration, which holds still during a
+pass, and runs through the input logic of `rtm_iter`. It is listed in the
+known issues.
 
 The accuracy table of the full-size run:
 
@@ -316,7 +329,7 @@ weakness found in review.
 | Saved planes at a striped level | No top-level test keeps a scratchpad image at a striped level, so the SOLVE passes that write the second du plane and clear no flag run only in the sequencer unit test (`x_repeat` on its striped build). |
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing. `x_abort_boundary` of `make test-seq` reaches it, the interface chapter allows it, but the top-level scoreboard counts preemptions from the other context's AXI activity and would report a mismatch if a top-level run hit this window. |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, so the ten-channel bounds are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
-| Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (13 cells before and 14 after the boundary for the ready of RD4), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
+| Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts at the port. Before that minimum was added, seed 1 saw no preemption at all. |
 | Cycles preempted | The testbench checks `CQ_PREEMPT_CYCLES` against bounds that it derives from the port, not against an exact count, and the bounds widen when the passes around a switch run in the scratchpad, where no AXI traffic shows them. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the equal byte counts of SPILL and RESTORE. |

@@ -8,6 +8,8 @@ FORMAL_JOBS ?= 2
 # Proofs and covers, as proof:task of formal/<proof>/<proof>.sby, the
 # longest first so that the parallel runs finish together
 FORMAL_RUNS := \
+  sched:restore sched:cover sched:bug_restore sched:batch sched:return sched:image \
+  sched:cover_image sched:bug_spill \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
@@ -17,7 +19,8 @@ FORMAL_RUNS := \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
-  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug
+  csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug \
+  sched:bug_count sched:bug_allow sched:switch sched:bug_take sched:bug_boundary
 
 .PHONY: formal
 formal:

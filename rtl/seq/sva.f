@@ -3,3 +3,4 @@ rtl/seq/rtm_seq_record_sva.sv
 rtl/seq/rtm_seq_report_sva.sv
 formal/seq/rtm_seq_plane_check.sv
 formal/seq/rtm_seq_window_sva.sv
+rtl/seq/rtm_seq_sched_sva.sv

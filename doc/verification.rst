@@ -540,32 +540,35 @@ folding it into the property and copying the whole queue.
      - the gradient unit miter rejects a copy with a deliberate test bug (see
        Mutants)
      - bounded, 3 steps, expected to fail
+   * - ``sched:switch``
+     - the engine changes context only at a pass boundary with nothing
+       outstanding, and a preempted job resumes before its context takes a
+       new descriptor (see Context scheduler)
+     - unbounded (PDR)
+   * - ``sched:image``, ``sched:restore``
+     - no pass of one context starts while a live scratchpad image of the
+       other is not saved, and a job runs a RESTORE before any other pass
+       once the other context has run a pass over its live image
+     - unbounded (PDR)
+   * - ``sched:batch``, ``sched:return``
+     - the batch of the high context is bounded by its queued jobs and its
+       preempted job, the low job launches a pass between two preemptions,
+       and a returning job launches its next pass within 64 cycles outside
+       its RESTORE
+     - unbounded (PDR)
+   * - ``sched:cover``, ``sched:cover_image``
+     - every kind of preemption and return, a batch of two, and the abort
+       cases at the copy decision, at the grant and during a batch
+     - reached within 40 and 56 steps
+   * - ``sched:bug_boundary``, ``bug_take``, ``bug_spill``, ``bug_restore``,
+       ``bug_count``, ``bug_allow``
+     - each scheduler proof rejects a copy with a deliberate test bug (see
+       Context scheduler)
+     - unbounded (PDR), expected to fail
 
-The proofs below are planned for two contexts and not yet written. They run
-in ``make formal`` on the scheduler of ``rtm_seq`` at a small size, except
-the last, which extends ``csr:fields``. The names of their tasks are given
-when they are written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Status
-   * - the context of the engine changes only at a pass boundary, with no
-       channel busy and nothing outstanding on AXI
-     - planned
-   * - a preempted job of a context resumes before any new descriptor of
-       that context is taken
-     - planned
-   * - no pass of a job of the high context writes the scratchpad while an
-       image of the low job is live and not saved
-     - planned
-   * - a RESTORE precedes the first pass of the low job after a preemption
-       that saved its image
-     - planned
-   * - the register field proof of ``csr:fields`` holds for the registers of
-       page 1 and for the global registers seen from both pages
-     - planned
+One proof planned for two contexts is not yet written: the register field
+proof of ``csr:fields`` for the registers of page 1 and for the global
+registers seen from both pages.
 
 The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
@@ -871,6 +874,254 @@ Bitwuzla on ``dma:cover`` had not reached all eight covers within 200 s of
 wall time and was stopped. A run of ``dma:ready`` and ``dma:drain`` as one
 task at 20 steps took 125 s, more than the two apart, so tasks are not
 merged.
+
+Context scheduler
+~~~~~~~~~~~~~~~~~
+
+The scheduler harness (``formal/sched/rtm_seq_sched_fv.sv``) connects
+``rtm_seq_sched`` to two instances of ``rtm_seq_job``, one job state per
+context, because the job state decides whether a preemption runs a SPILL and
+whether a returning job runs a RESTORE. The rest of the sequencer is left
+out, and its steps are free inputs within these assumptions:
+
+* Software writes any mode but 3 in any cycle, pushes into a descriptor
+  queue of eight entries per context, aborts either context in any cycle and
+  clears an error only while its context has no job. A descriptor is offered
+  only while its queue holds one, and the completion queue always takes a
+  record, as ``csr:queues`` proves.
+* A job has one to four levels, caps of 0 to 3 passes a level, a budget or
+  none, and any scratchpad fit and striped levels. The layout, the
+  descriptor check, the command issue, the early-stop test, the stripes and
+  the deadline check take any time and give any result.
+* A launched pass keeps the AXI port busy until memory ends it in any later
+  cycle, and an error response comes only while a pass is outstanding.
+
+The checker of the harness follows each context from the steps at the ports
+of its job state: which job holds the engine, which job is preempted, which
+pass is open and what is outstanding. It derives the scratchpad image from
+the interface specification (sections Scratchpad image and Saved planes),
+not from the image signals of the job state. At a boundary before a pass at
+level n, A(n) is live once level n has launched a pass, and B(n+1) is live
+while level n+1 is a scratchpad level of a job that fits. Each of the three
+planes has a saved flag, set for the live planes by a SPILL that ends with
+its last write response and cleared by every pass that writes the plane,
+by the first pass of a level and by the end, abort or error of the job. The
+image counts as saved while every live plane is flagged, so a preemption
+without a SPILL is accepted when the saved-plane rule allows it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Assertions
+     - Property
+   * - ``sched:switch``
+     - ``a_hold_owner``, ``a_hold_one``, ``a_launch_holder``,
+       ``a_offer_free``, ``a_yield_boundary``, ``a_switch_quiet``
+     - At most one job holds the engine, and it is the job of ``run_ctx``.
+       Only the holder launches a pass, and only with nothing outstanding.
+       The engine is offered to a context only while the other context
+       does not hold it and no pass is open or outstanding. A job gives up the
+       engine only in the cycle after a pass boundary (``at_bound``), so
+       never between the stripes of a pass or before PYR, and ``run_ctx``
+       changes only with no pass open and nothing outstanding.
+   * - ``sched:switch``
+     - ``a_preempted_first``
+     - A context takes no descriptor while its preempted job has not
+       resumed.
+   * - ``sched:switch``
+     - ``a_copy_idle``
+     - While ``copy`` of a job is high without a launched copy, nothing is
+       outstanding.
+   * - ``sched:image``
+     - ``a_image_saved``
+     - No pass of one context is launched while the other context has a
+       job with a live image that is not saved.
+   * - ``sched:restore``
+     - ``a_restore_first``
+     - Once the other context has launched a pass while a job had a live
+       image, that job launches no pass but a RESTORE until a RESTORE has
+       ended with its last write response.
+   * - ``sched:batch``
+     - ``a_batch_bound``
+     - While a preempted job waits, the other context starts or resumes at
+       most as many jobs as it had queued, plus its own preempted job, when
+       the preempted job gave up the engine. With a queue of eight entries
+       this is at most 9 jobs.
+   * - ``sched:batch``
+     - ``a_pass_between``
+     - A job launches a pass other than a copy between its take or its
+       return and its next preemption.
+   * - ``sched:return``
+     - ``a_return_bound``
+     - From the grant that returns the engine to a preempted job, the job
+       launches its next pass other than a copy, or ends, within 64 cycles
+       (B_sw of the Microarchitecture chapter, section Scheduler), not
+       counting the cycles in which its RESTORE runs.
+
+Every task is unbounded, by PDR (``abc pdr``). The tasks split the
+assertions, because PDR closes the groups faster apart than together. A run
+by hand of all of them in one task took 10 minutes. Each task checks the
+number of assertions that it keeps, so a renamed assertion cannot drop out
+of the proof. The batch bound of
+``a_batch_bound`` is the count at the preemption, and it is 1 when that
+count is 0 because an abort of the other context emptied its queue in the
+clock of the preemption decision (see the batch cases below). The bound of
+``a_return_bound`` is the fixed boundary term of the start latency bound. It
+covers only the steps from the return to the next pass, so it is a weaker
+check than the whole term. In runs by hand, ``sched:return`` also passed with
+a bound of 14 cycles and failed at 13, so these steps take at most 14 cycles.
+
+The cover tasks run the same harness with ``SHORT_STEPS=1``, in which every
+job step and every pass take one clock. The covers follow context 0 as the
+preempted context, and the harness is the same for both contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Case
+     - Step
+   * - ``c_preempt_empty``
+     - a preemption with an empty image, no SPILL
+     - 18
+   * - ``c_batch_guard``
+     - a descriptor taken in a batch fixed at zero jobs
+     - 19
+   * - ``c_return``
+     - a returning job launches its next pass
+     - 26
+   * - ``c_batch_late``
+     - a descriptor pushed during the batch runs in it, after the first
+       batch job
+     - 28
+   * - ``c_copy_drain``
+     - ``copy`` high without a launched copy while the job drains
+     - 29
+   * - ``c_batch_two``
+     - a batch of two queued jobs, run in full
+     - 35
+   * - ``c_batch_own``
+     - a batch that resumes a preempted job of the high context
+     - 35
+   * - ``c_preempt_live_b``
+     - a preemption with B(n+1) live and A(n) not
+     - 37
+   * - ``c_grant_abort``
+     - a preempted job aborted in the clock of its grant is counted by the
+       batch count
+     - 38
+   * - ``c_spill_keep``
+     - the high context no longer ready at the end of the SPILL, so the job
+       keeps the engine and runs its RESTORE at once
+     - 39
+   * - ``c_preempt_live_a``
+     - a preemption with A(n) and B(n+1) live (``sched:cover_image``)
+     - 47
+   * - ``c_restore_then_pass``
+     - a returning job runs its RESTORE and then its next pass
+       (``sched:cover_image``)
+     - 54
+
+The bug tasks plant one deliberate test bug each in a copy of
+``rtm_seq_sched.v`` or ``rtm_seq_job.v``, made by a ``sed`` script in
+``sched.sby`` that also marks the changed line as a test bug. The task checks
+that the copy differs from the RTL, and ``run_formal.sh`` counts it as
+passed only when the proof fails with a trace. The planted bugs never reach
+the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Deliberate test bug
+     - Failed assertion
+   * - ``sched:bug_boundary``
+     - the scheduler preempts without ``at_bound``
+     - ``a_yield_boundary``
+   * - ``sched:bug_take``
+     - the job state takes a descriptor while it is preempted
+     - ``a_preempted_first``
+   * - ``sched:bug_spill``
+     - the SPILL decision looks at segment B only
+     - ``a_image_saved``
+   * - ``sched:bug_restore``
+     - a returning job runs its RESTORE only when segment A is live
+     - ``a_restore_first``
+   * - ``sched:bug_count``
+     - the batch count goes up at each job end
+     - ``a_batch_bound``
+   * - ``sched:bug_allow``
+     - a preemption leaves the allowed flag set
+     - ``a_pass_between``
+
+On one core of a shared machine, the five proofs took 5 s (``sched:switch``)
+to 198 s (``sched:image``), the two cover tasks 149 s and 146 s, and the bug
+tasks 2 s to 72 s. The 13 tasks ran in 8 min 41 s of wall time with two jobs.
+
+No bug task is planted for ``a_return_bound``. Each context has one job
+state, so ``a_preempted_first`` holds by the structure of ``rtm_seq_job``,
+and its bug task plants the fault there. The SPILL and RESTORE decisions are
+also taken in the job state, so their bugs are planted there too.
+
+The same properties are written as concurrent assertions in
+``rtm_seq_sched_sva``, which is bound in ``rtm_seq`` and runs in
+``make test-seq`` and in every top-level test. It derives the image from the
+pass setup of each context, and reads the scratchpad fit, the pass end and
+the count of each job state by hierarchical names. In runs by hand of the
+default build of ``make test-seq``, the copy of ``bug_spill`` failed
+``a_image_saved`` of the checker and the copy of ``bug_allow`` failed
+``a_pass_between``, so the checker sees these faults in simulation too.
+
+Copy flag during a drain
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+An abort in the clock of the SPILL or RESTORE decision sets ``copy`` of the
+job, and the job then drains with ``dma_copy`` high and no copy launched,
+until the clear. ``c_copy_drain`` reaches this case. Because the decision is
+taken at a pass boundary, no channel is busy, and ``a_copy_idle`` proves that
+nothing is outstanding while the flag is up without a copy. No pass is
+launched in the drain, so the flag changes no stream and no transfer, and
+the case does not break the interface specification.
+
+Batch and aborts of the high context
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The scheduler keeps a count of the batch and does not know which
+descriptors belong to it. An abort of the high context during its batch
+drops the queued jobs of the batch, but leaves the count, so descriptors
+that software pushes after the abort run in the batch, up to the count,
+before the preempted low job resumes. The interface specification (section
+Scheduling) says that a descriptor the high context receives during the
+batch waits. ``c_batch_late`` reaches this case at step 28:
+
+#. Context 1 is high, and the low job of context 0 gives up the engine
+   with two descriptors queued in context 1, so the batch count is 2.
+#. Context 1 takes its first batch job. ``CMD.ABORT`` of context 1 empties
+   its queue before that job ends, which drops the second job of the batch.
+#. Software pushes a new descriptor to context 1.
+#. The first job ends, the count drops to 1, and context 1 takes the new
+   descriptor while the job of context 0 is still preempted.
+
+The count still never exceeds the jobs queued at the preemption plus the
+preempted job (``a_batch_bound``), so each preemption lets the high context
+run at most the batch that section Bound of a preempted job allows.
+
+A preempted job that is aborted in the clock of its grant is counted by the
+batch count when it ends, if the other context has a preempted job
+(``c_grant_abort``). In the case the cover reaches, the modes were swapped
+and the aborted job is the preempted job of the high context, the first job
+of its batch, so the count is right. ``a_batch_bound`` holds in every case.
+Because the abort also empties the queue of the context, the count left
+over only admits descriptors pushed after the abort, as above.
+
+An abort of the high context in the clock of the preemption decision
+empties its queue before the low job gives up the engine. The low job still
+gives up the engine, counts a preemption, and the scheduler fixes a batch of
+one job, since it never fixes an empty batch. A descriptor pushed after the
+abort can then run before the low job resumes (``c_batch_guard``). This
+matches a batch fixed when the high context takes the engine, which is a
+few cycles later.
 
 Stage hand-off
 ~~~~~~~~~~~~~~

@@ -10,6 +10,8 @@ FORMAL_JOBS ?= 2
 # spad:cover_full, the request order at the ten channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
+  sched:restore sched:cover sched:bug_restore sched:batch sched:return sched:image \
+  sched:cover_image sched:bug_spill \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
@@ -20,7 +22,8 @@ FORMAL_RUNS := \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
   csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug \
-  slice:prove slice:cover slice:bug_ready slice:bug_entry
+  slice:prove slice:cover slice:bug_ready slice:bug_entry \
+  sched:bug_count sched:bug_allow sched:switch sched:bug_take sched:bug_boundary
 
 .PHONY: formal
 formal:

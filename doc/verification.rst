@@ -1207,7 +1207,9 @@ level n, A(n) is live once level n has launched a pass, and B(n+1) is live
 while level n+1 is a scratchpad level of a job that fits. Each of the three
 planes has a saved flag, set for the live planes by a SPILL that ends with
 its last write response and cleared by every pass that writes the plane,
-by the first pass of a level and by the end, abort or error of the job. The
+by the last pass of a level (FINAL, PROP or ZERO, whose end clears every
+flag, with no boundary between its launch and its end) and by the end,
+abort or error of the job. The
 image counts as saved while every live plane is flagged, so a preemption
 without a SPILL is accepted when the saved-plane rule allows it.
 

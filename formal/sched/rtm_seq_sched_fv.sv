@@ -300,8 +300,11 @@ module rtm_seq_sched_fv #(
                               (!live_b[c] || saved_b_reg[c]);
       assign at_risk[c] = busy[c] && !dead_reg[c] && (live_a[c] || live_b[c]) && !image_saved[c];
 
-      // Find the planes that the launched pass writes
-      wire new_level = (next_level != launched_level_reg[c]);
+      // Find the planes that the launched pass writes. The last pass of a
+      // level drops every flag, because its end clears them and no boundary
+      // lies between its launch and its end.
+      wire last_of_level = (kind[c] == RTM_PASS_FINAL) || (kind[c] == RTM_PASS_PROP) ||
+                           (kind[c] == RTM_PASS_ZERO);
       wire second_du = (kind[c] == RTM_PASS_SOLVE) && g_ctx[c].striped_reg[next_level[1:0]-2'd1] &&
                        count[c][0];
       wire writes_g = (kind[c] == RTM_PASS_SOLVE0) || (kind[c] == RTM_PASS_GRAD);
@@ -319,7 +322,7 @@ module rtm_seq_sched_fv #(
           saved_b_reg[c]        <= 1'b0;
         end else if (launch_pass[c]) begin
           launched_level_reg[c] <= next_level;
-          if (new_level) begin
+          if (last_of_level) begin
             saved_g_reg[c]  <= 1'b0;
             saved_du_reg[c] <= 1'b0;
             saved_b_reg[c]  <= 1'b0;

@@ -38,10 +38,10 @@ bug_spill: exec -expect-stdout ^10$ -- diff rtl/seq/rtm_seq_job.v rtm_seq_job_bu
 bug_restore: exec -expect-return 0 -- sed -f restore.sed rtl/seq/rtm_seq_job.v > rtm_seq_job_bug.v
 bug_restore: exec -expect-stdout ^5$ -- diff rtl/seq/rtm_seq_job.v rtm_seq_job_bug.v | wc -l
 
-product: read_slang -I rtl rtl/seq/rtm_seq_sched.v rtl/seq/rtm_seq_job.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv
-cover_tasks: read_slang -I rtl rtl/seq/rtm_seq_sched.v rtl/seq/rtm_seq_job.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv -G SHORT_STEPS=1
-sched_bug: read_slang -I rtl rtm_seq_sched_bug.v rtl/seq/rtm_seq_job.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv
-job_bug: read_slang -I rtl rtl/seq/rtm_seq_sched.v rtm_seq_job_bug.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv
+product: read_slang -I rtl rtl/seq/rtm_seq_sched.v rtl/seq/rtm_seq_saved.v rtl/seq/rtm_seq_job.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv
+cover_tasks: read_slang -I rtl rtl/seq/rtm_seq_sched.v rtl/seq/rtm_seq_saved.v rtl/seq/rtm_seq_job.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv -G SHORT_STEPS=1
+sched_bug: read_slang -I rtl rtm_seq_sched_bug.v rtl/seq/rtm_seq_saved.v rtl/seq/rtm_seq_job.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv
+job_bug: read_slang -I rtl rtl/seq/rtm_seq_sched.v rtl/seq/rtm_seq_saved.v rtm_seq_job_bug.v rtm_seq_sched_fv.sv --top rtm_seq_sched_fv
 prep -top rtm_seq_sched_fv
 
 # Keep the assertions of the task, and fail on a pattern that matches fewer
@@ -102,15 +102,15 @@ s/(state_reg == S_IDLE)/((state_reg == S_IDLE) || (state_reg == S_PREEMPTED))/
 }
 
 [file spill.sed]
-/^          if (yield_cmd && image_live && !saved_reg) begin/{
+/^          if (yield_cmd && spill_needed && !saved_reg) begin/{
 i\
           // Deliberate test bug: the SPILL decision ignores segment A
-s/image_live/live_b/
+s/spill_needed/live_b/
 }
-/^  assign yielded = (state_reg == S_DECIDE) && yield_cmd && !(image_live && !saved_reg)/{
+/^  assign yielded = (state_reg == S_DECIDE) && yield_cmd && !(spill_needed && !saved_reg)/{
 i\
   // Deliberate test bug: the SPILL decision ignores segment A
-s/image_live/live_b/
+s/spill_needed/live_b/
 }
 
 [file restore.sed]

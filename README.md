@@ -253,6 +253,8 @@ hard blocks and the reduced sizes. Slack is in ps.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_iter`, eight stage blocks | third, with the stage block of this round | 45,514, 32 (8 stage blocks, 24 RAMs) | 292,397.0 um2, 44.9 % | +324.8, +30.2 | +772.0, +10.9 | 0, 0 | 1 h 55 min on 4 cores, 15.2 GB (six detailed routing iterations: 4,195, 279, 86, 11, 11 and 0 violations) | passed |
+| `rtm_iter_stage`, hard block of `rtm_iter` | fourth, laid out again for the `rtm_iter` run above, same RTL | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 44 min on 8 cores, 10.7 GB | passed |
 | `rtm_iter_stage`, hard block of `rtm_iter` | third | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 1 h 51 min on 4 cores, 9.9 GB | passed |
 | `rtm_seq`, two contexts | first | 55,784 after synthesis, 0 | 18,931.5 um2, 40 % | +4.2 after global routing | | no overflow after global routing | stopped by hand in its first detailed routing iteration, after 1 h 57 min on 3 cores and 12.2 GB, to leave the machine to the final checks of this round | not finished |
 | `rtm_seq` | second | 25,895, 0 | 8,358.0 um2, 42.2 % | +136.1, +38.4 | +734.7, +25.6 | 0, 0 | 1 h 24 min, 8.2 GB | passed |
@@ -302,7 +304,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | The layouts of `rtm_csr`, `rtm_seq` and `rtm_dma` that passed were made from the RTL before the two camera contexts, and none of the three has passed on the present RTL: `rtm_seq` (55,784 cells after synthesis, no overflow and +4.2 ps WC setup after global routing) was stopped by hand in its first detailed routing iteration to leave the machine to the final checks, and `rtm_csr` and `rtm_dma` were not run again. Passed on the earlier RTL: `rtm_iter_stage` (third attempt, hold repaired to 40 ps), `rtm_seq`, `rtm_csr`, `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` (fourth attempt) and the `rtm_dma` channel blocks (third attempts). Not passed: the parent `rtm_dma` (first attempt with the passing blocks and the slices of RD0 to RD3, started after the blocks had passed and still in global routing, at the pin access of its cells, when this round ended), `rtm_spad` (fourth attempt, without overflow after global routing and at +34.6 ps WC setup, stopped by the out-of-memory killer at 15.2 GB in its fourth detailed routing iteration at 894 violations; third attempt stopped in detailed routing at 7,024 violations), `rtm_iter` (not laid out again with the passing stage block, because the stage block must be laid out again first and `rtm_iter` needs about 16 GB alone for several hours; second attempt stopped in detailed routing at 2,774 violations after the first iteration) and `rtm_warp` (not run again, 13 GB or more; first attempt stopped by the out-of-memory killer in detailed routing), each with its best figures in the layout table. |
+| `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks and `rtm_iter_stage` (this round), and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed on the present RTL: `rtm_seq` and `rtm_csr` (passed before the two camera contexts; `rtm_seq` with two contexts was stopped in its first detailed routing iteration), the parent `rtm_dma` (first attempt still in global routing when its round ended), `rtm_spad` (fourth attempt stopped by the out-of-memory killer at 894 violations in detailed routing, and its request slots are new since) and `rtm_warp` (first attempt stopped by the out-of-memory killer, and its output register is new since). Each needs the machine to itself and 1 to 3 hours, so they were not started in the round that changed their RTL. Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
@@ -335,7 +337,8 @@ weakness found in review.
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the equal byte counts of SPILL and RESTORE. |
 | Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
-| Scheduler proofs | The four properties of the scheduler (an engine switch only at a pass boundary with nothing outstanding, a preempted job before any new descriptor of its context, no scratchpad write of the high context while a low image is live and not saved, a RESTORE before the low job's first pass after a spilled preemption) are concurrent assertions of the sequencer's bound checker, which every sequencer and top-level simulation runs. Their SymbiYosys proofs are not yet part of `make formal`. |
+| Scheduler batch after an abort | An abort of the high context during its batch leaves the batch count of the scheduler, so descriptors that the high context receives after the abort run in the batch, up to the count, before the preempted low job resumes, while the interface chapter (section Scheduling) says that they wait. The jobs of one preemption stay within the bound of section Bound of a preempted job. The cover `c_batch_late` of `sched:cover` (`make formal`) reaches it, and the RTL has not been changed. |
+| Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
 | Unit test messages | In `dv/unit/seq/unit.mk` and `dv/unit/csr/unit.mk` a simulation that ends without its summary line stops the recipe at the line that reads the summary, so the target fails without its "did not finish cleanly" message and its counts. |
 | Mutant time-outs at the top level | For a row whose target is a top-level run, `make mutants` cannot tell a `TOP_TIMEOUT` time-out from a kill, so such a log must be read by hand. No row of the table has a top-level target. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -272,6 +272,10 @@ ci:
 # objects of the unit builds in the compile cache
 ci-run-mutants: $(addprefix ci-run-,$(filter-out test-top,$(filter test-% elab,$(CI_TARGETS))))
 
+# Let the model self-test link the model's command-line build before the
+# accuracy run starts, so that two targets never link it at the same time
+ci-run-accuracy: $(if $(filter model-test,$(CI_TARGETS)),ci-run-model-test)
+
 # Merge the coverage data after the tests that write it, without running them again
 ci-run-coverage: $(addprefix ci-run-,$(filter test-%,$(CI_TARGETS)))
 ci-run-coverage: export COVERAGE_TESTS :=

@@ -1809,7 +1809,7 @@ not preempted (``CQ_PREEMPTS`` = 0).
 Budget with two cameras
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Two default jobs take 9,843,632 cycles (4,921,816 each, ``make
+Two default jobs take 9,844,390 cycles (4,922,195 each, ``make
 target-default``), under half of the 20 M cycles of a frame period at 30 fps
 and 600 MHz. The first preemption at level 3 of a default job adds 40,534
 cycles of nominal copy length to its engine time and 842,880 bytes to its

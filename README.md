@@ -119,10 +119,10 @@ stalls on every channel.
 |---|---|---|---|
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
-| Default two-frame job, job start to last write response | 6.0 M cycles | 4,921,816 cycles (met) | `make target-default` |
+| Default two-frame job, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met) | `make target-default` |
 | AXI traffic of the default job, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default` |
-| Default three-frame job | 6.0 M cycles, 60 MB | 4,921,520 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
-| Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,522 cycles of the three-frame job in 548 s of CPU time, about 9,000 cycles a CPU-second | `make target-three-frame` |
+| Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
+| Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
 | Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 442 cycles (SOLVE0, 450 before the read streams of the warp unit had their slices) in the build without the scratchpad and 557 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |

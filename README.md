@@ -125,7 +125,7 @@ stalls on every channel.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
-| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 442 cycles (SOLVE0, 450 before the read streams of the warp unit had their slices) in the build without the scratchpad and 557 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
+| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 439 cycles (SOLVE0) in the build without the scratchpad and 552 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
@@ -144,11 +144,11 @@ stalls on every channel.
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad order and fairness, ten channels | | each bank serves in handshake order, every request served within 19 cycles of its handshake and every waiting channel accepted within 19 (longest read latency seen 22 cycles); proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 22 cycles after the handshake | `make test-spad` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 49 rows (ten of them, M53 to M62, drawn on the lines added for two contexts; M02 retired because its line is gone): 44 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 53 of 53 tasks passed (two of them the register field and queue proofs of the second page), unbounded or to the depth that the verification chapter gives for each, three of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (765 of 765), branches 99.8 % (1,016 of 1,018), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
-| Cover points of the test plan, merged over the shipped builds | every bin | 124 of 124 bins hit, among them the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | Run on the two-context tree one commit before its last testbench fix, on 8 cores shared with a layout and the engineers' builds (load average up to 23). lint, elab, every unit test, the model self-test, the register header check, `coefficients` and `accuracy` passed within its first 55 minutes, and `test-top`, `formal`, `mutants` and `coverage` were still running when this round's results were written. The fix (one coverage object shared by the scoreboards of both contexts, whose second, unsampled instance had written undefined counts into the coverage file, and the sequencer's state-case exclusions moved to their lines) was then checked with `make test-top` (63 passed, 0 failed, 1 known failure) and `make coverage` over that run and the unit-test data (passed). `make formal` (53 of 53) and `make mutants` (49 of 49) had passed on the same RTL beforehand. The last complete run, before two contexts, took 40 min 18 s. | `.ci/run` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 55 rows (M63 to M66 drawn on the saved-plane lines of the sequencer, M67 and M68 on the read stream slice, M69 and M70 on the scratchpad request slots and order; M02, M44 and M48 retired because their lines are gone): 50 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
+| Formal proofs and covers | every task passes | 70 of 70 tasks passed (among them 13 tasks of the context scheduler with both job states, whose five properties are proved unbounded, and 4 of the read stream slice), unbounded or to the depth that the verification chapter gives for each, 11 of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI) |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (785 of 785), branches 100.0 % (1,062 of 1,062), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
+| Cover points of the test plan, merged over the shipped builds | every bin | 129 of 129 bins hit, among them SPILLs of a whole and of a partial image and preemptions with the image saved, separate bins for descriptor and AXI errors, the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 19 of 19 targets passed in 28 min 20 s on 8 cores, part of it beside the full-size two-camera run, with 165 CPU-minutes in all (`formal` 66, `mutants` 47, `test-top` 28). The commits after that run change the README and the interface chapter only | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL before the scratchpad slots, the read stream slices and the warp output register, table below. Not run on the present RTL | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
@@ -309,7 +309,7 @@ weakness found in review.
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | The last `.ci/run` used 161 CPU-minutes on a machine shared with layouts and synthesis, and the run before 101 CPU-minutes on an unshared one, so a 2-core machine needs about 55 to 85 minutes, over the half-hour aim and, at the upper figure, with less than 40 minutes of margin to the 120-minute limit. |
+| CI time on two cores | The last `.ci/run` used 165 CPU-minutes (28 min 20 s on 8 cores), of which `make formal` took 66, so a 2-core machine needs about 85 to 90 minutes, over the half-hour aim and with about 30 minutes of margin to the 120-minute limit. The scheduler proof `sched:image` alone took 453 s on a quiet machine and 1,221 s under the load of `.ci/run`. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

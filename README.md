@@ -150,10 +150,10 @@ stalls on every channel.
 | Cover points of the test plan, merged over the shipped builds | every bin | 129 of 129 bins hit, among them SPILLs of a whole and of a partial image and preemptions with the image saved, separate bins for descriptor and AXI errors, the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 19 of 19 targets passed in 28 min 20 s on 8 cores, part of it beside the full-size two-camera run, with 165 CPU-minutes in all (`formal` 66, `mutants` 47, `test-top` 28). The commits after that run change the README and the interface chapter only | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL before the scratchpad slots, the read stream slices and the warp output register, table below. Not run on the present RTL | `make synth` |
-| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the current RTL | `make gls` (`gls-xstart`) |
-| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the current RTL (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
-| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the current RTL (passed) | `make gls-test GLS_TEST=spad_fit` |
-| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 610,745 cells in the linked hierarchy from the current RTL | `make gls-netlist` |
+| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
+| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
+| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed) | `make gls-test GLS_TEST=spad_fit` |
+| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 610,745 cells in the linked hierarchy from the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`

@@ -307,6 +307,8 @@ weakness found in review.
 | `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks and `rtm_iter_stage` (this round), and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed on the present RTL: `rtm_seq` and `rtm_csr` (passed before the two camera contexts; `rtm_seq` with two contexts was stopped in its first detailed routing iteration), the parent `rtm_dma` (first attempt still in global routing when its round ended), `rtm_spad` (fourth attempt stopped by the out-of-memory killer at 894 violations in detailed routing, and its request slots are new since) and `rtm_warp` (first attempt stopped by the out-of-memory killer, and its output register is new since). Each needs the machine to itself and 1 to 3 hours, so they were not started in the round that changed their RTL. Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
+| Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
+| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size synthesis and the layout of `rtm_seq` have not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `.ci/run` used 165 CPU-minutes (28 min 20 s on 8 cores), of which `make formal` took 66, so a 2-core machine needs about 85 to 90 minutes, over the half-hour aim and with about 30 minutes of margin to the 120-minute limit. The scheduler proof `sched:image` alone took 453 s on a quiet machine and 1,221 s under the load of `.ci/run`. |

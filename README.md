@@ -306,7 +306,7 @@ weakness found in review.
 |---|---|
 | `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks and `rtm_iter_stage` (this round), and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed on the present RTL: `rtm_seq` and `rtm_csr` (passed before the two camera contexts; `rtm_seq` with two contexts was stopped in its first detailed routing iteration), the parent `rtm_dma` (first attempt still in global routing when its round ended), `rtm_spad` (fourth attempt stopped by the out-of-memory killer at 894 violations in detailed routing, and its request slots are new since) and `rtm_warp` (first attempt stopped by the out-of-memory killer, and its output register is new since). Each needs the machine to itself and 1 to 3 hours, so they were not started in the round that changed their RTL. Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Timing margin | The worst setup path of the whole top before placement is the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth`). |
+| Timing margin | The worst setup path of the whole top before placement was the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth` at full size, on the RTL before this round). The reduced-size run of the present RTL gives +65.3 ps in `rtm_post` and +75.6 ps in `rtm_seq`. |
 | Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size synthesis and the layout of `rtm_seq` have not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
@@ -336,7 +336,7 @@ weakness found in review.
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts at the port. Before that minimum was added, seed 1 saw no preemption at all. |
 | Cycles preempted | The testbench checks `CQ_PREEMPT_CYCLES` against bounds that it derives from the port, not against an exact count, and the bounds widen when the passes around a switch run in the scratchpad, where no AXI traffic shows them. |
-| RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the equal byte counts of SPILL and RESTORE. |
+| RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
 | Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
 | Scheduler batch after an abort | An abort of the high context during its batch leaves the batch count of the scheduler, so descriptors that the high context receives after the abort run in the batch, up to the count, before the preempted low job resumes, while the interface chapter (section Scheduling) says that they wait. The jobs of one preemption stay within the bound of section Bound of a preempted job. The cover `c_batch_late` of `sched:cover` (`make formal`) reaches it, and the RTL has not been changed. |

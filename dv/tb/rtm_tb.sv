@@ -90,7 +90,8 @@ module rtm_tb #(
       .irq          (sys.irq)
   );
 
-  // Tap the queue handshakes between registers and sequencer. The netlist
+  // Tap the queue handshakes between registers and sequencer, and the pass
+  // launches and ends between sequencer and DMA. The netlist
   // splits the nets of the top into bits, so there the sequencer's ports are
   // read. The casts keep a top with one context in the build.
 `ifdef RTM_NETLIST
@@ -98,11 +99,21 @@ module rtm_tb #(
   assign sys.desc_data = 1166'(u_dut.u_seq.s_desc_data);
   assign sys.cmpl_fire = 2'(u_dut.u_seq.m_cmpl_valid & u_dut.u_seq.m_cmpl_ready);
   assign sys.cmpl_data = 576'(u_dut.u_seq.m_cmpl_data);
+  assign sys.pass_start = u_dut.u_seq.pass_start;
+  assign sys.ch_cmd_valid = u_dut.u_seq.ch_cmd_valid;
+  assign sys.ch_busy = 10'(u_dut.u_seq.ch_busy);
+  assign sys.dma_copy = u_dut.u_seq.dma_copy;
+  assign sys.run_ctx = u_dut.u_seq.run_ctx;
 `else
   assign sys.desc_fire = 2'(u_dut.desc_valid & u_dut.desc_ready);
   assign sys.desc_data = 1166'(u_dut.desc_data);
   assign sys.cmpl_fire = 2'(u_dut.cmpl_valid & u_dut.cmpl_ready);
   assign sys.cmpl_data = 576'(u_dut.cmpl_data);
+  assign sys.pass_start = u_dut.pass_start;
+  assign sys.ch_cmd_valid = u_dut.ch_cmd_valid;
+  assign sys.ch_busy = 10'(u_dut.ch_busy);
+  assign sys.dma_copy = u_dut.dma_copy;
+  assign sys.run_ctx = u_dut.seq_run_ctx;
 `endif
 
   // Count cycles and report progress of long runs

@@ -265,11 +265,11 @@ copies.
        SPILL copies the whole image and its second du(3) alone
      -
    * - ``ctx_bsw``
-     - the boundary cycles B_sw at the ports, with a low job preempted at
-       every boundary it reaches and each high job pushed during the
-       RESTORE before it, in two runs with no preemption at the end of
-       level 3, and the wait of every high job against W_h (section
-       Boundary cycles), a known failure
+     - the boundary cycles B_sw, timed to the launches and ends of passes
+       tapped inside the top level, with a low job preempted at every
+       boundary it reaches and each high job pushed during the RESTORE
+       before it, in two runs with no preemption at the end of level 3, and
+       the wait of every high job against W_h (section Boundary cycles)
      - R22
    * - ``target-two-camera``
      - full size, outside ``make ci``: a default low job, with a default high
@@ -318,22 +318,23 @@ Boundary cycles
 The start latency bound W_h of the interface chapter (section Start latency
 of the high context) adds B_sw to the passes and copies that a high job waits
 for. The Microarchitecture chapter (section Scheduler) gives B_sw as 64 cycles
-for four steps of the sequencer, (a) to (d) in the table below.
-``ctx_bsw`` times these steps at the ports. A take is seen on the descriptor
-handshake that the testbench taps inside the top level, and a request is
-timed from the first cycle of its VALID.
+for four steps of the sequencer, (a) to (d) in the table below. ``ctx_bsw``
+times these steps exactly. Besides the ports, the testbench taps wires inside
+the top level: the descriptor handshake between ``rtm_csr`` and ``rtm_seq``
+for the take, and ``pass_start``, ``ch_cmd_valid``, ``ch_busy``,
+``dma_copy`` and ``seq_run_ctx`` for the passes. In the netlist build it
+reads the same signals at the ports of ``u_seq``.
 
-A launch is not visible at the ports. The interface chapter counts every
-cycle from the launch to the last write response in the pass (section
-Deadline), and the fill of a nominal length covers memory latency and
-pipeline fill, but no figure is given for the cycles from a launch to the
-first request of the pass. The test therefore counts them in the boundary,
-except the start-up of a SPILL that the Microarchitecture chapter fixes. A
-SPILL reads the scratchpad one beat a clock, the data return
-``RTM_SPAD_RD_LAT`` cycles after each request (section Scratchpad port), and
-its AW leaves only when the whole burst is in the FIFO (section Copy path),
-so its first AW comes at least ``RTM_SPAD_RD_LAT + n - 1`` cycles after the
-launch for a burst of n beats.
+The launch and the end of a pass are taken from the Microarchitecture
+chapter. A pass is launched in the first cycle of its ``pass_start`` pulse
+(section Pass configuration) or of its first channel command (section DMA
+programming), whichever comes first. It is done when no channel is busy
+(section DMA programming), and the test logs its end at the last cycle in
+which a channel was busy. A pass without a ``pass_start`` pulse is a copy,
+because a SPILL or RESTORE starts no datapath unit (section Copy path). The
+test checks that every other pass has exactly one pulse, that ``dma_copy`` is
+high at the first command of every copy, and that the low job launches as
+many datapath passes as the pass list of the model holds.
 
 .. list-table::
    :header-rows: 1
@@ -341,35 +342,28 @@ launch for a burst of n beats.
    * - Step
      - Timed from
      - Timed to
-     - Cycles given to the pass
    * - (a) push, pop or error clear that makes the context ready
      - the APB access of the command, on an idle engine
      - the take
-     - none
    * - (b) RESTORE to the next low pass
-     - the last R beat of the RESTORE
-     - the first request of the pass
-     - none
+     - the end of the RESTORE
+     - the launch of the next low pass
    * - (c) low pass to SPILL
-     - the last B of the pass
-     - the first AW of the SPILL
-     - ``RTM_SPAD_RD_LAT + n - 1``
+     - the last B of the low pass at the AXI port, or the end of a pass that
+       writes the scratchpad
+     - the launch of the SPILL
    * - (d) SPILL, or a low pass without one, to the take
-     - the last B
+     - the last B of the SPILL, or of the low pass as in (c)
      - the take
-     - none
 
-Every figure is thus an upper bound of its step. Step (a) also holds the
-choice of the idle scheduler and the take. Step (b) also holds the cycles
-from the last R beat to the last scratchpad write, which ends the RESTORE.
-Only boundaries whose passes are seen at the ports are timed. In the default
-build the passes at levels 3 and 4 write only the scratchpad, and SOLVE and
-FINAL there make no request, so (c) is timed after SOLVE0 at level 2 and (b)
-before SOLVE0 at levels 3 and 2 and before the later passes at level 2. A
-SPILL at level 2 copies B(3) only while its saved flag is clear (interface
-chapter, section Saved planes). A preemption at the end of level 3 sets the
-flag until level 2 ends, and then no SPILL at level 2 follows a pass, so (c)
-can only be timed in a run without that preemption.
+Where the chapter counts from a last write response that crosses the AXI
+port, the B handshake at the port is used. A RESTORE and the passes at levels
+3 and 4 write only the scratchpad, whose writes have no response at the port,
+so they are timed from their end. The cycles between the last scratchpad
+write and the fall of ``ch_busy`` are not visible to the test. At the AXI
+port the last busy cycle of a pass came exactly 1 cycle after its last B in
+every sample. Step (a) also holds the choice of the idle scheduler and the
+take.
 
 The test first times (a) on an idle engine: three pushes on each context, a
 pop that gives a full completion queue room for a queued job, and an error
@@ -389,8 +383,10 @@ three-frame mode with the required memory model, and context 0 in two-frame
 mode with steady memory. Once the low job has read its level-3 pyramid, the
 next high job is pushed only after its first read of the level-2 pyramid,
 which SOLVE0 at level 2 makes. The job is then preempted after SOLVE0 at
-level 3 and next after SOLVE0 at level 2, where its SPILL copies B(3). Each
-of these runs must time at least one SPILL from the last B of a low pass.
+level 3 and next after SOLVE0 at level 2, where its SPILL copies B(3). A
+SPILL at level 2 copies B(3) only while its saved flag is clear (interface
+chapter, section Saved planes), so only these runs have a SPILL after a pass
+that ends at the AXI port, and each of them must time at least one.
 
 The check adds the largest sample of each step and compares the sum with
 B_sw. A step without a sample fails the test. The test also checks the wait
@@ -399,60 +395,70 @@ nominal lengths. The wait runs from the later of the push and the last record
 of the high context, both to the take, where the interface chapter ends it,
 and to the first request of the high job.
 
+The informative column gives the bounds that the AXI handshakes alone give,
+which the test still reports. There (b) runs
+from the last R beat of the RESTORE to the first request of the next pass,
+and (c) from the last B to the first AW of the SPILL less
+``RTM_SPAD_RD_LAT + n - 1`` cycles of start-up for a burst of n beats
+(sections Scratchpad port and Copy path). They count the cycles from a launch
+to the first request in the boundary, and they can be taken only where both
+passes have AXI traffic.
+
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Largest
      - Where
+     - AXI handshakes alone
    * - (a)
      - 4 cycles
      - a push (a pop 2, an error clear 3)
+     - the same
    * - (b)
-     - 31 cycles
-     - RESTORE of B(3) before SOLVE and FINAL at level 2 (27 before SOLVE0 at
-       levels 3 and 2)
+     - 14 cycles
+     - every RESTORE, before SOLVE0 at levels 3 and 2 and before SOLVE and
+       FINAL at levels 4 to 2 (36 samples)
+     - 31 cycles before SOLVE and FINAL at level 2, 27 before SOLVE0 at
+       levels 3 and 2
    * - (c)
-     - 26 cycles
-     - SOLVE0 at level 2 in both held runs, first AW of a 2-beat burst 30
-       cycles after the last B
+     - 17 cycles
+     - SOLVE0 at level 2 from its last B, and SOLVE0 and SOLVE at levels 4
+       and 3 from their end (13 after FINAL at levels 4 and 3, 28 samples)
+     - 26 cycles after SOLVE0 at level 2, first AW 31 cycles after the last B
    * - (d)
      - 9 cycles
      - SOLVE0 and SOLVE at level 2 with no SPILL, and SOLVE0 at level 1 (6
-       after a SPILL, PYR or FINAL at level 2)
+       after a SPILL, PYR or FINAL at level 2, 51 samples)
+     - the same
    * - Sum
-     - 70 cycles
+     - 44 cycles
      - against B_sw of 64
+     - 70 cycles
    * - (b), (c) and (d) in one preemption
-     - 40 cycles
-     - RESTORE before SOLVE at level 2 (31) and the take (9), with no SPILL
+     - 37 cycles
+     - RESTORE before SOLVE at level 4 (14), its SPILL (17) and the take
+       (6), 41 cycles with (a)
+     -
    * - Wait of a high job
-     - 7,838 cycles to the take
-     - against W_h of 11,328 (PYR of the low job), 56 waits, at least 2,641
+     - 7,842 cycles to the take
+     - against W_h of 11,328 (PYR of the low job), 56 waits, at least 2,637
        cycles of room to the first request, both in the held run with the
        required memory model
+     -
 
 These figures come from ``make build/top/default/ctx_bsw.run``, the run of
 ``ctx_bsw`` in ``make test-top``, which you can start alone once the default
-testbench is built. Each boundary gave the same figures in every run that
-timed it, and the high job made its first request 849 cycles after its take
-in every case. With ``TOP_SEED=2`` the steps were the same, and the stalls
-of the required memory model gave a longest wait of 7,861 cycles and at
-least 2,618 cycles of room.
+testbench is built. Each boundary gave the same step in every run that timed
+it, and the high job made its first request 849 cycles after its take in
+every case. With ``TOP_SEED=2`` the steps were the same, and the stalls of
+the required memory model gave a longest wait of 7,852 cycles and at least
+2,627 cycles of room. The sum is within B_sw, so ``ctx_bsw`` passes.
 
-No preemption of this job shows (b), (c) and (d) together at the ports. A
-RESTORE at level 2 follows a preemption that left B(3) saved, so the pass
-after it ends without a SPILL, and the passes at levels 3 and 4 make no
-request. The largest chain, with (a) added, is 44 cycles. The preemption
-after SOLVE0 at level 2 in a held run has no RESTORE before it and gives
-(c) and (d) of 26 + 6 = 32 cycles.
-
-The sum exceeds B_sw, so ``ctx_bsw`` fails and is a known failure of
-``make test-top``. Because every figure is an upper bound, the failure shows
-that B_sw cannot be confirmed at the ports, not that the sequencer takes
-longer. The test could decide if the cycles from a launch to the first
-request of each pass kind were specified, or if B_sw were defined at the
-ports.
+In every datapath pass the ``pass_start`` pulse came 2 to 6 cycles before
+the first channel command, so it marks the launch. Timed to the first
+command instead, (b) would grow by at most 6 cycles and the sum would stay
+within 50 cycles.
 
 Coverage
 --------

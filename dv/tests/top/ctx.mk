@@ -27,13 +27,11 @@ TOP_TESTS_default += ctx_traffic_level3 ctx_saved_level2 ctx_saved_new_level ctx
   ctx_saved_abort
 TOP_TESTS_no_spad += ctx_high_flood
 
-# Boundary cycles of a preemption at the port, against B_sw and W_h
+# Boundary cycles of a preemption, against B_sw and W_h
 TOP_TESTS_default += ctx_bsw
 
-# Known failures, each a line of the README's known issues. ctx_bsw counts
-# the start-up of the next pass in the boundary, because the specification
-# gives no figure for it, and then measures 70 cycles against B_sw of 64.
-TOP_KNOWN_FAIL += default/ctx_bsw
+# Known failures, each a line of the README's known issues
+TOP_KNOWN_FAIL +=
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

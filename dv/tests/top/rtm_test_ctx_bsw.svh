@@ -1,4 +1,4 @@
-// Boundary cycles of a preemption at the port
+// Boundary cycles of a preemption
 
 class rtm_test_ctx_bsw extends rtm_test_ctx_base;
   // B_sw of the start latency bound (Microarchitecture, section Scheduler)
@@ -17,8 +17,14 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     BswRead,
     BswWrite,
     BswResponse,
-    BswReadLast
+    BswReadLast,
+    BswLaunch,
+    BswEnd
   } bsw_event_e;
+
+  // Kinds of a launch, in the value of its event
+  localparam int LaunchCopy = 1;
+  localparam int LaunchDatapath = 2;
 
   // A request is logged at the first cycle of its VALID, the rest at their handshake
   typedef struct {
@@ -43,6 +49,14 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
   bsw_event_t port_log[$];
   bit         port_watching = 0;
 
+  // Launches seen on the taps between sequencer and DMA
+  int         datapath_launches = 0;
+  int         copy_launches = 0;
+  int         launch_problems = 0;
+  string      first_launch_problem = "";
+  longint     start_offset_least = 0;
+  longint     start_offset_most = 0;
+
   // Latest take, record and request of each context, for the pushing thread
   longint     take_cycle[2] = '{-1, -1};
   bit [31:0]  take_tag[2];
@@ -58,6 +72,14 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
   step_t      restore_steps[$];
   step_t      spill_steps[$];
   step_t      take_steps[$];
+
+  // The same steps timed from AXI handshakes alone, upper bounds
+  step_t      restore_port_steps[$];
+  step_t      spill_port_steps[$];
+
+  // Cycles from the last B of a pass to the end of the pass on the busy bits
+  longint     end_lag_least = -1;
+  longint     end_lag_most = -1;
 
   // Steps (b), (c) and (d) seen in the same preemption, which the wait of one high job crosses
   step_t      chains[$];
@@ -85,9 +107,94 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     port_log.push_back('{at, kind, ctx, value, seg, tag});
   endfunction
 
+  function void launch_problem(string what);
+    launch_problems++;
+    if (first_launch_problem == "") first_launch_problem = what;
+  endfunction
+
+  // Launch and end of every pass on the taps. A pass is launched in the first
+  // cycle of its first channel command or of its pass_start pulse (section
+  // Pass configuration and section DMA programming of the Microarchitecture
+  // chapter), and it ends when no channel is busy (section DMA programming).
+  // Its end is logged at the last cycle in which a channel was busy. A pass
+  // without pass_start is a copy, which starts no datapath unit (section Copy
+  // path).
+  task watch_launches();
+    bit     in_pass = 0;
+    bit     was_busy = 0;
+    bit     copy_flag = 0;
+    int     launch_index = -1;
+    int     starts = 0;
+    longint first_command = -1;
+    longint first_start = -1;
+    longint launched = -1;
+    forever begin
+      longint now;
+      @(posedge env.sys.clk);
+      now = cycle();
+      if (env.sys.rst_n !== 1'b1) begin
+        in_pass = 0;
+        continue;
+      end
+
+      // Open a pass at its first command or start pulse
+      if (!in_pass && (env.sys.ch_cmd_valid === 1'b1 || env.sys.pass_start === 1'b1)) begin
+        in_pass = 1;
+        was_busy = 0;
+        starts = 0;
+        first_command = -1;
+        first_start = -1;
+        launched = now;
+        copy_flag = 0;
+        add_event(now, BswLaunch, int'(env.sys.run_ctx), LaunchCopy, -1, 0);
+        launch_index = port_log.size() - 1;
+      end
+      if (!in_pass) continue;
+
+      // Follow the pass until no channel is busy
+      if (env.sys.ch_cmd_valid === 1'b1 && first_command < 0) begin
+        first_command = now;
+        copy_flag = env.sys.dma_copy === 1'b1;
+      end
+      if (env.sys.pass_start === 1'b1) begin
+        if (starts == 0) first_start = now;
+        starts++;
+        if (launch_index >= 0 && launch_index < port_log.size() && port_log[launch_index].cycle == launched)
+          port_log[launch_index].value = LaunchDatapath;
+      end
+      if (env.sys.ch_busy !== 10'd0) begin
+        was_busy = 1;
+        continue;
+      end
+      if (!was_busy) continue;
+      add_event(now - 1, BswEnd, int'(env.sys.run_ctx), starts, -1, 0);
+      in_pass = 0;
+
+      // Check the pass against the chapter: one start pulse, or a copy flag at the first command
+      if (starts > 1)
+        launch_problem($sformatf("%0d pass_start pulses in the pass launched at cycle %0d", starts, launched));
+      if (starts == 0) begin
+        copy_launches++;
+        if (!copy_flag)
+          launch_problem($sformatf("pass launched at cycle %0d has no pass_start and dma_copy low at its first command",
+                                   launched));
+      end else begin
+        datapath_launches++;
+      end
+      if (starts == 1 && first_command >= 0) begin
+        longint offset = first_start - first_command;
+        if (datapath_launches == 1 || offset < start_offset_least) start_offset_least = offset;
+        if (datapath_launches == 1 || offset > start_offset_most) start_offset_most = offset;
+      end
+    end
+  endtask
+
   task watch_port();
     longint ar_since = -1;
     longint aw_since = -1;
+    fork
+      watch_launches();
+    join_none
     forever begin
       longint now;
       @(posedge env.sys.clk);
@@ -415,7 +522,26 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     pressing = 0;
   endtask
 
-  // Split the low job's time around every preemption and time each step
+  // Launches of a context in [from, stop) and their kinds, in order
+  function void launches_of(int ctx, longint from, longint stop, ref longint at[$], ref int kinds[$]);
+    at.delete();
+    kinds.delete();
+    foreach (port_log[i]) begin
+      bsw_event_t e = port_log[i];
+      if (e.kind == BswLaunch && e.ctx == ctx && e.cycle >= from && e.cycle < stop) begin
+        at.push_back(e.cycle);
+        kinds.push_back(e.value);
+      end
+    end
+  endfunction
+
+  function void note_end_lag(longint lag);
+    if (end_lag_least < 0 || lag < end_lag_least) end_lag_least = lag;
+    if (lag > end_lag_most) end_lag_most = lag;
+  endfunction
+
+  // Split the low job's time around every preemption and time each step from
+  // the last write of a pass and from the end of a copy to the tapped launch
   function void measure_job(int low, rtm_job job, string label, bit hold);
     int high = 1 - low;
     longint start = tag_event(BswTake, low, job.tag);
@@ -423,11 +549,15 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     rtm_plan plan = env.sbs[low].last_plan;
     rtm_scoreboard::spill_t spills[$];
     longint takes[$];
+    longint all_at[$];
+    int all_kinds[$];
+    int datapath = 0;
     longint resume = start;
     longint restore_cycles = -1;
     string  restore_where = "";
-    int visible_spills = 0;
-    int visible_restores = 0;
+    int port_spills = 0;
+    int timed_spills = 0;
+    int timed_restores = 0;
     int direct_takes = 0;
 
     if (start < 0 || finish < 0 || plan == null || plan.job.tag != job.tag) begin
@@ -446,16 +576,27 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
                                 label, takes.size(), high, spills.size()));
     if (takes.size() != spills.size()) return;
 
+    // Check that the taps see every pass of the model's list launched once
+    launches_of(low, start, finish + 1, all_at, all_kinds);
+    foreach (all_kinds[i]) if (all_kinds[i] == LaunchDatapath) datapath++;
+    rtm_report::check(datapath == plan.passes.size(),
+                      $sformatf("%s: %0d datapath passes launched by context %0d, %0d in the model's list, and %0d copies",
+                                label, datapath, low, plan.passes.size(), all_kinds.size() - datapath));
+
     foreach (takes[k]) begin
       rtm_scoreboard::spill_t spill = spills[k];
       longint take = takes[k];
       longint limit = k + 1 < takes.size() ? takes[k+1] : finish + 1;
       rtm_pass_t ended, next;
+      longint at[$];
+      int kinds[$];
+      int pass_at;
       bit end_seen, start_seen, write;
-      longint spill_first, pass_end, spill_end, high_first, back, batch_end, pass_first, restore_end;
-      int beats;
-      string boundary;
-      string text;
+      longint spill_launch = -1;
+      longint pass_launch, pass_end, pass_last_b, pass_done, spill_first, spill_end, spill_last_b;
+      longint high_first, back, batch_end, restore_end, pass_first, restore_last_r;
+      int beats, value;
+      string boundary, text, done_from;
       longint spill_cycles = -1;
       longint take_cycles = -1;
 
@@ -474,45 +615,75 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
       start_seen = next.rd_beats > 0 || next.wr_beats > 0;
       text = boundary;
 
-      // Low pass to SPILL, SPILL to take, or low pass to take
+      // Find the last low pass before the take, and the SPILL after it
+      launches_of(low, resume, take, at, kinds);
+      if (at.size() > 0 && kinds[at.size()-1] == LaunchCopy) spill_launch = at[at.size()-1];
+      pass_at = at.size() - (spill_launch >= 0 ? 2 : 1);
+      if (pass_at < 0 || kinds[pass_at] != LaunchDatapath) begin
+        rtm_report::fail($sformatf("%s: no launch of a low pass before the take at %0d (%0d launches)",
+                                   boundary, take, at.size()));
+        continue;
+      end
+      pass_launch = at[pass_at];
+      pass_end = first_event(BswEnd, low, pass_launch, take, AnyArea, value);
+      pass_last_b = last_event(BswResponse, low, pass_launch, spill_launch >= 0 ? spill_launch : take);
+      if (pass_end < 0) begin
+        rtm_report::fail($sformatf("%s: no end of the low pass launched at %0d", boundary, pass_launch));
+        continue;
+      end
+
+      // Take the last B of a pass whose writes all go over AXI, else its end on the busy bits
+      if (end_seen && pass_last_b >= 0) begin
+        pass_done = pass_last_b;
+        done_from = "last B";
+        note_end_lag(pass_end - pass_last_b);
+      end else begin
+        pass_done = pass_end;
+        done_from = "pass end";
+      end
+
+      // The SPILL seen at the port and on the taps
       spill_first = first_event(BswWrite, low, resume, take, InsideImage, beats);
-      if (spill_first >= 0) begin
+      rtm_report::check((spill_first >= 0) == (spill_launch >= 0),
+                        $sformatf("%s: SPILL write at the port at %0d and copy launched before the take at %0d agree",
+                                  boundary, spill_first, spill_launch));
+
+      // Low pass to SPILL and SPILL to take, or low pass to take
+      if (spill_launch >= 0) begin
         rtm_report::check(spill.bytes > 0,
                           $sformatf("%s: a SPILL ran where the model copies nothing out", boundary));
-        spill_end = last_event(BswResponse, low, spill_first, take);
-        pass_end = last_event(BswResponse, low, resume, spill_first);
-        if (end_seen && pass_end >= 0) begin
-          longint raw = spill_first - pass_end;
+        spill_cycles = spill_launch - pass_done;
+        spill_steps.push_back('{spill_cycles, $sformatf("%s, from the %s of the pass", boundary, done_from)});
+        timed_spills++;
+        text = {text, $sformatf(": %s to SPILL launch %0d", done_from, spill_cycles)};
+        if (done_from == "last B") port_spills++;
+        if (done_from == "last B" && spill_first >= 0) begin
+          longint raw = spill_first - pass_last_b;
           longint startup = RTM_SPAD_RD_LAT + beats - 1;
-          spill_cycles = raw - startup;
-          spill_steps.push_back('{raw - startup, $sformatf("%s (first AW %0d cycles after the last B, %0d of them the start-up of a %0d-beat burst)",
-                                                         boundary, raw, startup, beats)});
-          visible_spills++;
-          text = {text, $sformatf(": last B to SPILL AW %0d (start-up %0d)", raw, startup)};
-        end else begin
-          text = {text, ": end of the pass not seen at the port"};
+          spill_port_steps.push_back('{raw - startup, $sformatf("%s (first AW %0d cycles after the last B, %0d of them the start-up of a %0d-beat burst)",
+                                                            boundary, raw, startup, beats)});
+          text = {text, $sformatf(" (last B to first AW %0d)", raw)};
         end
-        if (spill_end >= 0) begin
-          take_cycles = take - spill_end;
-          take_steps.push_back('{take - spill_end, {boundary, ", after its SPILL"}});
-          text = {text, $sformatf(", SPILL last B to take %0d", take - spill_end)};
+        spill_end = first_event(BswEnd, low, spill_launch, take, AnyArea, value);
+        spill_last_b = last_event(BswResponse, low, spill_launch, take);
+        if (spill_last_b >= 0 && spill_end >= spill_last_b) begin
+          note_end_lag(spill_end - spill_last_b);
+          take_cycles = take - spill_last_b;
+          take_steps.push_back('{take_cycles, {boundary, ", after its SPILL"}});
+          text = {text, $sformatf(", SPILL last B to take %0d", take_cycles)};
         end else begin
-          rtm_report::fail($sformatf("%s: no write response of the SPILL", boundary));
+          rtm_report::fail($sformatf("%s: SPILL launched at %0d with its last B at %0d and its end at %0d",
+                                     boundary, spill_launch, spill_last_b, spill_end));
         end
       end else begin
-        pass_end = last_event(BswResponse, low, resume, take);
-        if (end_seen && pass_end >= 0) begin
-          take_cycles = take - pass_end;
-          take_steps.push_back('{take - pass_end, {boundary, ", no SPILL"}});
-          direct_takes++;
-          text = {text, $sformatf(": no SPILL, last B to take %0d", take - pass_end)};
-        end else begin
-          text = {text, ": no SPILL, end of the pass not seen at the port"};
-        end
+        take_cycles = take - pass_done;
+        take_steps.push_back('{take_cycles, $sformatf("%s, no SPILL, from the %s of the pass", boundary, done_from)});
+        direct_takes++;
+        text = {text, $sformatf(": no SPILL, %s to take %0d", done_from, take_cycles)};
       end
 
       // The RESTORE timed at the last return, the pass after it and the switch now
-      if (restore_cycles >= 0 && take_cycles >= 0 && (spill_cycles >= 0 || spill_first < 0))
+      if (restore_cycles >= 0 && take_cycles >= 0)
         chains.push_back('{restore_cycles + (spill_cycles > 0 ? spill_cycles : 0) + take_cycles,
                            $sformatf("%s: (b) %0d at the %s, (c) %s, (d) %0d", boundary,
                                      restore_cycles, restore_where,
@@ -523,33 +694,36 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
       // Start-up of the high job and the return to the low job
       high_first = first_request(high, take, finish, AnyArea, write, beats);
       text = {text, $sformatf(", take to first high request %0d", high_first - take)};
-      back = first_request(low, take, finish + 1, AnyArea, write, beats);
-      batch_end = last_event(BswRecord, high, take, back < 0 ? finish : back);
-      if (back < 0 || batch_end < 0) begin
-        rtm_report::fail($sformatf("%s: no return to the low job after the batch", boundary));
+      launches_of(low, take, limit, at, kinds);
+      if (at.size() == 0) begin
+        rtm_report::fail($sformatf("%s: no launch of the low job after the batch", boundary));
         say(text);
         continue;
       end
-      text = {text, $sformatf(", high record to low request %0d", back - batch_end)};
+      back = at[0];
+      batch_end = last_event(BswRecord, high, take, back);
+      text = {text, $sformatf(", high record to low launch %0d", back - batch_end)};
 
-      // RESTORE to the next low pass
-      if (first_event(BswRead, low, back, back + 1, InsideImage, beats) >= 0) begin
-        pass_first = first_request(low, back, limit, OutsideImage, write, beats);
-        if (start_seen && pass_first >= 0 &&
-            first_event(BswWrite, low, back, pass_first, InsideImage, beats) < 0) begin
-          restore_end = last_event(BswReadLast, low, back, pass_first);
-          restore_cycles = pass_first - restore_end;
-          restore_where = $sformatf("RESTORE before %s%0d", rtm_plan::kind_name(next.kind), next.level);
-          restore_steps.push_back('{pass_first - restore_end,
-                                    $sformatf("%s, RESTORE before %s%0d", boundary,
-                                              rtm_plan::kind_name(next.kind), next.level)});
-          visible_restores++;
-          text = {text, $sformatf(", RESTORE last R to %s%0d request %0d",
-                                  rtm_plan::kind_name(next.kind), next.level,
-                                  pass_first - restore_end)};
+      // RESTORE end to the launch of the next low pass
+      if (kinds[0] == LaunchCopy) begin
+        restore_end = first_event(BswEnd, low, back, limit, AnyArea, value);
+        if (at.size() < 2 || kinds[1] != LaunchDatapath || restore_end < 0 || restore_end >= at[1]) begin
+          rtm_report::fail($sformatf("%s: RESTORE launched at %0d, ended at %0d, with no low pass launched after it",
+                                     boundary, back, restore_end));
         end else begin
-          text = {text, $sformatf(", start of %s%0d not seen at the port",
-                                  rtm_plan::kind_name(next.kind), next.level)};
+          restore_cycles = at[1] - restore_end;
+          restore_where = $sformatf("RESTORE before %s%0d", rtm_plan::kind_name(next.kind), next.level);
+          restore_steps.push_back('{restore_cycles, $sformatf("%s, %s", boundary, restore_where)});
+          timed_restores++;
+          text = {text, $sformatf(", RESTORE end to %s%0d launch %0d", rtm_plan::kind_name(next.kind),
+                                  next.level, restore_cycles)};
+          pass_first = first_request(low, back, limit, OutsideImage, write, beats);
+          restore_last_r = pass_first >= 0 ? last_event(BswReadLast, low, back, pass_first) : -1;
+          if (start_seen && pass_first >= 0 && restore_last_r >= 0 &&
+              first_event(BswWrite, low, back, pass_first, InsideImage, beats) < 0) begin
+            restore_port_steps.push_back('{pass_first - restore_last_r, $sformatf("%s, %s", boundary, restore_where)});
+            text = {text, $sformatf(" (last R to first request %0d)", pass_first - restore_last_r)};
+          end
         end
       end else begin
         text = {text, ", no RESTORE"};
@@ -557,11 +731,11 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
       say(text);
       resume = back;
     end
-    say($sformatf("%s: %0d preemptions, %0d SPILLs and %0d RESTOREs timed from a low pass, %0d takes straight after a low pass",
-                  label, takes.size(), visible_spills, visible_restores, direct_takes));
+    say($sformatf("%s: %0d preemptions, %0d SPILLs (%0d after a pass that ends at the port) and %0d RESTOREs timed, %0d takes straight after a low pass",
+                  label, takes.size(), timed_spills, port_spills, timed_restores, direct_takes));
     if (hold)
-      rtm_report::check(visible_spills > 0,
-                        $sformatf("%s: a SPILL timed from the end of a low pass at the port", label));
+      rtm_report::check(port_spills > 0,
+                        $sformatf("%s: a SPILL timed from the last B of a low pass at the port", label));
   endfunction
 
   // Wait of every high job from the command that made it ready to its take
@@ -656,10 +830,12 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
     string where[4];
     longint most[4];
     longint total = 0;
-    string names[4] = '{"(a) command to the scheduler, timed to the take on an idle engine",
-                        "(b) RESTORE to the next low pass, last R beat to its first request",
-                        "(c) low pass to SPILL, last B to the first AW less the burst start-up",
-                        "(d) SPILL or low pass to the take, last B to the take"};
+    string port_where;
+    longint port_most;
+    string names[4] = '{"(a) command to the scheduler, APB access to the take on an idle engine",
+                        "(b) RESTORE to the next low pass, end of the RESTORE to the launch",
+                        "(c) low pass to SPILL, last B or end of the pass to the launch of the SPILL",
+                        "(d) SPILL or low pass to the take, last B or end of the pass to the take"};
     most[0] = largest(ready_steps, where[0]);
     most[1] = largest(restore_steps, where[1]);
     most[2] = largest(spill_steps, where[2]);
@@ -671,13 +847,30 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
       say($sformatf("B_sw step %s: at most %0d cycles (%s)", names[i], most[i], where[i]));
       total += most[i] > 0 ? most[i] : 0;
     end
+
+    // Report the bounds from the AXI handshakes alone beside them
+    port_most = largest(restore_port_steps, port_where);
+    say($sformatf("port bound of (b), last R beat to the first request of the pass: at most %0d cycles in %0d samples (%s)",
+                  port_most, restore_port_steps.size(), port_where));
+    port_most = largest(spill_port_steps, port_where);
+    say($sformatf("port bound of (c), last B to the first AW less the burst start-up: at most %0d cycles in %0d samples (%s)",
+                  port_most, spill_port_steps.size(), port_where));
+    say($sformatf("end of a pass on the busy bits %0d to %0d cycles after its last B", end_lag_least,
+                  end_lag_most));
+    say($sformatf("launches: %0d datapath passes, pass_start %0d to %0d cycles after the first channel command, %0d copies",
+                  datapath_launches, start_offset_least, start_offset_most, copy_launches));
+    rtm_report::check(launch_problems == 0 && datapath_launches > 0 && copy_launches > 0,
+                      $sformatf("every pass on the taps has one pass_start or is a copy with dma_copy high, %0d problems%s",
+                                launch_problems,
+                                launch_problems > 0 ? {", the first: ", first_launch_problem} : ""));
+
     if (chains.size() > 0) begin
       string chain_where;
       longint chain = largest(chains, chain_where);
       say($sformatf("largest chain of (b), (c) and (d) in one preemption %0d cycles, %0d with (a) (%s)",
                     chain, chain + most[0], chain_where));
     end else begin
-      say("no preemption had (b), (c) and (d) all seen at the port");
+      say("no preemption had (b) and (d) both timed");
     end
     rtm_report::check(total <= BoundaryCycles,
                       $sformatf("sum of the largest steps %0d + %0d + %0d + %0d = %0d cycles within B_sw of %0d",

@@ -129,10 +129,11 @@ stalls on every channel.
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
-| Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes but `ctx_bsw` (known issue), in the default build, and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
+| Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes in the default build, and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
 | Saved planes of the scratchpad image (second SPILL at one level, preemption with no SPILL, SPILL at the end of a level, abort between preemptions), every copy against the rule burst by burst and the byte counters exact | every test passes | every test passes (`ctx_traffic_level3`, `ctx_traffic_tri_level3`, `ctx_saved_level2`, `ctx_saved_new_level`, `ctx_saved_level_start`, `ctx_saved_abort`) | `make test-top` |
 | Default job preempted twice at level 3: the model's traffic of the job alone plus the copies that the saved-plane rule gives | 60 MB | 58,404,256 bytes two-frame, 59,782,464 bytes three-frame (met) | `make test-top` (`ctx_traffic_level3`, `ctx_traffic_tri_level3`) |
-| Start latency of the high context at 128 x 96, low job preempted at every boundary, steady and required memory | every wait within W_h | 56 waits, the longest 7,838 cycles to the take against W_h of 11,328 | `make test-top` (`ctx_bsw`) |
+| Start latency of the high context at 128 x 96, low job preempted at every boundary, steady and required memory | every wait within W_h | 56 waits, the longest 7,842 cycles to the take against W_h of 11,328 | `make test-top` (`ctx_bsw`) |
+| Boundary steps of a preemption at 128 x 96, the largest sample of each step (a) to (d) added, timed to the launches and ends of passes tapped inside the top level | B_sw of 64 cycles | 4 + 14 + 17 + 9 = 44 cycles (met), from 36, 28 and 51 samples of (b), (c) and (d) | `make test-top` (`ctx_bsw`) |
 | DMA copy path of SPILL and RESTORE, no memory stalls | 1 beat a clock | 1.000 scratchpad to memory, memory to scratchpad, and both segments at once | `make test-dma` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
@@ -328,7 +329,7 @@ weakness found in review.
 | Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |
 | Gradient unit miter | The proof of M21 runs at `LINE_W=4` on the behavioural RAM arrays, and its register lists, stage depths and case table follow the present gradient pipeline, so they must be edited with every change of it. |
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
-| Boundary cycles at the ports | `ctx_bsw` of `make test-top` fails and is listed as a known failure. The largest boundary steps timed at the ports add up to 4 + 31 + 26 + 9 = 70 cycles against the specification's B_sw of 64. Each step is an upper bound, because the cycles from the launch of a pass to its first AXI request are not visible at the ports and are counted in the boundary, so B_sw is not confirmed rather than shown exceeded. The largest chain within one preemption is 40 cycles (44 with the command). |
+| Boundary cycles inside the top level | `ctx_bsw` times B_sw on wires that the testbench taps inside the top level (`pass_start`, `ch_cmd_valid`, `ch_busy`, `dma_copy`, `seq_run_ctx`, and the ports of `u_seq` in the netlist build, which has not been built with these taps). A RESTORE and the passes at levels 3 and 4 write only the scratchpad, so their steps run from the fall of `ch_busy`, and the cycles from their last scratchpad write to that fall are not seen (at the AXI port the last busy cycle comes 1 cycle after the last B). The largest steps add up to 4 + 14 + 17 + 9 = 44 cycles against B_sw of 64, and the AXI handshakes alone still give 70. |
 | Saved flags after an abort | A design that kept the saved flags over an abort would move the same bytes at the port, because the end of every level clears them too, so `ctx_saved_abort` checks only that the new job copies what the rule gives. The sequencer unit test and `rtm_seq_saved_sva` check the clearing itself. |
 | Saved planes at a striped level | No top-level test keeps a scratchpad image at a striped level, so the SOLVE passes that write the second du plane and clear no flag run only in the sequencer unit test (`x_repeat` on its striped build). |
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing. `x_abort_boundary` of `make test-seq` reaches it, the interface chapter allows it, but the top-level scoreboard counts preemptions from the other context's AXI activity and would report a mismatch if a top-level run hit this window. |

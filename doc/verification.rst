@@ -208,6 +208,16 @@ copies.
        image back at once with a RESTORE, counts no preemption, and its flow
        and byte counters (image bytes included) match the model
      - R20
+   * - ``ctx_abort_batch``
+     - a low job preempted after SOLVE0 at level 2 with a batch of three
+       (context 0 low) or two (context 1 low) jobs of the high context. The
+       first batch job is aborted while it runs and a new job is pushed at
+       once. The low job must resume with its RESTORE and make a request of a
+       pass before the new job is taken, and it must then be preempted a
+       second time for it. Every job against the model, the dropped batch
+       jobs never taken, and the interrupts of both contexts. A known
+       failure (section Batch and aborts of the high context)
+     - R19
    * - ``ctx_global_abort``
      - ``GCMD.ABORT`` with one context running and the other preempted,
        ``GSTATUS.DRAINED`` against the testbench's own count of outstanding
@@ -1416,6 +1426,13 @@ batch waits. ``c_batch_late`` reaches this case at step 28:
 The count still never exceeds the jobs queued at the preemption plus the
 preempted job (``a_batch_bound``), so each preemption lets the high context
 run at most the batch that section Bound of a preempted job allows.
+
+``ctx_abort_batch`` of ``make test-top`` checks this case at the ports and
+fails on the present RTL, so it is a listed known failure. In both of its
+cases the new job was taken 3 cycles after the aborted record of the first
+batch job, where the interface specification expects the RESTORE of the low
+job. The low job resumed only after the new job had ended, and it was
+preempted once instead of twice. Every job matched the model.
 
 A preempted job that is aborted in the clock of its grant is counted by the
 batch count when it ends, if the other context has a preempted job

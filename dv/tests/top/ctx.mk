@@ -30,8 +30,13 @@ TOP_TESTS_no_spad += ctx_high_flood
 # Boundary cycles of a preemption, against B_sw and W_h
 TOP_TESTS_default += ctx_bsw
 
-# Known failures, each a line of the README's known issues
-TOP_KNOWN_FAIL +=
+# A new job of the high context after its abort during a batch
+TOP_TESTS_default += ctx_abort_batch
+
+# Known failures, each a line of the README's known issues. ctx_abort_batch
+# fails until the scheduler stops running a job pushed after an abort of the
+# high context inside the batch that the abort emptied.
+TOP_KNOWN_FAIL += default/ctx_abort_batch
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

@@ -329,7 +329,9 @@ The start latency bound W_h of the interface chapter (section Start latency
 of the high context) adds B_sw to the passes and copies that a high job waits
 for. The Microarchitecture chapter (section Scheduler) gives B_sw as 64 cycles
 for four steps of the sequencer, (a) to (d) in the table below. ``ctx_bsw``
-times these steps exactly. Besides the ports, the testbench taps wires inside
+times these steps to the launch and end of each pass, so its figures are the
+steps themselves rather than upper bounds, with the limit for scratchpad
+writes given below. Besides the ports, the testbench taps wires inside
 the top level: the descriptor handshake between ``rtm_csr`` and ``rtm_seq``
 for the take, and ``pass_start``, ``ch_cmd_valid``, ``ch_busy``,
 ``dma_copy`` and ``seq_run_ctx`` for the passes. In the netlist build it

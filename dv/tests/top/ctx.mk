@@ -27,6 +27,10 @@ TOP_TESTS_default += ctx_traffic_level3 ctx_saved_level2 ctx_saved_new_level ctx
   ctx_saved_abort
 TOP_TESTS_no_spad += ctx_high_flood
 
+# Level 3 of the job is striped in the striped build and held in its scratchpad
+TOP_TESTS_striped += ctx_saved_striped
+$(TOP_DIR)/striped/ctx_saved_striped.run: $(TOP_DIR)/cases/.directed
+
 # Boundary cycles of a preemption at the port, against B_sw and W_h
 TOP_TESTS_default += ctx_bsw
 

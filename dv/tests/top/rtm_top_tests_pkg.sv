@@ -45,6 +45,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_deadline.svh"
   `include "rtm_test_ctx_traffic_tri.svh"
   `include "rtm_test_ctx_saved.svh"
+  `include "rtm_test_ctx_saved_striped.svh"
   `include "rtm_test_ctx_bsw.svh"
 
   // Select a test by name
@@ -272,6 +273,10 @@ package rtm_top_tests_pkg;
       end
       "ctx_saved_level2", "ctx_saved_new_level", "ctx_saved_level_start", "ctx_saved_abort": begin
         rtm_test_ctx_saved test = new(env, name);
+        return test;
+      end
+      "ctx_saved_striped": begin
+        rtm_test_ctx_saved_striped test = new(env);
         return test;
       end
       "ctx_bsw": begin

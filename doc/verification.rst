@@ -264,6 +264,18 @@ copies.
        on the same buffers is then preempted twice at level 3, and its first
        SPILL copies the whole image and its second du(3) alone
      -
+   * - ``ctx_saved_striped``
+     - on the striped build, a low job of 344 x 56 whose level 3, 43 pixels
+       wide, runs in two stripes with its image in the scratchpad. A first
+       run with four SOLVE passes at level 3 is preempted at every boundary
+       from SOLVE0 at level 4 to GRAD at level 2, and its SPILLs copy A(4),
+       B(4), A(3) without the saved B(4), du(3), nothing, du(3), nothing,
+       B(3) and nothing. A second run with five SOLVE passes is preempted
+       after GRAD, after the second and fourth SOLVE, which write the second
+       du plane, and after the fifth, and each SPILL after the first copies
+       du(3) alone. The high jobs run on the next frame pair and overwrite
+       every scratchpad plane of the low job
+     -
    * - ``ctx_bsw``
      - the boundary cycles B_sw at the ports, with a low job preempted at
        every boundary it reaches and each high job pushed during the
@@ -292,9 +304,11 @@ flags, but so does the end of every level, and a new job writes every plane
 of its image before the plane becomes live (except du(l) after GRAD at a
 striped level). A design that keeps the flags over an abort therefore shows
 the same traffic at the port in the default build, and the test checks only
-that the new job copies what the rule gives. No test keeps an image at a
-striped level, so the SOLVE passes that write the second du plane and clear
-no flag are predicted by both implementations but never run.
+that the new job copies what the rule gives. ``ctx_saved_striped`` keeps
+an image at a striped level, where the SOLVE passes that write the second du
+plane clear no flag. It fails unless the port shows a SPILL at level 3 that
+leaves out a saved plane and a SOLVE that writes the second du plane between
+two preemptions. It runs on the striped build only.
 ``ctx_preempt_boundaries`` also runs on the striped build, ``ctx_random_1``
 and ``ctx_high_flood`` on the build without the scratchpad.
 

@@ -130,7 +130,7 @@ stalls on every channel.
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
 | Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes but `ctx_abort_batch` (known issue), in the default build, and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
-| Saved planes of the scratchpad image (second SPILL at one level, preemption with no SPILL, SPILL at the end of a level, abort between preemptions), every copy against the rule burst by burst and the byte counters exact | every test passes | every test passes (`ctx_traffic_level3`, `ctx_traffic_tri_level3`, `ctx_saved_level2`, `ctx_saved_new_level`, `ctx_saved_level_start`, `ctx_saved_abort`) | `make test-top` |
+| Saved planes of the scratchpad image (second SPILL at one level, preemption with no SPILL, SPILL at the end of a level, abort between preemptions, every boundary of a striped level 3 in the scratchpad), every copy against the rule burst by burst and the byte counters exact | every test passes | every test passes (`ctx_traffic_level3`, `ctx_traffic_tri_level3`, `ctx_saved_level2`, `ctx_saved_new_level`, `ctx_saved_level_start`, `ctx_saved_abort`, and `ctx_saved_striped` on the striped build with 13 preemptions in two runs, 11.6 s of CPU time) | `make test-top` |
 | Default job preempted twice at level 3: the model's traffic of the job alone plus the copies that the saved-plane rule gives | 60 MB | 58,404,256 bytes two-frame, 59,782,464 bytes three-frame (met) | `make test-top` (`ctx_traffic_level3`, `ctx_traffic_tri_level3`) |
 | Start latency of the high context at 128 x 96, low job preempted at every boundary, steady and required memory | every wait within W_h | 56 waits, the longest 7,842 cycles to the take against W_h of 11,328 | `make test-top` (`ctx_bsw`) |
 | Boundary steps of a preemption at 128 x 96, the largest sample of each step (a) to (d) added, timed to the launches and ends of passes tapped inside the top level | B_sw of 64 cycles | 4 + 14 + 17 + 9 = 44 cycles (met), from 36, 28 and 51 samples of (b), (c) and (d) | `make test-top` (`ctx_bsw`) |
@@ -331,7 +331,7 @@ weakness found in review.
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
 | Boundary cycles inside the top level | `ctx_bsw` times B_sw on wires that the testbench taps inside the top level (`pass_start`, `ch_cmd_valid`, `ch_busy`, `dma_copy`, `seq_run_ctx`, and the ports of `u_seq` in the netlist build, which has not been built with these taps). A RESTORE and the passes at levels 3 and 4 write only the scratchpad, so their steps run from the fall of `ch_busy`, and the cycles from their last scratchpad write to that fall are not seen (at the AXI port the last busy cycle comes 1 cycle after the last B). The largest steps add up to 4 + 14 + 17 + 9 = 44 cycles against B_sw of 64, and the AXI handshakes alone still give 70. |
 | Saved flags after an abort | A design that kept the saved flags over an abort would move the same bytes at the port, because the end of every level clears them too, so `ctx_saved_abort` checks only that the new job copies what the rule gives. The sequencer unit test and `rtm_seq_saved_sva` check the clearing itself. |
-| Saved planes at a striped level | No top-level test keeps a scratchpad image at a striped level, so the SOLVE passes that write the second du plane and clear no flag run only in the sequencer unit test (`x_repeat` on its striped build). |
+| Saved planes at a striped level | `ctx_saved_striped` of `make test-top` (striped build) preempts a job whose level 3 is striped and held in the scratchpad at every boundary of that level, also after the SOLVE passes that write the second du plane. It covers one size (344 x 56, level 3 in two stripes) in two-frame mode. A striped level 4 in the scratchpad and three-frame mode at a striped level are preempted by no top-level test. |
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing. `x_abort_boundary` of `make test-seq` reaches it, the interface chapter allows it, but the top-level scoreboard counts preemptions from the other context's AXI activity and would report a mismatch if a top-level run hit this window. |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, so the ten-channel bounds are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |

@@ -1517,6 +1517,9 @@ apply:
   preempted job of l, with a RESTORE pass first if its image was spilled. A
   descriptor that h receives during the batch waits for the next preemption
   or for the end of the job of l.
+* An abort of h ends its batch. Once the aborted job of h has pushed its
+  record, or at once if h holds no job, the engine returns to the preempted
+  job of l, and descriptors that h receives after the abort wait as above.
 * After the engine returns to l, the job of l must launch at least one pass
   other than RESTORE before h can preempt it again. Only then is the
   preemption allowed.

@@ -489,11 +489,38 @@ At each boundary the scheduler latches the mode from ``sched_mode``, which
 A batch is open while the high context holds the engine and the low context
 has a preempted job. The batch count is loaded with ``desc_count`` of the
 high context, plus one for a preempted job of the high context, when the high
-context takes the engine from a preempted low job, and it counts down at every
-job of the high context that starts or resumes. At the end of a job of the
-high context the scheduler returns to the low job when the count is zero or
-the high context is not ready. A batch closes when the preempted low job
-resumes, or ends through its own abort.
+context takes the engine from a preempted low job, and it counts down at the
+end of every job of the high context. At the end of a job of the high context
+the scheduler returns to the low job when the count is zero or the high
+context is not ready. A batch closes when the preempted low job resumes, or
+ends through its own abort.
+
+An abort of either context clears the batch count in the cycle of its
+``abort_cmd`` pulse, after the load or count-down of that cycle. An abort of
+the high context therefore ends its batch. The aborted job drains and pushes
+its record as usual, and at the next pick the scheduler returns to the low
+job, whether or not the high context has been given new descriptors since the
+abort. When the high context holds no job at the abort, the return happens at
+the next pick. The new descriptors wait for the next preemption, which the
+low job allows once it has launched a pass other than RESTORE, or for the end
+of the low job. An abort of the low context ends its preempted job, so the
+batch has nothing left to wait on.
+
+The load gives one instead of zero. Zero is left only by an abort of the
+high context in the cycle of the decision to preempt, and a descriptor pushed
+at once after that abort can then still run, as in a batch fixed when the
+high context takes the engine. An abort in the cycle of the load clears the
+count.
+
+An abort of the high context can also fall in the cycle in which the low job
+gives up the engine without a SPILL, or in the cycle after it in which the
+engine is offered to the high context. The job has then counted its
+preemption, because it counts one as it gives up the engine. The high context
+takes nothing, and the engine returns to the low job at the next pick, with
+its RESTORE first if its image is saved. The abort input of the scheduler
+cannot withdraw this preemption. Holding off the give-up with it would cover
+only the first of the two cycles, because the job has already given up the
+engine when the offer follows.
 
 The fixed boundary term B_sw of the start latency bound in the interface
 chapter is 64 cycles. It covers the steps of the sequencer that a preemption

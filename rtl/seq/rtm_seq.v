@@ -104,6 +104,7 @@ module rtm_seq #(
       .halted     (halted),
       .busy       (busy),
       .preempted  (preempted),
+      .abort_cmd  (abort_cmd),
       .take       (take),
       .at_bound   (at_bound),
       .yielded    (yielded),

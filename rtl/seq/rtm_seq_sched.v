@@ -11,6 +11,7 @@ module rtm_seq_sched (
     input wire [1:0] halted,
     input wire [1:0] busy,
     input wire [1:0] preempted,
+    input wire [1:0] abort_cmd,
 
     // Job steps of each context
     input wire [1:0] take,
@@ -142,6 +143,14 @@ module rtm_seq_sched (
 
         default: state_reg <= SCH_PICK;
       endcase
+
+      // Close the batch on an abort, after the count updates above. An abort
+      // of the high context ends its batch, so a descriptor pushed after it
+      // waits for the low job, and one of the low context ends the job that
+      // the batch waits on.
+      if (abort_cmd[0] || abort_cmd[1]) begin
+        batch_reg <= 5'd0;
+      end
     end
   end
 

@@ -115,6 +115,7 @@ module rtm_seq_sched_fv #(
       .halted     (halted),
       .busy       (busy),
       .preempted  (preempted),
+      .abort_cmd  (abort_cmd),
       .take       (take),
       .at_bound   (at_bound),
       .yielded    (yielded),
@@ -383,8 +384,7 @@ module rtm_seq_sched_fv #(
   reg [1:0] abort_prev_reg;
   reg [1:0] batch_open_reg;
   reg [3:0] batch_left_reg[0:1];
-  reg [3:0] batch_queued_reg[0:1];
-  reg [1:0] batch_late_reg;
+  reg [1:0] batch_abort_reg;
 
   always @(posedge clk) begin
     abort_prev_reg <= rst_n ? abort_cmd : 2'b00;
@@ -424,23 +424,20 @@ module rtm_seq_sched_fv #(
         end
       end
 
-      // Follow the queued jobs of the batch, which an abort drops, to see a
-      // later descriptor run in the batch
+      // Note an abort of the other context from the clock in which the job
+      // gives up the engine until it resumes. The batch exists only with a
+      // high context, so equal mode drops the note.
       always @(posedge clk) begin
         if (!rst_n) begin
-          batch_queued_reg[c] <= 4'd0;
-          batch_late_reg[c]   <= 1'b0;
+          batch_abort_reg[c] <= 1'b0;
+        end else if (sched_mode == RTM_SCHED_EQUAL) begin
+          batch_abort_reg[c] <= 1'b0;
         end else if (yielded[c]) begin
-          batch_queued_reg[c] <= abort_cmd[1-c] ? 4'd0 : queued_reg[1-c];
-          batch_late_reg[c]   <= 1'b0;
+          batch_abort_reg[c] <= abort_cmd[1-c];
+        end else if (!suspended_reg[c] || resume[c]) begin
+          batch_abort_reg[c] <= 1'b0;
         end else if (abort_cmd[1-c]) begin
-          batch_queued_reg[c] <= 4'd0;
-        end else if (batch_open_reg[c] && take[1-c]) begin
-          if (batch_queued_reg[c] == 4'd0) begin
-            batch_late_reg[c] <= 1'b1;
-          end else begin
-            batch_queued_reg[c] <= batch_queued_reg[c] - 4'd1;
-          end
+          batch_abort_reg[c] <= 1'b1;
         end
       end
     end
@@ -493,8 +490,10 @@ module rtm_seq_sched_fv #(
           if (launch[c] && !(copy[c] && copy_restore[c]))
             a_restore_first : assert (!clobbered_reg[c]);
 
-          // Bound the batch and launch a pass between two preemptions
+          // Bound the batch, end it at an abort of the other context, and
+          // launch a pass between two preemptions
           if (batch_open_reg[c] && g_batch[c].other_start) a_batch_bound : assert (batch_left_reg[c] != 4'd0);
+          if (batch_abort_reg[c]) a_batch_abort : assert (!g_batch[c].other_start);
           if (yielded[c]) a_pass_between : assert (progress_reg[c]);
           if (returning_reg[c]) a_return_bound : assert (return_cycles_reg[c] <= RETURN_MAX);
 
@@ -537,10 +536,11 @@ module rtm_seq_sched_fv #(
     end
   endgenerate
 
-  // Show each kind of preemption and return of context 0, full batches and
-  // the two abort cases at the grant and at the copy decision
-  wire batch_count_down = (u_sched.state_reg == 2'd2) && !run_ctx && !busy[0] && preempted[1] &&
-                          (u_sched.batch_reg != 5'd0);
+  // Show each kind of preemption and return of context 0, full batches, the
+  // abort cases at the grant and at the copy decision, and the return after
+  // an abort during a batch
+  wire batch_closed_end = (u_sched.state_reg == 2'd2) && !run_ctx && !busy[0] && preempted[1] &&
+                          (u_sched.batch_reg == 5'd0);
 
   always @(*) begin
     if (past_valid_reg && rst_n) begin
@@ -553,10 +553,10 @@ module rtm_seq_sched_fv #(
       c_batch_own : cover (resume[1] && batch_open_reg[0]);
       c_return : cover (returning_reg[0] && launch_pass[0]);
       c_copy_drain : cover (copy[0] && !copy_open_reg[0] && aborting[0]);
-      c_grant_abort : cover (grant_abort_reg[0] && batch_count_down);
+      c_grant_abort : cover (grant_abort_reg[0] && batch_closed_end);
       c_batch_guard : cover (batch_open_reg[0] && batch_guard_reg[0] && take[1]);
-      c_batch_late : cover (batch_open_reg[0] && !batch_guard_reg[0] && batch_late_reg[0] &&
-                            g_batch[0].started_reg >= 4'd2);
+      c_batch_abort : cover (resume[0] && batch_abort_reg[0] && desc_valid[1] &&
+                             g_batch[0].fixed_reg == 4'd2 && g_batch[0].started_reg == 4'd1);
     end
   end
 

@@ -12,6 +12,7 @@ bug_spill prove_tasks keep_image job_bug
 bug_restore prove_tasks keep_restore job_bug
 bug_count prove_tasks keep_batch sched_bug
 bug_allow prove_tasks keep_batch sched_bug
+bug_close prove_tasks keep_batch sched_bug
 
 [options]
 prove_tasks: mode prove
@@ -30,6 +31,7 @@ cover_tasks: smtbmc yices
 bug_boundary: exec -expect-return 0 -- sed -f boundary.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
 bug_count: exec -expect-return 0 -- sed -f count.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
 bug_allow: exec -expect-return 0 -- sed -f allow.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
+bug_close: exec -expect-return 0 -- sed -f close.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
 sched_bug: exec -expect-stdout ^5$ -- diff rtl/seq/rtm_seq_sched.v rtm_seq_sched_bug.v | wc -l
 bug_take: exec -expect-return 0 -- sed -f take.sed rtl/seq/rtm_seq_job.v > rtm_seq_job_bug.v
 bug_take: exec -expect-stdout ^5$ -- diff rtl/seq/rtm_seq_job.v rtm_seq_job_bug.v | wc -l
@@ -52,7 +54,7 @@ keep_image: select -assert-count 2 @keep
 keep_restore: select -set keep c:*a_restore_first
 keep_restore: select -assert-count 2 @keep
 keep_batch: select -set keep c:*a_batch_* c:*a_pass_between
-keep_batch: select -assert-count 4 @keep
+keep_batch: select -assert-count 6 @keep
 keep_return: select -set keep c:*a_return_bound
 keep_return: select -assert-count 2 @keep
 prove_tasks: chformal -assert -remove t:$check @keep %d
@@ -92,6 +94,13 @@ s/batch_reg - 5'd1/batch_reg + 5'd1/
 i\
       // Deliberate test bug: a preemption does not clear the allowed flag
 s/(allow_reg & ~yielded)/allow_reg/
+}
+
+[file close.sed]
+/^      if (abort_cmd\[0\] || abort_cmd\[1\]) begin/{
+i\
+      // Deliberate test bug: an abort leaves the batch count
+s/abort_cmd\[0\] || abort_cmd\[1\]/1'b0/
 }
 
 [file take.sed]

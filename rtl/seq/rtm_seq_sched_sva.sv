@@ -19,6 +19,7 @@ module rtm_seq_sched_sva #(
     input wire [1:0] cancel,
     input wire [1:0] busy,
     input wire [1:0] abort_cmd,
+    input wire [1:0] sched_mode,
     input wire [7:0] desc_count,
     input wire [9:0] ch_busy,
     input wire       dma_drained,
@@ -187,6 +188,25 @@ module rtm_seq_sched_sva #(
         end
       end
 
+      // Note an abort of the other context from the clock in which the job
+      // gives up the engine until it resumes. The batch exists only with a
+      // high context, so equal mode drops the note.
+      reg batch_abort_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          batch_abort_reg <= 1'b0;
+        end else if (sched_mode == RTM_SCHED_EQUAL) begin
+          batch_abort_reg <= 1'b0;
+        end else if (yielded[c]) begin
+          batch_abort_reg <= abort_cmd[1-c];
+        end else if (!suspended_reg[c] || resume[c]) begin
+          batch_abort_reg <= 1'b0;
+        end else if (abort_cmd[1-c]) begin
+          batch_abort_reg <= 1'b1;
+        end
+      end
+
       // Count the cycles from the return of the engine to the first pass of
       // the job that is not a RESTORE, outside the cycles of its RESTORE
       reg returning_reg;
@@ -232,10 +252,13 @@ module rtm_seq_sched_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
           launch[c] && !(copy[c] && restore[c]) |-> !clobbered_reg[c]);
 
-      // Bound the batch and launch a pass between two preemptions
+      // Bound the batch, end it at an abort of the other context, and launch
+      // a pass between two preemptions
       a_batch_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           batch_open_reg && other_start |-> batch_left_reg != 4'd0);
+      a_batch_abort :
+      assert property (@(posedge clk) disable iff (!rst_n) batch_abort_reg |-> !other_start);
       a_pass_between :
       assert property (@(posedge clk) disable iff (!rst_n) yielded[c] |-> progress_reg[c]);
       a_return_bound :
@@ -274,6 +297,7 @@ bind rtm_seq rtm_seq_sched_sva u_seq_sched_sva (
     .cancel     (cancel),
     .busy       (busy),
     .abort_cmd  (abort_cmd),
+    .sched_mode (sched_mode),
     .desc_count (desc_count),
     .ch_busy    (ch_busy),
     .dma_drained(dma_drained),

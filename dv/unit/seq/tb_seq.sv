@@ -2241,12 +2241,18 @@ module tb_seq #(
     int     queued;
   } xswitch_t;
 
+  typedef struct {
+    longint t;
+    int     ctx;
+  } xabort_t;
+
   job_t xq0[$];
   job_t xq1[$];
   xjob_t xjobs0[$];
   xjob_t xjobs1[$];
   int xtakes[$];
   xswitch_t xswitches[$];
+  xabort_t xaborts[$];
   int cq_count[2];
   bit cq_hold[2];
   bit x_prev_run;
@@ -2265,6 +2271,8 @@ module tb_seq #(
   int seen_x_halted_high;
   int seen_x_abort_boundary;
   int seen_x_batch;
+  int seen_x_batch_abort;
+  int seen_x_abort_giveup;
 
   // Offer the head of each queue while its completion queue has room
   initial
@@ -2349,6 +2357,8 @@ module tb_seq #(
           sw.queued = int'(run_ctx ? x_prev_count[7:4] : x_prev_count[3:0]);
           xswitches.push_back(sw);
         end
+        if (abort_cmd) xaborts.push_back('{cycle, 0});
+        if (abort1_cmd) xaborts.push_back('{cycle, 1});
         x_prev_run = run_ctx;
         x_prev_count = desc_count;
         x_high_ready_prev = {desc1_valid && !halted1, desc_valid && !halted};
@@ -2691,6 +2701,17 @@ module tb_seq #(
         continue;
       end
       if (!x_high_ready[i][high]) continue;
+
+      // An abort of the high context after the pass end can leave it nothing to run
+      begin
+        bit raced = 1'b0;
+        foreach (xaborts[a]) begin
+          if (xaborts[a].ctx == high && xaborts[a].t >= xpass[i].p.t_end &&
+              xaborts[a].t <= xpass[i+1].p.t_start)
+            raced = 1'b1;
+        end
+        if (raced) continue;
+      end
       check(xpass[i+1].ctx == high || xpass[i+1].copy, $sformatf(
             "pass %0d of the low context at %0d is followed by a preemption", i,
             xpass[i].p.t_end));
@@ -2712,24 +2733,48 @@ module tb_seq #(
   endtask
 
   // The high context runs the jobs it had queued when it took the engine
-  // from a low job, then the engine returns to the low job
+  // from a low job, then the engine returns to the low job. An abort of the
+  // high context ends its batch, so it takes no descriptor after the abort
+  // until the engine has returned to the low job.
   task automatic check_x_batches(input int high, input bit exact);
     for (int k = 0; k + 1 < xswitches.size(); k++) begin
       int ran = 0;
+      int late = 0;
       longint from = xswitches[k].t;
       longint back = xswitches[k+1].t;
+      longint aborted = -1;
       bit low_active = 1'b0;
       if (xswitches[k].to != high) continue;
+      foreach (xaborts[a]) begin
+        if (aborted < 0 && xaborts[a].ctx == high && xaborts[a].t >= from && xaborts[a].t < back)
+          aborted = xaborts[a].t;
+      end
       if (high == 1) begin
         foreach (xjobs0[i]) if (xjobs0[i].t_take < from && xjobs0[i].t_record > back) low_active = 1'b1;
-        foreach (xjobs1[i]) if (xjobs1[i].t_take >= from && xjobs1[i].t_take < back) ran++;
+        foreach (xjobs1[i]) begin
+          if (xjobs1[i].t_take < from || xjobs1[i].t_take >= back) continue;
+          if (aborted >= 0 && xjobs1[i].t_take > aborted) late++;
+          else ran++;
+        end
       end else begin
         foreach (xjobs1[i]) if (xjobs1[i].t_take < from && xjobs1[i].t_record > back) low_active = 1'b1;
-        foreach (xjobs0[i]) if (xjobs0[i].t_take >= from && xjobs0[i].t_take < back) ran++;
+        foreach (xjobs0[i]) begin
+          if (xjobs0[i].t_take < from || xjobs0[i].t_take >= back) continue;
+          if (aborted >= 0 && xjobs0[i].t_take > aborted) late++;
+          else ran++;
+        end
       end
       if (!low_active) continue;
       seen_x_batch++;
-      if (exact) begin
+      if (aborted >= 0) begin
+        seen_x_batch_abort++;
+        check(late == 0, $sformatf(
+              "high context %0d took %0d jobs in its batch after its abort at %0d", high, late,
+              aborted));
+        check(ran <= xswitches[k].queued, $sformatf(
+              "high context ran %0d jobs before its abort in a batch of %0d", ran,
+              xswitches[k].queued));
+      end else if (exact) begin
         check(ran == xswitches[k].queued, $sformatf(
               "high context ran %0d jobs of a batch of %0d", ran, xswitches[k].queued));
       end else begin
@@ -2751,6 +2796,7 @@ module tb_seq #(
     xjobs1.delete();
     xtakes.delete();
     xswitches.delete();
+    xaborts.delete();
     x_high_ready.delete();
     xq0.delete();
     xq1.delete();
@@ -3133,6 +3179,187 @@ module tb_seq #(
     end
   endtask
 
+  // CMD.ABORT of the high context during the first job of a batch of three,
+  // followed at once by two new descriptors. The abort ends the batch, so
+  // the low job resumes before the new descriptors run, and they form the
+  // batch of the next preemption.
+  task automatic test_x_abort_batch();
+    for (int high = 0; high < 2; high++) begin
+      int low = 1 - high;
+      job_t job;
+      bit hit = 1'b0;
+      int guard = 0;
+      longint aborted;
+      longint first_new;
+      bit returned = 1'b0;
+
+      x_begin($sformatf("abort of high context %0d during its batch", high),
+              high ? RTM_SCHED_CTX1_HIGH : RTM_SCHED_CTX0_HIGH);
+
+      // Start a long low job and let it run a few passes
+      job = image_job();
+      job.caps = '{3, 3, 3, 3};
+      job.thresh = 0;
+      job.budget = 0;
+      if (low == 0) xq0.push_back(job);
+      else xq1.push_back(job);
+      while ((low == 0 ? xjobs0.size() : xjobs1.size()) == 0) @(negedge clk);
+      while (x_passes_of(low) < 3) @(negedge clk);
+
+      // Queue a batch of three in the high context
+      for (int q = 0; q < 3; q++) begin
+        if (high == 1) xq1.push_back(small_job());
+        else xq0.push_back(small_job());
+      end
+
+      // Abort inside a pass of the first batch job, then push two more
+      while (!hit && guard < JOB_TIMEOUT) begin
+        @(negedge clk);
+        guard++;
+        if ((high == 1 ? xjobs1.size() : xjobs0.size()) == 1 && preempted[low] &&
+            xpass.size() != 0 && xpass[$].ctx == high && !xpass[$].copy &&
+            !xpass[$].p.completed) begin
+          repeat ($urandom % 4) @(negedge clk);
+          if (xpass[$].p.completed) continue;
+          if (high == 1) begin
+            xq1.delete();
+            desc1_valid <= 1'b0;
+            desc_count[7:4] <= 4'd0;
+            abort1_cmd <= 1'b1;
+            xjobs1[0].outcome = RTM_OUT_ABORTED;
+          end else begin
+            xq0.delete();
+            desc_valid <= 1'b0;
+            desc_count[3:0] <= 4'd0;
+            abort_cmd <= 1'b1;
+            xjobs0[0].outcome = RTM_OUT_ABORTED;
+          end
+          hit = 1'b1;
+          @(negedge clk);
+          abort_cmd  <= 1'b0;
+          abort1_cmd <= 1'b0;
+          for (int q = 0; q < 2; q++) begin
+            if (high == 1) xq1.push_back(small_job());
+            else xq0.push_back(small_job());
+          end
+        end
+      end
+      check(hit, $sformatf("context %0d is aborted during its batch", high));
+      x_settle();
+
+      // The engine goes back to the low job between the abort and the first
+      // new job of the high context
+      check_x_jobs(high == 1 ? 1 : 3, high == 1 ? 3 : 1);
+      check_x_log(high);
+      check_x_batches(high, 1'b1);
+      aborted = -1;
+      foreach (xaborts[a]) if (xaborts[a].ctx == high && aborted < 0) aborted = xaborts[a].t;
+      first_new = (high == 1) ? ((xjobs1.size() > 1) ? xjobs1[1].t_take : -1) :
+                                ((xjobs0.size() > 1) ? xjobs0[1].t_take : -1);
+      foreach (xswitches[k]) begin
+        if (xswitches[k].to == low && xswitches[k].t > aborted && xswitches[k].t < first_new)
+          returned = 1'b1;
+      end
+      check(aborted >= 0 && first_new > aborted && returned, $sformatf(
+            "the low job resumes after the abort at %0d and before the next high job at %0d",
+            aborted, first_new));
+
+      // The new descriptors run in the next preemption of the low job
+      check(first_new >= 0 && first_new < ((low == 0) ? xjobs0[0].t_record : xjobs1[0].t_record),
+            "the new high jobs run while the low job is preempted again");
+      x_end();
+    end
+
+    // CMD.ABORT of the high context in the cycle in which a low job of two
+    // levels, which has no image, gives up the engine. The high context
+    // takes nothing, and a descriptor that it receives two cycles later, as
+    // soon as the next APB write could push it, waits for the low job.
+    for (int high = 0; high < 2; high++) begin
+      int low = 1 - high;
+      job_t job;
+      job_t late_job;
+      bit hit = 1'b0;
+      int guard = 0;
+      longint aborted;
+      longint first_new;
+      bit returned = 1'b0;
+
+      x_begin($sformatf("abort of high context %0d as the low job gives up the engine", high),
+              high ? RTM_SCHED_CTX1_HIGH : RTM_SCHED_CTX0_HIGH);
+      do begin
+        job = small_job();
+        job.levels = 2;
+        job.caps = '{3, 3, 0, 0};
+        job.thresh = 0;
+        job.budget = 0;
+      end while (expected_check(job) != 0);
+      if (low == 0) xq0.push_back(job);
+      else xq1.push_back(job);
+      while ((low == 0 ? xjobs0.size() : xjobs1.size()) == 0) @(negedge clk);
+      if (high == 1) xq1.push_back(small_job());
+      else xq0.push_back(small_job());
+
+      // Abort in the cycle of the give-up, push two cycles after it
+      while (!hit && guard < JOB_TIMEOUT) begin
+        @(negedge clk);
+        guard++;
+        if (dut.yield_cmd[low]) begin
+          check(dut.yielded[low], $sformatf("context %0d yields at the boundary without a SPILL", low));
+          if (high == 1) begin
+            xq1.delete();
+            desc1_valid <= 1'b0;
+            desc_count[7:4] <= 4'd0;
+            abort1_cmd <= 1'b1;
+          end else begin
+            xq0.delete();
+            desc_valid <= 1'b0;
+            desc_count[3:0] <= 4'd0;
+            abort_cmd <= 1'b1;
+          end
+          hit = 1'b1;
+          @(negedge clk);
+          abort_cmd  <= 1'b0;
+          abort1_cmd <= 1'b0;
+          @(negedge clk);
+          late_job = small_job();
+          if (high == 1) begin
+            xq1.push_back(late_job);
+            desc1_valid <= 1'b1;
+            desc1_data <= pack_desc(late_job);
+            desc_count[7:4] <= 4'd1;
+          end else begin
+            xq0.push_back(late_job);
+            desc_valid <= 1'b1;
+            desc_data <= pack_desc(late_job);
+            desc_count[3:0] <= 4'd1;
+          end
+        end
+      end
+      check(hit, $sformatf("context %0d reaches a boundary that preempts it", low));
+      if (hit) seen_x_abort_giveup++;
+      x_settle();
+
+      // The low job resumes first, and the new job runs in its next preemption
+      check_x_jobs(1, 1);
+      check_x_log(high);
+      check_x_batches(high, 1'b1);
+      aborted = -1;
+      foreach (xaborts[a]) if (xaborts[a].ctx == high && aborted < 0) aborted = xaborts[a].t;
+      first_new = (high == 1) ? ((xjobs1.size() > 0) ? xjobs1[0].t_take : -1) :
+                                ((xjobs0.size() > 0) ? xjobs0[0].t_take : -1);
+      foreach (xswitches[k]) begin
+        if (xswitches[k].to == low && xswitches[k].t > aborted && xswitches[k].t < first_new)
+          returned = 1'b1;
+      end
+      check(aborted >= 0 && first_new > aborted && returned, $sformatf(
+            "the low job resumes after the abort at %0d and before the next high job at %0d",
+            aborted, first_new));
+      check(first_new >= 0 && first_new < ((low == 0) ? xjobs0[0].t_record : xjobs1[0].t_record),
+            "the new high job runs while the low job is preempted again");
+      x_end();
+    end
+  endtask
+
   // Random jobs on both contexts with mode changes at random times
   task automatic test_x_random(input int count);
     x_begin("random traffic and mode changes", RTM_SCHED_EQUAL);
@@ -3255,17 +3482,20 @@ module tb_seq #(
     if (case_on("x_abort")) test_x_abort();
     if (case_on("x_halt")) test_x_halt();
     if (case_on("x_abort_boundary")) test_x_abort_boundary();
+    if (case_on("x_abort_batch")) test_x_abort_batch();
     if (case_on("x_random")) test_x_random(30);
     $display(
-        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d abort at boundary %0d",
+        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d abort at boundary %0d abort in batch %0d abort at give-up %0d",
         seen_x_spill, seen_x_restore, seen_x_preempt, seen_x_batch, seen_x_abort_preempted,
-        seen_x_abort_copy, seen_x_halted_high, seen_x_abort_boundary);
+        seen_x_abort_copy, seen_x_halted_high, seen_x_abort_boundary, seen_x_batch_abort,
+        seen_x_abort_giveup);
     $display(
         "scenarios: saved planes spill du alone %0d spill with saved flow %0d no spill %0d (striped %0d)",
         seen_x_spill_du, seen_x_spill_kept_flow, seen_x_no_spill, seen_x_no_spill_striped);
     if (cases == "") begin
       check(seen_x_preempt > 0 && seen_x_batch > 0 && seen_x_abort_preempted > 0 &&
-                seen_x_halted_high > 0 && seen_x_abort_boundary == 2 &&
+                seen_x_halted_high > 0 && seen_x_abort_boundary == 2 && seen_x_batch_abort == 2 &&
+                seen_x_abort_giveup == 2 &&
                 (SPAD_EN == 0 || (seen_x_spill > 0 &&
                 seen_x_restore > 0 && seen_x_abort_copy > 0)),
             "every two-context scenario was exercised");

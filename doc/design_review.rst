@@ -235,7 +235,10 @@ The test or run column names the make target that runs the covering test.
      - ``test-top`` ``ctx_high_flood`` (high context pushing jobs without
        pause during a low job, which progresses between batches, with its
        engine-time bound and record fields against the testbench's own
-       count), ``target-two-camera`` (full size)
+       count), ``target-two-camera`` (full size), ``test-seq``
+       ``x_abort_batch`` and ``formal`` ``sched:batch`` (``a_batch_abort``)
+       for descriptors pushed after an abort of the high context during its
+       batch
      - passing
    * - R20
      - An abort of the high context during the SPILL of the low job stops

@@ -533,14 +533,35 @@ image, is taken, and the high context is given a descriptor during its PYR.
 The testbench then empties the high queue and pulses its abort in the cycle
 after the boundary at which the scheduler decided to preempt, as
 ``CMD.ABORT`` does when its write completes in the boundary cycle. The low
-job gives up the engine with an empty batch, which the scheduler counts as
-a batch of one, and the grant to the high context returns to the choice
-because the high context no longer takes the engine. The case runs with
+job gives up the engine with an empty batch, the abort clears the batch
+count, and the grant to the high context returns to the choice because the
+high context no longer takes the engine. The case runs with
 each context as the high one. It checks that the high context takes no job,
 that the engine goes to it and back once, that the record of the low job
 counts one preemption, because the job gave up the engine at the boundary
 (interface chapter, section Scheduling), with the preempted cycles that the
 testbench counts, and that its passes follow the rules of a job run alone.
+
+The case ``x_abort_batch`` of ``make test-seq`` aborts the high context
+during its batch, in every build and with each context as the high one. In
+its first part a low job of three or four levels runs three passes, and the
+high context is given three descriptors. While the first job of that batch
+is in a pass, the testbench empties the high queue, pulses the abort of the
+high context and pushes two new descriptors in the next cycle. In its second
+part a low job of two levels gives up the engine at its first boundary, the
+abort lands in that cycle as in ``x_abort_boundary``, and one new descriptor
+is pushed two cycles later, the earliest that the next APB write could push
+it. The testbench's model of the batch takes the jobs queued at each
+preemption, cut short by an abort of the high context, and its rule that a
+low pass is followed by a preemption makes an exception for an abort of the
+high context after the pass end. The case checks that the high context takes
+no descriptor after the abort until the engine has returned to the low job,
+that the new descriptors then run in the next preemption of the low job as
+its whole batch, that an aborted job has a record with outcome aborted, and
+that the low job completes with the preemptions and preempted cycles that
+the testbench counts. A scheduler that keeps the count over an abort, as the
+RTL did before this rule, fails the first part with both new descriptors run
+in the first batch.
 
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.
@@ -822,16 +843,16 @@ folding it into the property and copying the whole queue.
      - unbounded (PDR)
    * - ``sched:batch``, ``sched:return``
      - the batch of the high context is bounded by its queued jobs and its
-       preempted job, the low job launches a pass between two preemptions,
-       and a returning job launches its next pass within 64 cycles outside
-       its RESTORE
+       preempted job and ends at an abort of the high context, the low job
+       launches a pass between two preemptions, and a returning job launches
+       its next pass within 64 cycles outside its RESTORE
      - unbounded (PDR)
    * - ``sched:cover``, ``sched:cover_image``
      - every kind of preemption and return, a batch of two, and the abort
        cases at the copy decision, at the grant and during a batch
      - reached within 40 and 56 steps
    * - ``sched:bug_boundary``, ``bug_take``, ``bug_spill``, ``bug_restore``,
-       ``bug_count``, ``bug_allow``
+       ``bug_count``, ``bug_allow``, ``bug_close``
      - each scheduler proof rejects a copy with a deliberate test bug (see
        Context scheduler)
      - unbounded (PDR), expected to fail
@@ -1253,6 +1274,11 @@ without a SPILL is accepted when the saved-plane rule allows it.
        the preempted job gave up the engine. With a queue of eight entries
        this is at most 9 jobs.
    * - ``sched:batch``
+     - ``a_batch_abort``
+     - While the mode has a high context, a preempted job waits and the
+       other context has been aborted since the cycle in which the job gave
+       up the engine, the other context starts and resumes no job.
+   * - ``sched:batch``
      - ``a_pass_between``
      - A job launches a pass other than a copy between its take or its
        return and its next preemption.
@@ -1295,10 +1321,10 @@ preempted context, and the harness is the same for both contexts.
    * - ``c_return``
      - a returning job launches its next pass
      - 26
-   * - ``c_batch_late``
-     - a descriptor pushed during the batch runs in it, after the first
-       batch job
-     - 28
+   * - ``c_batch_abort``
+     - the high context aborted in its first batch job of two and given a
+       new descriptor, and the low job resumes while that descriptor waits
+     - 27
    * - ``c_copy_drain``
      - ``copy`` high without a launched copy while the job drains
      - 29
@@ -1312,8 +1338,8 @@ preempted context, and the harness is the same for both contexts.
      - a preemption with B(n+1) live and A(n) not
      - 37
    * - ``c_grant_abort``
-     - a preempted job aborted in the clock of its grant is counted by the
-       batch count
+     - a preempted job aborted in the clock of its grant ends with the batch
+       count cleared
      - 38
    * - ``c_spill_keep``
      - the high context no longer ready at the end of the SPILL, so the job
@@ -1358,10 +1384,15 @@ the RTL.
    * - ``sched:bug_allow``
      - a preemption leaves the allowed flag set
      - ``a_pass_between``
+   * - ``sched:bug_close``
+     - an abort leaves the batch count
+     - ``a_batch_abort``
 
-On one core of a shared machine, the five proofs took 5 s (``sched:switch``)
-to 198 s (``sched:image``), the two cover tasks 149 s and 146 s, and the bug
-tasks 2 s to 72 s. The 13 tasks ran in 8 min 41 s of wall time with two jobs.
+In the last run of the 14 tasks, on a shared machine at a load average of
+10 to 13, the five proofs took 6 s (``sched:switch``) to 814 s
+(``sched:image``, run alone after the others), the two cover tasks 320 s and
+273 s, and the bug tasks 5 s to 212 s. The 13 tasks other than
+``sched:image`` ran with two jobs in 1,664 s of task time.
 
 No bug task is planted for ``a_return_bound``. Each context has one job
 state, so ``a_preempted_first`` holds by the structure of ``rtm_seq_job``,
@@ -1392,40 +1423,49 @@ Batch and aborts of the high context
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The scheduler keeps a count of the batch and does not know which
-descriptors belong to it. An abort of the high context during its batch
-drops the queued jobs of the batch, but leaves the count, so descriptors
-that software pushes after the abort run in the batch, up to the count,
-before the preempted low job resumes. The interface specification (section
-Scheduling) says that a descriptor the high context receives during the
-batch waits. ``c_batch_late`` reaches this case at step 28:
+descriptors belong to it. An abort of either context clears the count, so
+an abort of the high context during its batch ends the batch, and
+descriptors that software pushes after the abort wait until the preempted
+low job has resumed (interface chapter, section Scheduling).
+``a_batch_abort`` proves this from the cycle in which the low job gives up
+the engine until it resumes, and ``bug_close``, whose copy of the scheduler
+keeps the count over an abort, fails it. ``c_batch_abort`` reaches the case
+that the rule was written for:
 
 #. Context 1 is high, and the low job of context 0 gives up the engine
    with two descriptors queued in context 1, so the batch count is 2.
 #. Context 1 takes its first batch job. ``CMD.ABORT`` of context 1 empties
-   its queue before that job ends, which drops the second job of the batch.
+   its queue before that job ends, which drops the second job of the batch,
+   and clears the count.
 #. Software pushes a new descriptor to context 1.
-#. The first job ends, the count drops to 1, and context 1 takes the new
-   descriptor while the job of context 0 is still preempted.
+#. The aborted job ends, and the job of context 0 resumes while the new
+   descriptor of context 1 waits.
 
-The count still never exceeds the jobs queued at the preemption plus the
-preempted job (``a_batch_bound``), so each preemption lets the high context
-run at most the batch that section Bound of a preempted job allows.
+``a_batch_abort`` is checked only while the mode has a high context. Without
+that condition the proof fails with a trace in which the low job gives up the
+engine, the high context is aborted in the same cycle, the mode is set to
+equal and the high context is given a descriptor. In equal mode
+the scheduler then offers the engine to the context of its preference
+register, which is the aborted context, and not to the other context of
+``run_ctx`` as the table of section Scheduling gives. Through the APB port
+this needs the write of the abort, of ``SCHED`` and of the push within three
+cycles, which one APB port cannot do, because each write takes two cycles.
+The choice in equal mode after a preemption is therefore not proved.
 
-A preempted job that is aborted in the clock of its grant is counted by the
-batch count when it ends, if the other context has a preempted job
+A preempted job that is aborted in the clock of its grant ends with the
+batch count cleared, if the other context has a preempted job
 (``c_grant_abort``). In the case the cover reaches, the modes were swapped
-and the aborted job is the preempted job of the high context, the first job
-of its batch, so the count is right. ``a_batch_bound`` holds in every case.
-Because the abort also empties the queue of the context, the count left
-over only admits descriptors pushed after the abort, as above.
+and the aborted job is the preempted job of the high context.
+``a_batch_bound`` holds in every case.
 
 An abort of the high context in the clock of the preemption decision
 empties its queue before the low job gives up the engine. The low job still
 gives up the engine, counts a preemption, and the scheduler fixes a batch of
-one job, since it never fixes an empty batch. A descriptor pushed after the
+one job, since it loads one for an empty batch. A descriptor pushed after the
 abort can then run before the low job resumes (``c_batch_guard``). This
 matches a batch fixed when the high context takes the engine, which is a
-few cycles later.
+few cycles later. An abort in the cycle in which the low job gives up the
+engine clears the count instead, and ``a_batch_abort`` covers it.
 
 Stage hand-off
 ~~~~~~~~~~~~~~
@@ -1723,6 +1763,28 @@ lines that the request slots and the request order added to the scratchpad.
      - the grant loop runs one channel too far and overwrites the bank grants
        of read channel 0 on banks 1 to 3
      - ``fill``: a response without a request, and ``a_one_grant``
+
+The rows M71 and M72 were drawn with ``make mutants-draw MUTANT_COUNT=2
+MUTANT_DRAW_UNITS=seq MUTANT_SINCE=609c9eb`` from the two candidate lines
+that the batch clear at an abort added to the scheduler. Each names the case
+``x_abort_batch`` of the default build, and ``make mutants MUTANT_IDS="M71
+M72"`` killed both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M71
+     - the count is cleared only when both contexts are aborted in the same
+       cycle
+     - ``a_batch_abort``, a high job taken after the abort of the high
+       context during its batch
+   * - M72
+     - an abort leaves a batch of one
+     - ``a_batch_abort``, in the part of the case that aborts the high
+       context as the low job gives up the engine and pushes two cycles later
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.

@@ -331,7 +331,7 @@ weakness found in review.
 | Boundary cycles at the ports | `ctx_bsw` of `make test-top` fails and is listed as a known failure. The largest boundary steps timed at the ports add up to 4 + 31 + 26 + 9 = 70 cycles against the specification's B_sw of 64. Each step is an upper bound, because the cycles from the launch of a pass to its first AXI request are not visible at the ports and are counted in the boundary, so B_sw is not confirmed rather than shown exceeded. The largest chain within one preemption is 40 cycles (44 with the command). |
 | Saved flags after an abort | A design that kept the saved flags over an abort would move the same bytes at the port, because the end of every level clears them too, so `ctx_saved_abort` checks only that the new job copies what the rule gives. The sequencer unit test and `rtm_seq_saved_sva` check the clearing itself. |
 | Saved planes at a striped level | No top-level test keeps a scratchpad image at a striped level, so the SOLVE passes that write the second du plane and clear no flag run only in the sequencer unit test (`x_repeat` on its striped build). |
-| Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing. `x_abort_boundary` of `make test-seq` reaches it, the interface chapter allows it, but the top-level scoreboard counts preemptions from the other context's AXI activity and would report a mismatch if a top-level run hit this window. |
+| Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine and count one preemption while the high context runs nothing. `x_abort_boundary` and `x_abort_batch` of `make test-seq` reach the first of these cycles, a run by hand of `x_abort_boundary` with the abort one cycle later gave the same record and switches for the second, the interface chapter allows it, but the top-level scoreboard counts preemptions from the other context's AXI activity and would report a mismatch if a top-level run hit this window. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context (microarchitecture chapter, section Scheduler). |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, so the ten-channel bounds are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts at the port. Before that minimum was added, seed 1 saw no preemption at all. |
@@ -339,7 +339,7 @@ weakness found in review.
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
 | Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
-| Scheduler batch after an abort | An abort of the high context during its batch leaves the batch count of the scheduler, so descriptors that the high context receives after the abort run in the batch, up to the count, before the preempted low job resumes, while the interface chapter (section Scheduling) says that they wait. The jobs of one preemption stay within the bound of section Bound of a preempted job. The cover `c_batch_late` of `sched:cover` (`make formal`) reaches it, and the RTL has not been changed. |
+| Scheduler choice in equal mode after a preemption | The scheduler keeps its preference register when a low job gives up the engine, so if the high context then takes nothing and the mode is equal by the next pick, the engine can go to the context that was just offered it rather than to the preempted job, which the table of the interface chapter (section Scheduling) gives. A proof of `a_batch_abort` found this with an abort, a write of `SCHED` and a push within three cycles of the give-up, which one APB port cannot make. `a_batch_abort` (`sched:batch` of `make formal`, and the bound checker) is therefore checked only while a context is high, and the choice in equal mode after a preemption is not proved. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
 | Unit test messages | In `dv/unit/seq/unit.mk` and `dv/unit/csr/unit.mk` a simulation that ends without its summary line stops the recipe at the line that reads the summary, so the target fails without its "did not finish cleanly" message and its counts. |
 | Mutant time-outs at the top level | For a row whose target is a top-level run, `make mutants` cannot tell a `TOP_TIMEOUT` time-out from a kill, so such a log must be read by hand. No row of the table has a top-level target. |

@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 CSR_SEED ?= 1
 CSR_CASES ?=
+# Wall-clock limit of one build's run, in seconds
+CSR_TIMEOUT ?= 600
 
 CSR_DIR := $(BUILD)/unit-csr
 CSR_BUILDS ?= default pnr_bare
@@ -32,13 +34,17 @@ test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))
 	for name in $(CSR_BUILDS); do \
 	  echo "test-csr: $$name started"; \
 	  rm -f $(call coverage_path,$(CSR_DIR)/$$name.dat,$(CSR_CASES)); \
-	  timeout 600 $(CSR_DIR)/$$name/Vtb_csr +verilator+rand+reset+2 \
+	  status=0; \
+	  timeout $(CSR_TIMEOUT) $(CSR_DIR)/$$name/Vtb_csr +verilator+rand+reset+2 \
 	    +verilator+seed+$(CSR_SEED) $(if $(CSR_CASES),+CASES=$(CSR_CASES)) \
-	    $(call coverage_file,$(CSR_DIR)/$$name.dat,$(CSR_CASES)) > $(CSR_DIR)/$$name.log 2>&1 || true; \
+	    $(call coverage_file,$(CSR_DIR)/$$name.dat,$(CSR_CASES)) > $(CSR_DIR)/$$name.log 2>&1 || status=$$?; \
 	  grep -E '^(test|FAIL|ERROR)|%Error|Assertion' $(CSR_DIR)/$$name.log || true; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CSR_DIR)/$$name.log | tail -n 1); \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CSR_DIR)/$$name.log | tail -n 1 || true); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(CSR_DIR)/$$name.log; then \
-	    echo "test-csr: $$name did not finish cleanly"; fail=$$((fail + 1)); \
+	    echo "test-csr: $$name did not finish cleanly, last lines of $(CSR_DIR)/$$name.log:"; \
+	    tail -n 8 $(CSR_DIR)/$$name.log | awk '{ print "  " $$0 }'; \
+	    [ $$status -ne 124 ] || echo "test-csr: $$name stopped by the wall-clock limit of $(CSR_TIMEOUT) s"; \
+	    fail=$$((fail + 1)); \
 	  else \
 	    echo "test-csr: $$name $$line"; \
 	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \

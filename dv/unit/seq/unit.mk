@@ -6,6 +6,8 @@ VL_JOBS ?= 2
 SEQ_SEED ?= 1
 # Comma-separated case names, empty for every case
 SEQ_CASES ?=
+# Wall-clock limit of one build's run, in seconds
+SEQ_TIMEOUT ?= 900
 
 SEQ_DIR := $(BUILD)/unit-seq
 SEQ_BUILDS ?= default no_post_tri pnr striped
@@ -37,14 +39,18 @@ test-seq: $(addprefix $(SEQ_DIR)/,$(addsuffix /Vtb_seq,$(SEQ_BUILDS)))
 	for name in $(SEQ_BUILDS); do \
 	  echo "test-seq: $$name started"; \
 	  rm -f $(call coverage_path,$(SEQ_DIR)/$$name.dat,$(SEQ_CASES)); \
-	  timeout 900 $(SEQ_DIR)/$$name/Vtb_seq +SEED=$(SEQ_SEED) +verilator+rand+reset+2 \
+	  status=0; \
+	  timeout $(SEQ_TIMEOUT) $(SEQ_DIR)/$$name/Vtb_seq +SEED=$(SEQ_SEED) +verilator+rand+reset+2 \
 	    +verilator+seed+$(SEQ_SEED) $(if $(SEQ_CASES),+CASES=$(SEQ_CASES)) \
 	    $(call coverage_file,$(SEQ_DIR)/$$name.dat,$(SEQ_CASES)) \
-	    > $(SEQ_DIR)/$$name.log 2>&1 || true; \
+	    > $(SEQ_DIR)/$$name.log 2>&1 || status=$$?; \
 	  grep -E '^(test|FAIL|ERROR|scenarios)|%Error|Assertion' $(SEQ_DIR)/$$name.log || true; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SEQ_DIR)/$$name.log | tail -n 1); \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SEQ_DIR)/$$name.log | tail -n 1 || true); \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(SEQ_DIR)/$$name.log; then \
-	    echo "test-seq: $$name did not finish cleanly"; fail=$$((fail + 1)); \
+	    echo "test-seq: $$name did not finish cleanly, last lines of $(SEQ_DIR)/$$name.log:"; \
+	    tail -n 8 $(SEQ_DIR)/$$name.log | awk '{ print "  " $$0 }'; \
+	    [ $$status -ne 124 ] || echo "test-seq: $$name stopped by the wall-clock limit of $(SEQ_TIMEOUT) s"; \
+	    fail=$$((fail + 1)); \
 	  else \
 	    echo "test-seq: $$name $$line"; \
 	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \

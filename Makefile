@@ -177,18 +177,30 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS))
 
-# Run one test of one variant into its own log and result file
+# Run one test of one variant into its own log and result file. A run that
+# TOP_TIMEOUT stops is named as such in its log and in the output, because a
+# wall-clock stop says nothing about the design (the testbench's own cycle
+# watchdog is a check).
 $(TOP_DIR)/%.run: $(CASE_DIR)/.done
 	@variant=$$(dirname $*); name=$$(basename $*); \
 	bin=$(TOP_DIR)/$$variant/obj/Vrtm_tb; \
 	rm -f $(TOP_DIR)/$*.result $(call coverage_path,$(TOP_DIR)/$*.dat); \
 	echo "test-top: $* started"; \
-	if [ -x $$bin ] && timeout $(TOP_TIMEOUT) $$bin +TEST=$$name +SEED=$(TOP_SEED) \
+	status=127; \
+	if [ -x $$bin ]; then \
+	  status=0; \
+	  timeout $(TOP_TIMEOUT) $$bin +TEST=$$name +SEED=$(TOP_SEED) \
 	    +CASES=$(CASE_DIR) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_RUN_ARGS) \
 	    $(call coverage_file,$(TOP_DIR)/$*.dat) \
-	    > $(TOP_DIR)/$*.log 2>&1; \
-	then echo pass > $(TOP_DIR)/$*.result; \
+	    > $(TOP_DIR)/$*.log 2>&1 || status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then echo pass > $(TOP_DIR)/$*.result; \
 	else echo fail > $(TOP_DIR)/$*.result; fi; \
+	if [ $$status -eq 124 ]; then \
+	  [ -z "$$(tail -c 1 $(TOP_DIR)/$*.log)" ] || echo >> $(TOP_DIR)/$*.log; \
+	  echo "test-top: $* stopped by the wall-clock limit of $(TOP_TIMEOUT) s (TOP_TIMEOUT)" \
+	    | tee -a $(TOP_DIR)/$*.log; \
+	fi; \
 	echo "test-top: $* $$(cat $(TOP_DIR)/$*.result) (log $(TOP_DIR)/$*.log)"
 
 # Known failures: each is a line of the README's known issues. They still run

@@ -1601,9 +1601,17 @@ share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
 is not a kill. Nor is a run that a unit test wrapper reports as ended without
 its summary while no check failed and no assertion fired, because the
-wrapper's own wall-clock limit ends a hung simulation that way. A top-level
-run stopped by ``TOP_TIMEOUT`` is reported only as a failed run, so the
-runner cannot tell it from a kill, and its log must be read.
+wrapper's own wall-clock limit ends a hung simulation that way.
+
+A wall-clock stop is never a kill, while the cycle watchdog of a testbench
+is a failed check. A top-level run stopped by ``TOP_TIMEOUT`` says so in its
+log and in the output of its target (``stopped by the wall-clock limit``),
+and so do the builds of ``test-seq`` and ``test-csr`` that ``SEQ_TIMEOUT``
+or ``CSR_TIMEOUT`` stops. The runner then judges only the runs and builds
+that finished, and leaves out the log tails of known failures. A row whose
+only failures are such stops is reported as ``timeout`` with the note ``not
+killed, time-out`` and fails, as does a row stopped by ``MUTANT_TIMEOUT``.
+A baseline that such a stop fails is reported as a wall-clock time-out.
 
 When a row's recorded line no longer holds its old text, the runner uses the
 only line of the same file that does, and reports the move. ``make

@@ -344,6 +344,16 @@ KILL_PATTERNS = [re.compile(r"\b\d+ passed, [1-9]\d* failed"), re.compile(r"Asse
 # failure, also when its wall-clock limit stopped it
 ABNORMAL_END = re.compile(r"did not finish cleanly|ended abnormally|ended without a summary")
 FAILED_CHECK = re.compile(r"^\s*(FAIL|ERROR)\b|%Error|%Fatal|Assertion failed", re.M)
+# Wrappers that name a stop by their wall-clock limit, the start of each
+# build of a unit wrapper and its total line
+WALL_CLOCK_STOP = re.compile(r"stopped by the wall-clock limit")
+UNIT_STARTED = re.compile(r"^test-[\w-]+: \S+ started$")
+UNIT_TOTAL = re.compile(r"^\d+ passed, \d+ failed$")
+# Lines of the top-level runs: the result of each run, a run stopped by
+# TOP_TIMEOUT, and the tail of a failed or known failed log in the summary
+TOP_RESULT = re.compile(r"^test-top: (\S+) (pass|fail) \(log ", re.M)
+TOP_WALL_CLOCK = re.compile(r"^test-top: (\S+) stopped by the wall-clock limit", re.M)
+TOP_TAIL = re.compile(r"^(?:FAIL|KNOWN FAILURE) ([^\s,]+),? .*last lines of")
 
 
 def split_target(text):
@@ -383,11 +393,59 @@ def classify(code, timed_out, output):
         return "timeout"
     if code == 0:
         return "survived"
+    if TOP_RESULT.search(output):
+        return classify_top(output)
+    if WALL_CLOCK_STOP.search(output):
+        return classify_stopped_unit(output)
     if ABNORMAL_END.search(output) and not FAILED_CHECK.search(output):
         return "error"
     if any(p.search(output) for p in KILL_PATTERNS):
         return "killed"
     return "error"
+
+
+def classify_stopped_unit(output):
+    """Judge a unit target whose wrapper stopped a build by its wall-clock limit."""
+    # Drop the section of each stopped build and the wrapper's total line,
+    # which counts the stopped build as failed
+    sections = [[]]
+    for line in output.split("\n"):
+        if UNIT_STARTED.match(line):
+            sections.append([])
+        if not UNIT_TOTAL.match(line):
+            sections[-1].append(line)
+    rest = "\n".join(line for section in sections
+                     if not any(WALL_CLOCK_STOP.search(l) for l in section) for line in section)
+    if FAILED_CHECK.search(rest) or any(p.search(rest) for p in KILL_PATTERNS):
+        return "killed"
+    return "timeout"
+
+
+def classify_top(output):
+    """Judge a top-level target by its failed runs, leaving out those stopped by TOP_TIMEOUT."""
+    failed = {run for run, result in TOP_RESULT.findall(output) if result == "fail"}
+    stopped = set(TOP_WALL_CLOCK.findall(output))
+    if failed and failed <= stopped:
+        return "timeout"
+
+    # Look for a failed check in what is left: drop the summary lines of
+    # test-top and the log tails of stopped and known failed runs
+    kept = []
+    skipping = False
+    for line in output.split("\n"):
+        tail = TOP_TAIL.match(line)
+        if tail:
+            skipping = line.startswith("KNOWN") or tail.group(1) in stopped
+            continue
+        if skipping and line.startswith("  "):
+            continue
+        skipping = False
+        if not line.startswith("test-top:"):
+            kept.append(line)
+    rest = "\n".join(kept)
+    if any(p.search(rest) for p in KILL_PATTERNS):
+        return "killed"
+    return "timeout" if stopped else "error"
 
 
 def build_key(text):
@@ -402,11 +460,13 @@ def run_baselines(texts, tree, build, timeout, make_args, folder=None):
     results = {}
     for text in texts:
         log = os.path.join(build, "baseline-%s.log" % target_folder(text))
-        code, timed_out, _, seconds = run_target(tree, text, timeout, log,
-                                                 list(make_args) + ["BUILD=" + folder])
+        code, timed_out, output, seconds = run_target(tree, text, timeout, log,
+                                                      list(make_args) + ["BUILD=" + folder])
         results[text] = (code == 0 and not timed_out, seconds)
-        print("mutants: baseline %s %s in %.0f s" % (text, "passed" if results[text][0] else "FAILED",
-                                                     seconds), flush=True)
+        verdict = "passed" if results[text][0] else "FAILED"
+        if not results[text][0] and (timed_out or classify(code, timed_out, output) == "timeout"):
+            verdict += " (wall-clock time-out)"
+        print("mutants: baseline %s %s in %.0f s" % (text, verdict, seconds), flush=True)
     return results
 
 
@@ -547,6 +607,10 @@ def run(args):
             note += " (not killed, listed in the README known issues)"
         else:
             failed += 1
+            if result == "timeout":
+                note += " (not killed, time-out)"
+            elif result == "error":
+                note += " (not killed, the run ended without a result)"
         print("mutants:   %s %-5s %s:%s %-9s %5.0f s  %s%s" % (
             row["id"], row["unit"], row["file"], number or row["line"], result, seconds,
             row["target"], note), flush=True)

@@ -342,5 +342,4 @@ weakness found in review.
 | Scheduler batch after an abort | An abort of the high context during its batch leaves the batch count of the scheduler, so descriptors that the high context receives after the abort run in the batch, up to the count, before the preempted low job resumes, while the interface chapter (section Scheduling) says that they wait. The jobs of one preemption stay within the bound of section Bound of a preempted job. The cover `c_batch_late` of `sched:cover` (`make formal`) reaches it, and the RTL has not been changed. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
 | Unit test messages | In the wrappers of `test-dma`, `test-grad`, `test-post`, `test-pyr`, `test-spad` and `test-warp` the line that reads the summary fails under pipefail when the log holds none, so a simulation that ends without its summary stops the target without its message and counts. `test-seq`, `test-csr` and `test-iter` report such a run and its counts. The six wrappers were not changed, because their tests were not run again. |
-| Mutant time-outs at the top level | For a row whose target is a top-level run, `make mutants` cannot tell a `TOP_TIMEOUT` time-out from a kill, so such a log must be read by hand. No row of the table has a top-level target. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -776,6 +776,15 @@ folding it into the property and copying the whole queue.
        hand-off must hold for any value and the cut removes the multipliers.
      - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, cover
        at 90 steps (a whole 4 x 2 frame leaves the second stage at step 57)
+   * - ``iter_chain:stall``, ``iter_chain:stall_cover``
+     - the same with the enable of both stages free in every clock, so the
+       chain can stall at any time. The value handed over is marked, a one
+       for the followed pixel and a zero otherwise, and the second stage must
+       show the one at the followed place and a zero at every other pixel it
+       emits (see Stage hand-off).
+     - unbounded (PDR), 4 x 2 pixels, ``LINE_W=8``, 543 s of CPU time at a
+       load average of 12 to 13. Cover at 80 steps (a whole frame leaves the
+       second stage after 16 stall clocks at step 76)
    * - ``iter_hold:stage``
      - in a clock with the stage's registered enable (``en_reg``) low and
        neither reset nor restart, every other register, every line word and
@@ -1433,22 +1442,40 @@ Stage hand-off
 Rows are handed between the stages of the chain on a common enable. The
 chain registers ``advance_next`` into ``advance_reg``, and every stage
 registers the same signal into its own ``en_reg``, with the same reset.
-``iter_chain`` proves the hand-off between two stages for a whole frame, but
-with the enable held high after reset, because a bounded run with free
-stalls did not reach a whole frame. ``iter_hold`` closes that gap with a
-one-step property: in a stall clock no register of a stage or of the chain
-between the stages changes, no RAM word is written and no stage output moves.
-The enable of every stage and that of the chain follow ``advance_next``
-alike, so they are low in the same clocks. A run with stalls therefore passes
-the stages through the same states as the run with its stall clocks deleted,
-which is a run with the enable always high, and the hand-off that
-``iter_chain`` proves for such runs holds with stalls as well. This last step
-is an argument drawn from the two proofs, not a proof of its own.
+``iter_chain`` proves the hand-off between two stages for a whole frame in
+two ways. The tasks ``w4h2``, ``w4h3`` and ``w8h2`` hold the enable high
+after reset and compare free 32-bit values, to a bounded depth.
+``iter_chain:stall`` lets the enable of both stages go low in any clock and
+proves the same properties unbounded for frames of 4 x 2 pixels.
+
+A bounded run with free stalls and free values did not reach the depth of
+a whole frame within the CPU time of a CI task in trials with smtbmc
+(bitwuzla and yices) and with abc ``bmc3``. PDR closes the stall task when
+the value handed over is marked, as in the stage proof ``iter_stage:centre``.
+The first stage's output is cut to a value that is one for the followed
+pixel and zero in every other clock, and the second stage must emit the one
+exactly at the followed place and a zero at every other pixel of the pass. The centre is only moved between
+registers and the line buffer and never computed on, so a mark of one bit
+checks the path that every bit of the value takes. The tasks with the
+enable held high still compare all 32 bits. ``iter_chain:stall_cover``
+shows under the same assumptions a whole frame leaving the second stage
+after 16 stall clocks, so the proof is not vacuous.
+
+``iter_hold`` adds a one-step property at the register level: in a stall
+clock no register of a stage or of the chain between the stages changes, no
+RAM word is written and no stage output moves. The enable of every stage and
+that of the chain follow ``advance_next`` alike, so they are low in the same
+clocks. For the frame sizes that ``iter_chain:stall`` does not cover, a run
+with stalls therefore passes the stages through the same states as the run
+with its stall clocks deleted, which the bounded tasks check. That step is
+an argument drawn from the two proofs, not a proof of its own.
 
 The proofs still leave these gaps:
 
-* ``iter_chain`` is bounded and covers two stages and frames of 4 x 2,
-  4 x 3 and 8 x 2 pixels only.
+* ``iter_chain`` covers two stages. The tasks with the enable held high are
+  bounded and cover frames of 4 x 2, 4 x 3 and 8 x 2 pixels. The stall task
+  covers frames of 4 x 2 pixels, with the marked value in place of free
+  32-bit values.
 * ``iter_hold`` runs at ``LINE_W=4`` and with two stages at ``CHAIN_W=4``.
   The RAMs are the behavioural arrays of ``rtm_ram_1r1w``, so the macro
   tiling of the full-size build is not covered. Its words hold only if the
@@ -1494,6 +1521,28 @@ proof that passes, a time-out or any other error fails the task.
      - a register ``next_data_reg``, on the enable but in no list, is placed
        before ``out_data_reg``
      - the flop list check stops the run and names ``next_data_reg``
+
+Two more tasks plant a deliberate test bug in a copy of the stage for the
+stall task. They run the harness, parameters and properties of
+``iter_chain:stall`` on the copy, but with smtbmc to a bounded depth,
+because a counterexample of ``abc pdr`` on this harness cannot be written as
+a trace (the known issue Counterexamples of abc engines). Both bugs change
+the stage only in clocks with the enable low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Deliberate test bug in the copy of ``rtm_iter_stage``
+     - Expected result
+   * - ``iter_chain:bug_count``
+     - the column and row counters advance while the enable is low, their
+       condition ``en_reg && take`` replaced by ``take``
+     - ``a_hand_row_length`` fails with a counterexample at step 31
+   * - ``iter_chain:bug_shift``
+     - the centre pipeline shifts while the enable is low, its shift loop
+       moved to a clock block of its own without the enable
+     - ``a_centre_only`` fails with a counterexample at step 54
 
 
 Gate-level check

@@ -16,7 +16,8 @@ FORMAL_RUNS := \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
-  iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 iter_chain:cover \
+  iter_chain:stall iter_chain:bug_shift iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
+  iter_chain:cover iter_chain:stall_cover iter_chain:bug_count \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \

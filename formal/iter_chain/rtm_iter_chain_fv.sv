@@ -1,14 +1,16 @@
 // Two chained Jacobi stages, row hand-off proof harness
 
 module rtm_iter_chain_fv #(
-    parameter integer LINE_W    = 8,
-    parameter integer DIM_W     = 4,
-    parameter integer MIN_WIDTH = 4,
-    parameter integer MAX_WIDTH = 8,
-    parameter integer MIN_ROWS  = 2,
-    parameter integer MAX_ROWS  = 3,
-    parameter integer MAX_LAG   = 20,
-    parameter integer STALLS    = 1
+    parameter integer LINE_W     = 8,
+    parameter integer DIM_W      = 4,
+    parameter integer MIN_WIDTH  = 4,
+    parameter integer MAX_WIDTH  = 8,
+    parameter integer MIN_ROWS   = 2,
+    parameter integer MAX_ROWS   = 3,
+    parameter integer MAX_LAG    = 20,
+    parameter integer STALLS     = 1,
+    parameter integer MIN_STALLS = 16,
+    parameter integer MARK_DATA  = 0
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -243,6 +245,22 @@ module rtm_iter_chain_fv #(
   wire track_out = out_xfer && track_taken_reg && (out_col_reg == track_col_reg) &&
       (out_row_reg == track_row_reg) && !out_done_reg;
 
+  // Mark the followed pixel with a one and every other value at the hand-off
+  // with zero, as the stage proof does. The second stage only moves the
+  // centre, so the one must leave exactly at the followed place.
+  wire hand_mark = hand_xfer && mark && !track_taken_reg && !hand_all_reg;
+
+  generate
+    if (MARK_DATA != 0) begin : g_mark
+      always @(*) begin
+        assume (hand_data == {31'd0, hand_mark});
+        if (past_valid_reg && live && out_xfer && !out_done_reg) begin
+          a_centre_only : assert (out_centre == {31'd0, track_out});
+        end
+      end
+    end
+  endgenerate
+
   // Check the first stage hands over whole rows, once each
   always @(*) begin
     if (past_valid_reg && live && hand_xfer) begin
@@ -285,6 +303,17 @@ module rtm_iter_chain_fv #(
     end
   end
 
+  // Count stall clocks while the frame is in the stages
+  localparam integer STALL_W = 5;
+  reg [STALL_W-1:0] stalls_reg;
+  always @(posedge clk) begin
+    if (!live) begin
+      stalls_reg <= {STALL_W{1'b0}};
+    end else if (started_reg && !out_done_reg && !en_reg && stalls_reg != {STALL_W{1'b1}}) begin
+      stalls_reg <= stalls_reg + 1'b1;
+    end
+  end
+
   // Show a whole frame leaving and the followed pixel arriving on the last row
   always @(*) begin
     if (past_valid_reg && live) begin
@@ -292,5 +321,18 @@ module rtm_iter_chain_fv #(
       c_tracked_out : cover (track_out && track_row_reg == height - 1'b1);
     end
   end
+
+  // Show the same with stalls while the frame is in flight
+  generate
+    if (STALLS != 0) begin : g_stall_cover
+      always @(*) begin
+        if (past_valid_reg && live) begin
+          c_frame_out_stalled : cover (out_xfer && out_eof && stalls_reg >= MIN_STALLS);
+          c_tracked_out_stalled :
+          cover (track_out && track_row_reg == height - 1'b1 && stalls_reg >= MIN_STALLS);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

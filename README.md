@@ -313,7 +313,7 @@ weakness found in review.
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `.ci/run` used 165 CPU-minutes (28 min 20 s on 8 cores), of which `make formal` took 66, so a 2-core machine needs about 85 to 90 minutes, over the half-hour aim and with about 30 minutes of margin to the 120-minute limit. The scheduler proof `sched:image` alone took 453 s on a quiet machine and 1,221 s under the load of `.ci/run`. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
-| Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
+| Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
 | DMA proof time | The DMA proofs took 18.5 CPU-minutes together in the last `make formal` run of the DMA tasks, at a load average of 13 to 16, and 14 CPU-minutes at 9 to 11 in the run before, over the aim of 10. |
 | DMA read limit | The 16-burst read limit is proved unbounded (`dma:limit_prove`) with memory that answers only outstanding bursts, so under stray responses it is proved only to 20 steps at a limit of two bursts (`dma:read`), and `dma:limit_cover` reaches the limit only with memory that holds R back. |

@@ -782,9 +782,9 @@ folding it into the property and copying the whole queue.
        for the followed pixel and a zero otherwise, and the second stage must
        show the one at the followed place and a zero at every other pixel it
        emits (see Stage hand-off).
-     - unbounded (PDR), 4 x 2 pixels, ``LINE_W=8``, 543 s of CPU time at a
-       load average of 12 to 13. Cover at 80 steps (a whole frame leaves the
-       second stage after 16 stall clocks at step 76)
+     - unbounded (PDR), 4 x 2 pixels, ``LINE_W=8``, 380 s and 543 s of CPU
+       time in two runs at a load average of 11 to 13. Cover at 80 steps (a
+       whole frame leaves the second stage after 16 stall clocks at step 76)
    * - ``iter_hold:stage``
      - in a clock with the stage's registered enable (``en_reg``) low and
        neither reset nor restart, every other register, every line word and

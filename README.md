@@ -314,7 +314,7 @@ weakness found in review.
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `.ci/run` used 165 CPU-minutes (28 min 20 s on 8 cores), of which `make formal` took 66, so a 2-core machine needs about 85 to 90 minutes, over the half-hour aim and with about 30 minutes of margin to the 120-minute limit. The scheduler proof `sched:image` alone took 453 s on a quiet machine and 1,221 s under the load of `.ci/run`. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
-| Stage hand-off proof | `iter_chain` is bounded (two stages, frames of 4 x 2, 4 x 3 and 8 x 2 pixels, enable held high), and that it holds under stalls follows from `iter_hold` by argument, not by a proof of its own. |
+| Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
 | DMA proof time | The DMA proofs took 18.5 CPU-minutes together in the last `make formal` run of the DMA tasks, at a load average of 13 to 16, and 14 CPU-minutes at 9 to 11 in the run before, over the aim of 10. |
 | DMA read limit | The 16-burst read limit is proved unbounded (`dma:limit_prove`) with memory that answers only outstanding bursts, so under stray responses it is proved only to 20 steps at a limit of two bursts (`dma:read`), and `dma:limit_cover` reaches the limit only with memory that holds R back. |
@@ -342,6 +342,5 @@ weakness found in review.
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
 | Scheduler choice in equal mode after a preemption | The scheduler keeps its preference register when a low job gives up the engine, so if the high context then takes nothing and the mode is equal by the next pick, the engine can go to the context that was just offered it rather than to the preempted job, which the table of the interface chapter (section Scheduling) gives. A proof of `a_batch_abort` found this with an abort, a write of `SCHED` and a push within three cycles of the give-up, which one APB port cannot make. `a_batch_abort` (`sched:batch` of `make formal`, and the bound checker) is therefore checked only while a context is high, and the choice in equal mode after a preemption is not proved. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
-| Unit test messages | In `dv/unit/seq/unit.mk` and `dv/unit/csr/unit.mk` a simulation that ends without its summary line stops the recipe at the line that reads the summary, so the target fails without its "did not finish cleanly" message and its counts. |
-| Mutant time-outs at the top level | For a row whose target is a top-level run, `make mutants` cannot tell a `TOP_TIMEOUT` time-out from a kill, so such a log must be read by hand. No row of the table has a top-level target. |
+| Unit test messages | In the wrappers of `test-dma`, `test-grad`, `test-post`, `test-pyr`, `test-spad` and `test-warp` the line that reads the summary fails under pipefail when the log holds none, so a simulation that ends without its summary stops the target without its message and counts. `test-seq`, `test-csr` and `test-iter` report such a run and its counts. The six wrappers were not changed, because their tests were not run again. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

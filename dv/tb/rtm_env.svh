@@ -13,10 +13,6 @@ class rtm_env;
   rtm_scoreboard     sb;
   rtm_ctx_monitor    ctx_mon;
 
-  // Context that was active last at the port, -1 after reset
-  int                owner = -1;
-  int unsigned       switches = 0;
-
   // SCHED.MODE as last written
   bit [1:0]          sched_mode = RTM_SCHED_EQUAL;
 
@@ -60,10 +56,9 @@ class rtm_env;
     // sampled writes its own bins into the coverage file
     sbs[0].cov = new();
     sbs[1].cov = sbs[0].cov;
-    sbs[0].other = sbs[1];
-    sbs[1].other = sbs[0];
     sb = sbs[0];
     ctx_mon = new(sbs[0], sbs[1]);
+    ctx_mon.sys = sys_bus;
     ctx_mon.post_en = build_post;
     ctx_mon.stages = build_stages;
     ctx_mon.line_w = build_line_w;
@@ -82,17 +77,15 @@ class rtm_env;
     join_none
   endtask
 
-  // The memory, then both scoreboards, then the context switches, at every edge
+  // The memory, then both scoreboards, then the passes and preemptions on
+  // the taps, at every edge
   task watch();
     forever begin
       @(posedge sys.clk);
-      ctx_mon.clear_edge();
       mem.step();
       foreach (sbs[c]) sbs[c].step();
-      if (sys.rst_n === 1'b1) begin
-        follow_contexts();
-        watch_aborts();
-      end
+      ctx_mon.sample_taps(sbs[0].now, int'(sched_mode));
+      if (sys.rst_n === 1'b1) watch_aborts();
     end
   endtask
 
@@ -103,36 +96,14 @@ class rtm_env;
     if (apb_vif.psel !== 1'b1 || apb_vif.penable !== 1'b1 || apb_vif.pready !== 1'b1 ||
         apb_vif.pwrite !== 1'b1 || apb_vif.pslverr === 1'b1 || apb_vif.pstrb[0] !== 1'b1)
       return;
-    if (offset == RTM_REG_CMD && apb_vif.pwdata[RTM_CMD_ABORT])
+    if (offset == RTM_REG_CMD && apb_vif.pwdata[RTM_CMD_ABORT]) begin
       sb.cov.sample_abort(0, sbs[ctx].is_preempted());
-    if (offset == RTM_REG_GCMD && apb_vif.pwdata[RTM_GCMD_ABORT])
-      sb.cov.sample_abort(1, sbs[0].is_preempted() || sbs[1].is_preempted());
-  endfunction
-
-  // Find the switches of the engine between contexts from the port. A
-  // context is active in a cycle of one of its requests, responses or queue
-  // handshakes. The engine serves one context at a time, so activity of the
-  // other context while a job is in progress is a preemption of that job.
-  // The record of a job aborted while preempted comes without the engine.
-  function void follow_contexts();
-    bit active[2];
-    int order[2] = '{0, 1};
-    foreach (active[c])
-      active[c] = ctx_mon.active[c] || sys.desc_fire[c] === 1'b1 ||
-          (sys.cmpl_fire[c] === 1'b1 && !sbs[c].last_ended_preempted);
-    // A context that just ended its job goes first
-    if (sys.cmpl_fire[1] === 1'b1 && sys.cmpl_fire[0] !== 1'b1) order = '{1, 0};
-    foreach (order[i]) begin
-      int c = order[i];
-      if (!active[c]) continue;
-      if (owner >= 0 && owner != c) begin
-        switches++;
-        if (sbs[owner].in_progress()) sbs[owner].on_preempt(int'(sched_mode));
-        if (sbs[c].is_preempted()) sbs[c].on_resume(sbs[owner].last_activity);
-      end
-      owner = c;
+      ctx_mon.note_abort(ctx, sbs[0].now);
     end
-    foreach (active[c]) if (active[c]) sbs[c].last_activity = sbs[c].now;
+    if (offset == RTM_REG_GCMD && apb_vif.pwdata[RTM_GCMD_ABORT]) begin
+      sb.cov.sample_abort(1, sbs[0].is_preempted() || sbs[1].is_preempted());
+      foreach (sbs[c]) ctx_mon.note_abort(c, sbs[0].now);
+    end
   endfunction
 
   task wait_cycles(int unsigned count);
@@ -146,7 +117,6 @@ class rtm_env;
     apb.idle();
     @(posedge sys.clk);
     foreach (sbs[c]) sbs[c].on_reset();
-    owner = -1;
     sched_mode = RTM_SCHED_EQUAL;
     wait_cycles(cycles);
     mem.set_reset(0);

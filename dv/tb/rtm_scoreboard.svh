@@ -1,8 +1,9 @@
 // Job scoreboard of one context against the reference model
 
 class rtm_scoreboard;
-  // A preemption of the running job: bounds on the cycles, counted from job
-  // start, in which the engine left it and came back
+  // A preemption of the running job: the first cycle in which the engine did
+  // not work for it and the first in which it did again, counted from job
+  // start. Both bounds of each are the same cycle on the taps.
   typedef struct {
     longint leave_low;
     longint leave_high;
@@ -19,6 +20,8 @@ class rtm_scoreboard;
     bit     preempted;
     preemption_t preemptions[$];
     int     modes[$];
+    int     empty_preemptions;
+    longint empty_cycles;
   } running_t;
 
   // A SPILL of a done job as the model matched it; kept when the job read
@@ -49,14 +52,11 @@ class rtm_scoreboard;
   // Cycle of the last record, and the preemptions and SPILLs of the last job
   longint            last_record_at = 0;
   int                last_preemptions = 0;
-  bit                last_ended_preempted = 0;
   spill_t            last_spills[$];
 
-  // Cycle of the last request, response or queue handshake of this context
-  longint            last_activity = 0;
-
-  // Scoreboard of the other context, set by the environment
-  rtm_scoreboard     other;
+  // Preemptions in which the other context ran nothing, and their cycles, by tag
+  int                empty_by_tag[bit [31:0]];
+  longint            empty_cycles_by_tag[bit [31:0]];
 
   // SPILL writes of the running job since its last preemption, and SPILLs
   // read back at once with no preemption
@@ -93,6 +93,7 @@ class rtm_scoreboard;
 
   longint            now = 0;
   int unsigned       jobs_checked = 0;
+  int unsigned       done_jobs = 0;
   int unsigned       desc_taken = 0;
   bit [RTM_CMPL_W-1:0] last_record;
   longint            last_job_cycles = 0;
@@ -175,12 +176,12 @@ class rtm_scoreboard;
     end
   endfunction
 
-  // The engine left the running job for the other context, whose first
-  // activity is now. The job's own last activity bounds the switch from below.
+  // The engine stopped working for the running job in this cycle, as the
+  // context monitor sees it on the taps
   function void on_preempt(int mode);
     preemption_t entry;
     if (running.size() == 0 || running[0].preempted) return;
-    entry.leave_low = last_activity - running[0].start;
+    entry.leave_low = now - running[0].start;
     entry.leave_high = now - running[0].start;
     entry.back_low = -1;
     entry.back_high = -1;
@@ -190,20 +191,26 @@ class rtm_scoreboard;
     preemptions_seen++;
     spill_open = 0;
     rtm_dpi_log_mark(ctx);
-    rtm_report::note($sformatf("%s: %s preempted (%0d) at cycle %0d, its last activity at %0d",
-                               label(), running[0].job.describe(), running[0].preemptions.size(),
-                               now, last_activity));
+    rtm_report::note($sformatf("%s: %s preempted (%0d) at cycle %0d", label(),
+                               running[0].job.describe(), running[0].preemptions.size(), now));
   endfunction
 
-  // The job's context is active again; other_last is the last activity of the other context
-  function void on_resume(longint other_last);
+  // The engine works for the job again from this cycle
+  function void on_resume();
     int k;
     if (running.size() == 0 || !running[0].preempted) return;
     k = running[0].preemptions.size() - 1;
-    running[0].preemptions[k].back_low = other_last - running[0].start;
+    running[0].preemptions[k].back_low = now - running[0].start;
     running[0].preemptions[k].back_high = now - running[0].start;
     running[0].preempted = 0;
     rtm_report::note($sformatf("%s: %s resumed at cycle %0d", label(), running[0].job.describe(), now));
+  endfunction
+
+  // The preemption that has just closed ran nothing of the other context
+  function void on_empty_preemption(longint cycles);
+    if (running.size() == 0) return;
+    running[0].empty_preemptions += 1;
+    running[0].empty_cycles += cycles;
   endfunction
 
   // Least and most cycles of the job's preemptions ending by cycle `at` from job start
@@ -293,6 +300,8 @@ class rtm_scoreboard;
     entry.start_rd_bytes = mem.ctx_rd_bytes[ctx];
     entry.start_wr_bytes = mem.ctx_wr_bytes[ctx];
     entry.preempted = 0;
+    entry.empty_preemptions = 0;
+    entry.empty_cycles = 0;
     rtm_report::check(taken === entry.job.desc(),
                       $sformatf("descriptor taken for %s equals the settings at its push",
                                 entry.job.describe()));
@@ -329,23 +338,17 @@ class rtm_scoreboard;
     entry = running.pop_front();
     elapsed = now - entry.start;
 
-    // A job preempted after PYR whose deadline check then ends it without
-    // flow resumes with no request, at the earliest after the other
-    // context's last activity. Any other done job makes a request after it
-    // resumes, and an aborted one ends without resuming.
+    // A done job resumes before its record, even one that its deadline
+    // check ends without flow after a preemption at the boundary after PYR.
+    // A job aborted while preempted ends without resuming.
     if (entry.preempted) begin
       int k = entry.preemptions.size() - 1;
-      bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
-      bit cut_after_pyr = outcome_of(record) == RTM_OUT_DONE && status[RTM_CQS_DEADLINE] &&
-          status[RTM_CQS_NO_FLOW] && record[RTM_CMPL_PASSES_LSB+:32] == 0;
       entry.preemptions[k].back_low = elapsed;
       entry.preemptions[k].back_high = elapsed;
-      if (cut_after_pyr && other != null && other.last_activity - entry.start > entry.preemptions[k].leave_high)
-        entry.preemptions[k].back_low = other.last_activity - entry.start;
-      if (outcome_of(record) == RTM_OUT_DONE && !cut_after_pyr)
-        rtm_report::fail($sformatf("%s: %s done (CQ_STATUS 0x%08h) with no request since its preemption at %0d, which only a job cut after PYR without flow may do",
-                                   label(), entry.job.describe(), status,
-                                   entry.preemptions[k].leave_high));
+      if (outcome_of(record) == RTM_OUT_DONE)
+        rtm_report::fail($sformatf("%s: %s done while preempted since cycle %0d on the taps",
+                                   label(), entry.job.describe(),
+                                   entry.start + entry.preemptions[k].leave_high));
     end
     rtm_report::check(record[RTM_CMPL_TAG_LSB+:32] == entry.job.tag,
                       $sformatf("record tag 0x%0h belongs to %s", record[RTM_CMPL_TAG_LSB+:32],
@@ -366,7 +369,8 @@ class rtm_scoreboard;
 
     last_spills.delete();
     last_preemptions = entry.preemptions.size();
-    last_ended_preempted = entry.preempted;
+    empty_by_tag[entry.job.tag] = entry.empty_preemptions;
+    empty_cycles_by_tag[entry.job.tag] = entry.empty_cycles;
     last_record_at = now;
     record_log.push_back('{now, outcome_of(record)});
     if (outcome_of(record) == RTM_OUT_DONE) check_spills(entry, record);
@@ -394,6 +398,7 @@ class rtm_scoreboard;
                                entry.job.describe(), outcome_of(record), err_code_of(record), cycles,
                                record[RTM_CMPL_STATUS_LSB+:32], record[RTM_CMPL_PASSES_LSB+:32],
                                record[RTM_CMPL_CLAMPED_LSB+:32]));
+    if (outcome_of(record) == RTM_OUT_DONE) done_jobs++;
     last_record = record;
     last_job_cycles = elapsed;
     records.push_back(record);
@@ -617,43 +622,34 @@ class rtm_scoreboard;
     if (sys.cmpl_fire[ctx] === 1'b1) on_cmpl(sys.cmpl_data[ctx*RTM_CMPL_W+:RTM_CMPL_W]);
   endfunction
 
-  // Preemption fields of a record against the switches seen at the port
+  // Preemption fields of a record against the preemptions on the taps.
+  // Both are exact for a done record. The sum of engine and preempted time
+  // is bounded by the last write response of the job at the port and its
+  // record, because a pass in the scratchpad has no response there.
   function void check_preemptions(running_t entry, bit [RTM_CMPL_W-1:0] record, longint elapsed);
     int seen = entry.preemptions.size();
     longint count = longint'(record[RTM_CMPL_PREEMPTS_LSB+:32]);
     longint preempt_cycles = longint'(record[RTM_CMPL_PREEMPT_CYCLES_LSB+:32]);
     longint cycles = longint'(record[RTM_CMPL_CYCLES_LSB+:32]);
-    longint low = preempted_low(entry);
-    longint high = preempted_high(entry);
-    longint slack = longint'(cycle_slack) * (seen + 1);
+    longint away = preempted_low(entry);
     longint last_b = entry.last_b - entry.start;
     string what = $sformatf("%s: %s", label(), entry.job.describe());
 
     rtm_report::check(count == seen,
-                      $sformatf("%s: CQ_PREEMPTS %0d, the port shows %0d preemptions", what, count, seen));
+                      $sformatf("%s: CQ_PREEMPTS %0d, the taps show %0d preemptions (%0d of them with nothing of the other context)",
+                                what, count, seen, entry.empty_preemptions));
     if (outcome_of(record) != RTM_OUT_DONE) return;
-    if (seen == 0) begin
-      rtm_report::check(preempt_cycles == 0,
-                        $sformatf("%s: CQ_PREEMPT_CYCLES %0d of a job never preempted", what,
-                                  preempt_cycles));
-      rtm_report::check(cycles <= elapsed + cycle_slack && cycles + cycle_slack >= last_b,
-                        $sformatf("%s cycle count %0d within [%0d, %0d] seen on the bus", what,
-                                  cycles, last_b, elapsed));
-      return;
-    end
-
-    // Engine time and preempted time add up to the wall time of the job
-    preempted_jobs++;
-    rtm_report::check(preempt_cycles + slack >= low && preempt_cycles <= high + slack,
-                      $sformatf("%s: CQ_PREEMPT_CYCLES %0d within [%0d, %0d] seen at the port over %0d preemptions",
-                                what, preempt_cycles, low, high, seen));
+    if (seen > 0) preempted_jobs++;
+    rtm_report::check(preempt_cycles == away,
+                      $sformatf("%s: CQ_PREEMPT_CYCLES %0d, the taps show %0d cycles over %0d preemptions",
+                                what, preempt_cycles, away, seen));
+    if (seen > 0)
+      rtm_report::note($sformatf("%s: CQ_PREEMPTS %0d and CQ_PREEMPT_CYCLES %0d, the taps show %0d and %0d",
+                                 what, count, preempt_cycles, seen, away));
     rtm_report::check(cycles + preempt_cycles <= elapsed + cycle_slack &&
                       cycles + preempt_cycles + cycle_slack >= last_b,
                       $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d within [%0d, %0d] of wall time",
                                 what, cycles, preempt_cycles, last_b, elapsed));
-    rtm_report::check(cycles + slack >= last_b - high && cycles <= elapsed - low + slack,
-                      $sformatf("%s: CQ_CYCLES %0d of engine time within [%0d, %0d]", what, cycles,
-                                last_b - high, elapsed - low));
   endfunction
 
   // SPILLs that the model matched to the job's preemptions, and those read

@@ -22,4 +22,7 @@ interface rtm_sys_if (
   logic [   9:0] ch_busy;
   logic          dma_copy;
   logic          run_ctx;
+
+  // Preempted job of each context, as STATUS.PREEMPTED shows it
+  logic [   1:0] preempted;
 endinterface

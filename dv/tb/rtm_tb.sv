@@ -90,8 +90,9 @@ module rtm_tb #(
       .irq          (sys.irq)
   );
 
-  // Tap the queue handshakes between registers and sequencer, and the pass
-  // launches and ends between sequencer and DMA. The netlist
+  // Tap the queue handshakes between registers and sequencer, the pass
+  // launches and ends between sequencer and DMA, and the context status of
+  // the sequencer. The netlist
   // splits the nets of the top into bits, so there the sequencer's ports are
   // read. The casts keep a top with one context in the build.
 `ifdef RTM_NETLIST
@@ -104,6 +105,7 @@ module rtm_tb #(
   assign sys.ch_busy = 10'(u_dut.u_seq.ch_busy);
   assign sys.dma_copy = u_dut.u_seq.dma_copy;
   assign sys.run_ctx = u_dut.u_seq.run_ctx;
+  assign sys.preempted = 2'(u_dut.u_seq.preempted);
 `else
   assign sys.desc_fire = 2'(u_dut.desc_valid & u_dut.desc_ready);
   assign sys.desc_data = 1166'(u_dut.desc_data);
@@ -114,6 +116,7 @@ module rtm_tb #(
   assign sys.ch_busy = 10'(u_dut.ch_busy);
   assign sys.dma_copy = u_dut.dma_copy;
   assign sys.run_ctx = u_dut.seq_run_ctx;
+  assign sys.preempted = 2'(u_dut.seq_preempted);
 `endif
 
   // Count cycles and report progress of long runs
@@ -177,6 +180,7 @@ module rtm_tb #(
     env.reset_block(10);
     test.run();
     foreach (env.sbs[c]) env.sbs[c].final_checks();
+    env.ctx_mon.final_checks();
 
     if (rtm_report::summary()) begin
       $finish;

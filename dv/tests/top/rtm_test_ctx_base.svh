@@ -706,6 +706,9 @@ class rtm_test_ctx_base extends rtm_test_directed;
     longint count = field(record, RTM_CMPL_PREEMPTS_LSB);
     string what = job.describe();
     int orphans;
+    int empty = env.sbs[low].empty_by_tag.exists(job.tag) ? env.sbs[low].empty_by_tag[job.tag] : 0;
+    longint empty_cycles = env.sbs[low].empty_cycles_by_tag.exists(job.tag) ?
+        env.sbs[low].empty_cycles_by_tag[job.tag] : 0;
     if (start < 0 || finish < 0) begin
       rtm_report::fail($sformatf("%s: take at %0d and record at %0d not both seen", what, start,
                                  finish));
@@ -723,13 +726,16 @@ class rtm_test_ctx_base extends rtm_test_directed;
     if (orphans > 0)
       rtm_report::note($sformatf("%s: %0d SPILL read back with no job of context %0d between", what,
                                  orphans, 1 - low));
-    rtm_report::check(count == batches.size(),
-                      $sformatf("%s: CQ_PREEMPTS %0d, batches of context %0d seen %0d, SPILLs read back without one %0d",
-                                what, count, 1 - low, batches.size(), orphans));
+    // The scoreboard checks both fields exactly against the taps. Here every
+    // batch at the port must be one of those preemptions, and the rest must
+    // be preemptions in which the other context ran nothing.
+    rtm_report::check(count == batches.size() + empty,
+                      $sformatf("%s: CQ_PREEMPTS %0d, batches of context %0d seen %0d, preemptions on the taps in which it ran nothing %0d, SPILLs read back without one %0d",
+                                what, count, 1 - low, batches.size(), empty, orphans));
     rtm_report::check(preempted + SwitchSlack * batches.size() >= preempt_low &&
-                      preempted <= preempt_high + SwitchSlack * batches.size(),
-                      $sformatf("%s: CQ_PREEMPT_CYCLES %0d within [%0d, %0d] seen on the bus", what,
-                                preempted, preempt_low, preempt_high));
+                      preempted <= preempt_high + empty_cycles + SwitchSlack * batches.size(),
+                      $sformatf("%s: CQ_PREEMPT_CYCLES %0d within [%0d, %0d] seen on the bus, %0d cycles without a batch on the taps",
+                                what, preempted, preempt_low, preempt_high, empty_cycles));
     rtm_report::check(cycles + preempted <= finish - start + SwitchSlack &&
                       cycles + preempted + SwitchSlack >= last_response(low, finish) - start,
                       $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d within [%0d, %0d] from the take to the last response and to the record",

@@ -363,8 +363,8 @@ class rtm_test_ctx_random extends rtm_test_random;
     running = 0;
 
     env.read_gstatus(status);
-    phase($sformatf("%0d mode writes and %0d refused, %0d context switches at the port, GSTATUS 0x%08h",
-                    mode_writes, refused_modes, env.switches, status));
+    phase($sformatf("%0d mode writes and %0d refused, %0d preemptions on the taps (%0d in which the other context ran nothing), GSTATUS 0x%08h",
+                    mode_writes, refused_modes, env.ctx_mon.turns, env.ctx_mon.empty_turns, status));
     for (int c = 0; c < 2; c++)
       phase($sformatf("context %0d: %0d done, %0d error, %0d aborted; %0d jobs preempted, %0d preemptions, %0d with SPILL, %0d with RESTORE; queue full %0d times",
                       c, outcomes[c][RTM_OUT_DONE], outcomes[c][RTM_OUT_ERROR],

@@ -33,6 +33,9 @@ TOP_TESTS_default += ctx_bsw
 # A new job of the high context after its abort during a batch
 TOP_TESTS_default += ctx_abort_batch
 
+# Aborts of the high context swept over the cycles after each low pass end
+TOP_TESTS_default += ctx_abort_race
+
 # Known failures, each a line of the README's known issues. ctx_abort_batch
 # fails until the scheduler stops running a job pushed after an abort of the
 # high context inside the batch that the abort emptied.

@@ -47,6 +47,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_saved.svh"
   `include "rtm_test_ctx_bsw.svh"
   `include "rtm_test_ctx_abort_batch.svh"
+  `include "rtm_test_ctx_abort_race.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -281,6 +282,10 @@ package rtm_top_tests_pkg;
       end
       "ctx_abort_batch": begin
         rtm_test_ctx_abort_batch test = new(env);
+        return test;
+      end
+      "ctx_abort_race": begin
+        rtm_test_ctx_abort_race test = new(env);
         return test;
       end
       default: return null;

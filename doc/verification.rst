@@ -141,11 +141,52 @@ Each of these tests runs against the model, which runs every job alone, so a job
 same flow, confidence and record fields as the same job without preemption,
 except for the fields that preemption changes by definition. Those are
 ``CQ_CYCLES``, ``CQ_PREEMPTS`` and ``CQ_PREEMPT_CYCLES``, which the testbench
-counts itself, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``. ``CQ_RD_BYTES`` must
-equal the bytes of the job alone plus the whole live image of every RESTORE,
+counts itself as described below, and ``CQ_RD_BYTES`` and ``CQ_WR_BYTES``.
+``CQ_RD_BYTES`` must equal the bytes of the job alone plus the whole live image of every RESTORE,
 and ``CQ_WR_BYTES`` those of the job alone plus the planes that each SPILL
 copies under the saved flags of the interface chapter (section Saved planes).
 The review findings are those of the Design review chapter.
+
+The context monitor of the testbench counts the preemptions of every job
+and its preempted cycles from the wires tapped inside the top level (section
+Boundary cycles) and from ``seq_preempted``, the status that ``rtm_seq``
+gives ``rtm_csr`` for ``STATUS.PREEMPTED``. The engine works for a job in a
+cycle in which ``seq_run_ctx`` is the job's context and the job is not
+preempted (Microarchitecture chapter, section Per-context counters). Every
+other cycle after the take counts as preempted, and each unbroken run of
+such cycles is one preemption. For every done record, ``CQ_PREEMPTS`` and
+``CQ_PREEMPT_CYCLES`` must equal these counts exactly. ``CQ_PREEMPTS`` of an
+aborted or error record must equal the count as well. ``CQ_CYCLES`` plus
+``CQ_PREEMPT_CYCLES`` must lie between the job's last write response at the
+port and its record, with 4 cycles of slack, because a pass in the
+scratchpad has no response at the port. The deadline checks take the
+preempted cycles of these counts, so T has no more uncertainty with two
+contexts than with one. The counts follow ``seq_run_ctx`` and
+``seq_preempted`` cycle by cycle, so a switch that the design makes some
+cycles early or late between two passes is seen only where it lets a pass,
+a take or a request fall on the wrong side of it.
+
+The monitor checks each preemption against the passes on the taps and the
+requests at the AXI port:
+
+* A job is preempted only between passes, and only after it has run a
+  datapath pass since its take or its last resume.
+* While a job is preempted, ``STATUS.PREEMPTED`` must be set in at least one
+  cycle, and the job launches no pass and makes no request.
+* While a job holds the engine, the other context takes no descriptor and
+  makes no request. A batch of the other context at the port is therefore
+  always a preemption on the taps. Responses are not counted, so a stray
+  response that carries the other context's bit is no preemption.
+* A preemption in which the other context takes, launches and requests
+  nothing is accepted only if an abort of that context was written during
+  the preemption or at most 64 cycles (B_sw) before it. Each one is
+  reported.
+
+The two-context tests that check the batches of a low job at the port
+compare them with these counts. Every batch must be one preemption on the
+taps, and the other preemptions must be ones in which the other context ran
+nothing. Their bounds on ``CQ_PREEMPT_CYCLES`` from the takes and records of
+the batches remain as a second check.
 
 The copies are predicted twice, from the specification and never from the
 design. The model's job check takes the beats that the job wrote into its
@@ -180,10 +221,10 @@ copies.
        each context in submission order against the model, every write
        inside the buffers of its own job (the work buffer regions of SPILL
        included), the context bit of every AXI ID, and the interrupt of each
-       context. The test steers the mode and its jobs until it has seen, at
-       the port, at least 6 preemptions, one of each context, 2 with a SPILL
-       and RESTORE (on builds with the scratchpad), and a write of equal
-       mode and a swap of the high context while a job was preempted, and it
+       context. The test steers the mode and its jobs until it has seen at
+       least 6 preemptions on the taps, one of each context, 2 with a SPILL
+       and RESTORE at the port (on builds with the scratchpad), and a write
+       of equal mode and a swap of the high context while a job was preempted, and it
        fails a seed that does not reach them
      - R18
    * - ``ctx_high_halted``
@@ -217,6 +258,15 @@ copies.
        second time for it. Every job against the model, the dropped batch
        jobs never taken, and the interrupts of both contexts. A known
        failure (section Batch and aborts of the high context)
+     - R19
+   * - ``ctx_abort_race``
+     - a low job of two levels, with no scratchpad image, is given a high
+       job during each of its passes, and the high context is aborted 0 to
+       16 cycles after the pass ends, with steady memory. Each try is sorted
+       from the taps into an abort before the decision, a preemption in
+       which the high context ran nothing, or a high job taken and aborted,
+       and the test must reach the second kind at least once. Every low job
+       against the model, with its preemption fields against the taps
      - R19
    * - ``ctx_global_abort``
      - ``GCMD.ABORT`` with one context running and the other preempted,
@@ -333,9 +383,10 @@ times these steps to the launch and end of each pass, so its figures are the
 steps themselves rather than upper bounds, with the limit for scratchpad
 writes given below. Besides the ports, the testbench taps wires inside
 the top level: the descriptor handshake between ``rtm_csr`` and ``rtm_seq``
-for the take, and ``pass_start``, ``ch_cmd_valid``, ``ch_busy``,
-``dma_copy`` and ``seq_run_ctx`` for the passes. In the netlist build it
-reads the same signals at the ports of ``u_seq``.
+for the take, ``pass_start``, ``ch_cmd_valid``, ``ch_busy``, ``dma_copy``
+and ``seq_run_ctx`` for the passes, and ``seq_preempted`` for the
+preemptions. In the netlist build it reads the same signals at the ports of
+``u_seq``.
 
 The launch and the end of a pass are taken from the Microarchitecture
 chapter. A pass is launched in the first cycle of its ``pass_start`` pulse
@@ -543,22 +594,26 @@ search is checked against the model like any other: the flow it writes, the
 record, and the deadline fields of ``CQ_STATUS`` against the deadline rule
 applied at the port.
 
-Two branches of the scheduler need an abort that lands in one cycle after
-a pass boundary, which the ports do not show, so the sequencer unit test
-reaches them with its case ``x_abort_boundary`` in every build of
-``make test-seq``. A low job of two levels, which never has a scratchpad
-image, is taken, and the high context is given a descriptor during its PYR.
-The testbench then empties the high queue and pulses its abort in the cycle
-after the boundary at which the scheduler decided to preempt, as
-``CMD.ABORT`` does when its write completes in the boundary cycle. The low
-job gives up the engine with an empty batch, which the scheduler counts as
-a batch of one, and the grant to the high context returns to the choice
-because the high context no longer takes the engine. The case runs with
-each context as the high one. It checks that the high context takes no job,
-that the engine goes to it and back once, that the record of the low job
-counts one preemption, because the job gave up the engine at the boundary
+Two branches of the scheduler need an abort that lands in one cycle after a
+pass boundary. The sequencer unit test reaches them with its case
+``x_abort_boundary`` in every build of ``make test-seq``. A low job of two
+levels, which never has a scratchpad image, is taken, and the high context is
+given a descriptor during its PYR. The testbench then empties the high queue
+and pulses its abort in the cycle after the boundary at which the scheduler
+decided to preempt, as ``CMD.ABORT`` does when its write completes in the
+boundary cycle. The low job gives up the engine with an empty batch, which the
+scheduler counts as a batch of one, and the grant to the high context returns
+to the choice because the high context no longer takes the engine. The case
+runs with each context as the high one. It checks that the high context takes
+no job, that the engine goes to it and back once, that the record of the low
+job counts one preemption, because the job gave up the engine at the boundary
 (interface chapter, section Scheduling), with the preempted cycles that the
-testbench counts, and that its passes follow the rules of a job run alone.
+testbench counts, and that its passes follow the rules of a job run alone. At
+the top level ``ctx_abort_race`` reaches the same window by sweeping the abort
+over the cycles after each low pass end. At seeds 1 and 2, 2 of its 17 tries
+land there (abort writes starting 0 and 2 cycles after the pass end), and the
+low job counts 2 preemptions of 3 cycles each, which the context monitor
+accepts after the abort (``make test-top``).
 
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.

@@ -37,6 +37,8 @@ TOP_TESTS_default += ctx_bsw
 # A new job of the high context after its abort during a batch
 TOP_TESTS_default += ctx_abort_batch
 
+# Aborts of the high context swept over the cycles after each low pass end
+TOP_TESTS_default += ctx_abort_race
 
 # Two default jobs at full size, one at a time, outside CI
 TARGET_TWO_CAMERA_TIMEOUT ?= 14400

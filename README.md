@@ -129,7 +129,7 @@ stalls on every channel.
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
-| Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes in the default build (among them `ctx_abort_batch`, a new high job after an abort of its batch), and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
+| Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, aborts swept over the cycles after a low pass end, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes in the default build (among them `ctx_abort_batch`, a new high job after an abort of its batch), and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
 | Saved planes of the scratchpad image (second SPILL at one level, preemption with no SPILL, SPILL at the end of a level, abort between preemptions, every boundary of a striped level 3 in the scratchpad), every copy against the rule burst by burst and the byte counters exact | every test passes | every test passes (`ctx_traffic_level3`, `ctx_traffic_tri_level3`, `ctx_saved_level2`, `ctx_saved_new_level`, `ctx_saved_level_start`, `ctx_saved_abort`, and `ctx_saved_striped` on the striped build with 13 preemptions in two runs, 11.6 s of CPU time) | `make test-top` |
 | Default job preempted twice at level 3: the model's traffic of the job alone plus the copies that the saved-plane rule gives | 60 MB | 58,404,256 bytes two-frame, 59,782,464 bytes three-frame (met) | `make test-top` (`ctx_traffic_level3`, `ctx_traffic_tri_level3`) |
 | Start latency of the high context at 128 x 96, low job preempted at every boundary, steady and required memory | every wait within W_h | 56 waits, the longest 7,842 cycles to the take against W_h of 11,328 | `make test-top` (`ctx_bsw`) |
@@ -329,16 +329,15 @@ weakness found in review.
 | Stage stall hold checker | `rtm_iter_stage_hold_sva` is bound in `test-iter` only, because it samples the whole state of every stage each clock, so the top-level runs do not check a stage's stall hold. |
 | Gradient unit miter | The proof of M21 runs at `LINE_W=4` on the behavioural RAM arrays, and its register lists, stage depths and case table follow the present gradient pipeline, so they must be edited with every change of it. |
 | Gradient coefficient copies | The copies of the filter coefficients next to each multiplier are exact only because no pixel is in flight at a pass start, which the unit cases `back_to_back` and `back_to_back_stall` test and no proof covers. |
-| Boundary cycles inside the top level | `ctx_bsw` times B_sw on wires that the testbench taps inside the top level (`pass_start`, `ch_cmd_valid`, `ch_busy`, `dma_copy`, `seq_run_ctx`, and the ports of `u_seq` in the netlist build, which has not been built with these taps). A RESTORE and the passes at levels 3 and 4 write only the scratchpad, so their steps run from the fall of `ch_busy`, and the cycles from their last scratchpad write to that fall are not seen (at the AXI port the last busy cycle comes 1 cycle after the last B). The largest steps add up to 4 + 14 + 17 + 9 = 44 cycles against B_sw of 64, and the AXI handshakes alone still give 70. |
+| Boundary cycles inside the top level | `ctx_bsw` times B_sw on wires that the testbench taps inside the top level (`pass_start`, `ch_cmd_valid`, `ch_busy`, `dma_copy`, `seq_run_ctx`, `seq_preempted`, and the ports of `u_seq` in the netlist build, which has not been built with these taps). A RESTORE and the passes at levels 3 and 4 write only the scratchpad, so their steps run from the fall of `ch_busy`, and the cycles from their last scratchpad write to that fall are not seen (at the AXI port the last busy cycle comes 1 cycle after the last B). The largest steps add up to 4 + 14 + 17 + 9 = 44 cycles against B_sw of 64, and the AXI handshakes alone still give 70. |
 | Saved flags after an abort | A design that kept the saved flags over an abort would move the same bytes at the port, because the end of every level clears them too, so `ctx_saved_abort` checks only that the new job copies what the rule gives. The sequencer unit test and `rtm_seq_saved_sva` check the clearing itself. |
 | Saved planes at a striped level | `ctx_saved_striped` of `make test-top` (striped build) preempts a job whose level 3 is striped and held in the scratchpad at every boundary of that level, also after the SOLVE passes that write the second du plane. It covers one size (344 x 56, level 3 in two stripes) in two-frame mode. A striped level 4 in the scratchpad and three-frame mode at a striped level are preempted by no top-level test. |
-| Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine and count one preemption while the high context runs nothing. `x_abort_boundary` and `x_abort_batch` of `make test-seq` reach the first of these cycles, a run by hand of `x_abort_boundary` with the abort one cycle later gave the same record and switches for the second, the interface chapter allows it, but the top-level scoreboard counts preemptions from the other context's AXI activity and would report a mismatch if a top-level run hit this window. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context (microarchitecture chapter, section Scheduler). |
+| Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing, as the interface chapter allows. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context. `x_abort_boundary` and `x_abort_batch` of `make test-seq` and `ctx_abort_race` of `make test-top` reach it (2 of 17 tries at seeds 1 and 2, 2 preemptions of 3 cycles, both record fields equal to the counts of the testbench). The testbench accepts such a preemption only after an abort of the other context at most 64 cycles before it or during it, and reaches it only for a job without a scratchpad image and with steady memory. |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, so the ten-channel bounds are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
-| Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts at the port. Before that minimum was added, seed 1 saw no preemption at all. |
-| Cycles preempted | The testbench checks `CQ_PREEMPT_CYCLES` against bounds that it derives from the port, not against an exact count, and the bounds widen when the passes around a switch run in the scratchpad, where no AXI traffic shows them. |
+| Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
+| Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
-| Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
 | Scheduler choice in equal mode after a preemption | The scheduler keeps its preference register when a low job gives up the engine, so if the high context then takes nothing and the mode is equal by the next pick, the engine can go to the context that was just offered it rather than to the preempted job, which the table of the interface chapter (section Scheduling) gives. A proof of `a_batch_abort` found this with an abort, a write of `SCHED` and a push within three cycles of the give-up, which one APB port cannot make. `a_batch_abort` (`sched:batch` of `make formal`, and the bound checker) is therefore checked only while a context is high, and the choice in equal mode after a preemption is not proved. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |

@@ -254,6 +254,7 @@ hard blocks and the reduced sizes. Slack is in ps.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_warp` (`LINE_W=32`) | second, with the registered output | 46,665, 16 | 26,182.8 um2, 41.3 % | +85.6, +35.2 | +713.1, +23.5 | 0, 0 | 1 h 12 min on 6 cores, 16.0 GB (five detailed routing iterations: 8,279, 654, 238, 2 and 0 violations) | passed |
 | `rtm_iter`, eight stage blocks | third, with the stage block of this round | 45,514, 32 (8 stage blocks, 24 RAMs) | 292,397.0 um2, 44.9 % | +324.8, +30.2 | +772.0, +10.9 | 0, 0 | 1 h 55 min on 4 cores, 15.2 GB (six detailed routing iterations: 4,195, 279, 86, 11, 11 and 0 violations) | passed |
 | `rtm_iter_stage`, hard block of `rtm_iter` | fourth, laid out again for the `rtm_iter` run above, same RTL | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 44 min on 8 cores, 10.7 GB | passed |
 | `rtm_iter_stage`, hard block of `rtm_iter` | third | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 1 h 51 min on 4 cores, 9.9 GB | passed |

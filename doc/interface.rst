@@ -1503,8 +1503,9 @@ the records of a context stay in submission order.
        and the preemption is allowed. Otherwise the job continues
 
 The other and the same context are those of ``GSTATUS.RUN_CTX``, the context
-that held the engine last. With context h high and context l low, these rules
-apply:
+that held the engine last. A context that is given the engine has held it
+even when it takes nothing, because it was aborted or its descriptor is gone.
+With context h high and context l low, these rules apply:
 
 * A job of l that is preempted first runs a SPILL pass if its scratchpad
   image is live (section Scratchpad image). It then gives up the engine, and

@@ -486,6 +486,11 @@ At each boundary the scheduler latches the mode from ``sched_mode``, which
    with ``allowed`` clear. Any other ready context takes its head descriptor,
    which starts a job.
 
+In equal mode the pick tries the context of a preference register first.
+The register is set to the context other than ``run_ctx`` at every job end
+and at every offer that is not taken, because the offer leaves ``run_ctx`` on
+the offered context. It holds context 0 after reset, before any offer.
+
 A batch is open while the high context holds the engine and the low context
 has a preempted job. The batch count is loaded with ``desc_count`` of the
 high context, plus one for a preempted job of the high context, when the high
@@ -517,10 +522,11 @@ gives up the engine without a SPILL, or in the cycle after it in which the
 engine is offered to the high context. The job has then counted its
 preemption, because it counts one as it gives up the engine. The high context
 takes nothing, and the engine returns to the low job at the next pick, with
-its RESTORE first if its image is saved. The abort input of the scheduler
-cannot withdraw this preemption. Holding off the give-up with it would cover
-only the first of the two cycles, because the job has already given up the
-engine when the offer follows.
+its RESTORE first if its image is saved. This holds in equal mode as well,
+because the offer that is not taken sets the preference to the low context.
+The abort input of the scheduler cannot withdraw this preemption. Holding off
+the give-up with it would cover only the first of the two cycles, because the
+job has already given up the engine when the offer follows.
 
 The fixed boundary term B_sw of the start latency bound in the interface
 chapter is 64 cycles. It covers the steps of the sequencer that a preemption

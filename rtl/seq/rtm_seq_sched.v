@@ -122,7 +122,10 @@ module rtm_seq_sched (
           if (take[owner] || preempted[owner]) begin
             state_reg <= SCH_RUN;
           end else begin
-            state_reg <= SCH_PICK;
+            // Prefer the other context, as at a job end, because run_ctx
+            // stays on the context that was offered the engine
+            prefer_reg <= other;
+            state_reg  <= SCH_PICK;
           end
         end
 

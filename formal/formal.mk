@@ -24,7 +24,7 @@ FORMAL_RUNS := \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
   csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug \
   slice:prove slice:cover slice:bug_ready slice:bug_entry \
-  sched:bug_count sched:bug_allow sched:bug_close sched:switch sched:bug_take sched:bug_boundary
+  sched:bug_count sched:bug_allow sched:bug_close sched:bug_prefer sched:switch sched:bug_take sched:bug_boundary
 
 .PHONY: formal
 formal:

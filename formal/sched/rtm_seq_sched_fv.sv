@@ -425,12 +425,9 @@ module rtm_seq_sched_fv #(
       end
 
       // Note an abort of the other context from the clock in which the job
-      // gives up the engine until it resumes. The batch exists only with a
-      // high context, so equal mode drops the note.
+      // gives up the engine until it resumes
       always @(posedge clk) begin
         if (!rst_n) begin
-          batch_abort_reg[c] <= 1'b0;
-        end else if (sched_mode == RTM_SCHED_EQUAL) begin
           batch_abort_reg[c] <= 1'b0;
         end else if (yielded[c]) begin
           batch_abort_reg[c] <= abort_cmd[1-c];

@@ -13,6 +13,7 @@ bug_restore prove_tasks keep_restore job_bug
 bug_count prove_tasks keep_batch sched_bug
 bug_allow prove_tasks keep_batch sched_bug
 bug_close prove_tasks keep_batch sched_bug
+bug_prefer prove_tasks keep_batch sched_bug
 
 [options]
 prove_tasks: mode prove
@@ -32,6 +33,7 @@ bug_boundary: exec -expect-return 0 -- sed -f boundary.sed rtl/seq/rtm_seq_sched
 bug_count: exec -expect-return 0 -- sed -f count.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
 bug_allow: exec -expect-return 0 -- sed -f allow.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
 bug_close: exec -expect-return 0 -- sed -f close.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
+bug_prefer: exec -expect-return 0 -- sed -f prefer.sed rtl/seq/rtm_seq_sched.v > rtm_seq_sched_bug.v
 sched_bug: exec -expect-stdout ^5$ -- diff rtl/seq/rtm_seq_sched.v rtm_seq_sched_bug.v | wc -l
 bug_take: exec -expect-return 0 -- sed -f take.sed rtl/seq/rtm_seq_job.v > rtm_seq_job_bug.v
 bug_take: exec -expect-stdout ^5$ -- diff rtl/seq/rtm_seq_job.v rtm_seq_job_bug.v | wc -l
@@ -101,6 +103,14 @@ s/(allow_reg & ~yielded)/allow_reg/
 i\
       // Deliberate test bug: an abort leaves the batch count
 s/abort_cmd\[0\] || abort_cmd\[1\]/1'b0/
+}
+
+[file prefer.sed]
+/^            \/\/ stays on the context that was offered the engine$/{
+n
+i\
+            // Deliberate test bug: an offer that is not taken keeps the preference
+s/prefer_reg <= other;/prefer_reg <= prefer_reg;/
 }
 
 [file take.sed]

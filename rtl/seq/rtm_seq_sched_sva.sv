@@ -19,7 +19,6 @@ module rtm_seq_sched_sva #(
     input wire [1:0] cancel,
     input wire [1:0] busy,
     input wire [1:0] abort_cmd,
-    input wire [1:0] sched_mode,
     input wire [7:0] desc_count,
     input wire [9:0] ch_busy,
     input wire       dma_drained,
@@ -189,14 +188,11 @@ module rtm_seq_sched_sva #(
       end
 
       // Note an abort of the other context from the clock in which the job
-      // gives up the engine until it resumes. The batch exists only with a
-      // high context, so equal mode drops the note.
+      // gives up the engine until it resumes
       reg batch_abort_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          batch_abort_reg <= 1'b0;
-        end else if (sched_mode == RTM_SCHED_EQUAL) begin
           batch_abort_reg <= 1'b0;
         end else if (yielded[c]) begin
           batch_abort_reg <= abort_cmd[1-c];
@@ -297,7 +293,6 @@ bind rtm_seq rtm_seq_sched_sva u_seq_sched_sva (
     .cancel     (cancel),
     .busy       (busy),
     .abort_cmd  (abort_cmd),
-    .sched_mode (sched_mode),
     .desc_count (desc_count),
     .ch_busy    (ch_busy),
     .dma_drained(dma_drained),

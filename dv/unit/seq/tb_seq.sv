@@ -2273,6 +2273,7 @@ module tb_seq #(
   int seen_x_batch;
   int seen_x_batch_abort;
   int seen_x_abort_giveup;
+  int seen_x_equal_giveup;
 
   // Offer the head of each queue while its completion queue has room
   initial
@@ -3179,6 +3180,14 @@ module tb_seq #(
     end
   endtask
 
+  // Pick of the table in equal mode at a job end or while the engine holds
+  // no job: the other context of RUN_CTX if it is ready, else the same one
+  function automatic int equal_pick(input int last, input bit [1:0] ready);
+    if (ready[1-last]) return 1 - last;
+    if (ready[last]) return last;
+    return -1;
+  endfunction
+
   // CMD.ABORT of the high context during the first job of a batch of three,
   // followed at once by two new descriptors. The abort ends the batch, so
   // the low job resumes before the new descriptors run, and they form the
@@ -3358,6 +3367,127 @@ module tb_seq #(
             "the new high job runs while the low job is preempted again");
       x_end();
     end
+
+    // The same abort at the give-up, but the mode is equal by the next pick
+    // and the high context has a descriptor again. The offer made the high
+    // context the one that held the engine last, so the table gives the
+    // engine to the preempted low job. A short low job runs first, because a
+    // scheduler that kept the choice of its last job end would then pick the
+    // high context.
+    for (int high = 0; high < 2; high++) begin
+      int low = 1 - high;
+      job_t job;
+      job_t late_job;
+      bit hit = 1'b0;
+      int guard = 0;
+      int expected = -1;
+      longint aborted;
+      longint first_new;
+      longint resumed;
+      longint low_record;
+
+      x_begin($sformatf(
+              "abort of high context %0d at the give-up, equal mode at the next pick", high),
+              RTM_SCHED_EQUAL);
+      do begin
+        job = small_job();
+        job.levels = 2;
+        job.caps = '{3, 3, 0, 0};
+        job.thresh = 0;
+        job.budget = 0;
+      end while (expected_check(job) != 0);
+      if (low == 0) begin
+        xq0.push_back(small_job());
+        xq0.push_back(job);
+      end else begin
+        xq1.push_back(small_job());
+        xq1.push_back(job);
+      end
+
+      // Make the high context high during the second low job
+      while ((low == 0 ? xjobs0.size() : xjobs1.size()) < 2) @(negedge clk);
+      sched_mode = high ? RTM_SCHED_CTX1_HIGH : RTM_SCHED_CTX0_HIGH;
+      if (high == 1) xq1.push_back(small_job());
+      else xq0.push_back(small_job());
+
+      // Abort in the cycle of the give-up, then set equal mode and push in
+      // the cycle of the next pick
+      while (!hit && guard < JOB_TIMEOUT) begin
+        @(negedge clk);
+        guard++;
+        if (dut.yield_cmd[low]) begin
+          check(dut.yielded[low], $sformatf(
+                "context %0d yields at the boundary without a SPILL", low));
+          if (high == 1) begin
+            xq1.delete();
+            desc1_valid <= 1'b0;
+            desc_count[7:4] <= 4'd0;
+            abort1_cmd <= 1'b1;
+          end else begin
+            xq0.delete();
+            desc_valid <= 1'b0;
+            desc_count[3:0] <= 4'd0;
+            abort_cmd <= 1'b1;
+          end
+          hit = 1'b1;
+          @(negedge clk);
+          abort_cmd  <= 1'b0;
+          abort1_cmd <= 1'b0;
+          @(negedge clk);
+          check(int'(run_ctx) == high, $sformatf(
+                "RUN_CTX shows high context %0d after its offer, shows %0d", high, run_ctx));
+          sched_mode = RTM_SCHED_EQUAL;
+          late_job   = small_job();
+          if (high == 1) begin
+            xq1.push_back(late_job);
+            desc1_valid <= 1'b1;
+            desc1_data <= pack_desc(late_job);
+            desc_count[7:4] <= 4'd1;
+          end else begin
+            xq0.push_back(late_job);
+            desc_valid <= 1'b1;
+            desc_data <= pack_desc(late_job);
+            desc_count[3:0] <= 4'd1;
+          end
+
+          // Both contexts are ready at the pick: the low one with its
+          // preempted job, the high one with the new descriptor
+          expected = equal_pick(high, 2'b11);
+        end
+      end
+      check(hit, $sformatf("context %0d reaches a boundary that preempts it", low));
+      if (hit) seen_x_equal_giveup++;
+      x_settle();
+
+      // The engine goes where the table says, and the job that was not
+      // chosen waits for the end of the chosen one
+      check_x_jobs(low == 0 ? 2 : 1, low == 1 ? 2 : 1);
+      check_x_log(-1);
+      check_x_batches(high, 1'b1);
+      aborted = -1;
+      foreach (xaborts[a]) if (xaborts[a].ctx == high && aborted < 0) aborted = xaborts[a].t;
+      first_new = (high == 1) ? ((xjobs1.size() > 0) ? xjobs1[0].t_take : -1) :
+                                ((xjobs0.size() > 0) ? xjobs0[0].t_take : -1);
+      low_record = (low == 0) ? ((xjobs0.size() > 1) ? xjobs0[1].t_record : -1) :
+                                ((xjobs1.size() > 1) ? xjobs1[1].t_record : -1);
+      resumed = -1;
+      foreach (xswitches[k]) begin
+        if (resumed < 0 && xswitches[k].to == low && xswitches[k].t > aborted)
+          resumed = xswitches[k].t;
+      end
+      check(expected == low || expected == high,
+            $sformatf("the table picks context %0d", expected));
+      if (expected == low) begin
+        check(aborted >= 0 && resumed > aborted && low_record > resumed && first_new > low_record,
+              $sformatf("abort at %0d, low job resumed at %0d, its record at %0d, high take at %0d",
+                        aborted, resumed, low_record, first_new));
+      end else begin
+        check(aborted >= 0 && first_new > aborted && first_new < resumed, $sformatf(
+              "abort at %0d, high take at %0d before the low job resumed at %0d", aborted,
+              first_new, resumed));
+      end
+      x_end();
+    end
   endtask
 
   // Random jobs on both contexts with mode changes at random times
@@ -3485,17 +3615,17 @@ module tb_seq #(
     if (case_on("x_abort_batch")) test_x_abort_batch();
     if (case_on("x_random")) test_x_random(30);
     $display(
-        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d abort at boundary %0d abort in batch %0d abort at give-up %0d",
+        "scenarios: two contexts spill %0d restore %0d preempted jobs %0d batches %0d abort preempted %0d abort in copy %0d halted high %0d abort at boundary %0d abort in batch %0d abort at give-up %0d (equal mode %0d)",
         seen_x_spill, seen_x_restore, seen_x_preempt, seen_x_batch, seen_x_abort_preempted,
         seen_x_abort_copy, seen_x_halted_high, seen_x_abort_boundary, seen_x_batch_abort,
-        seen_x_abort_giveup);
+        seen_x_abort_giveup, seen_x_equal_giveup);
     $display(
         "scenarios: saved planes spill du alone %0d spill with saved flow %0d no spill %0d (striped %0d)",
         seen_x_spill_du, seen_x_spill_kept_flow, seen_x_no_spill, seen_x_no_spill_striped);
     if (cases == "") begin
       check(seen_x_preempt > 0 && seen_x_batch > 0 && seen_x_abort_preempted > 0 &&
                 seen_x_halted_high > 0 && seen_x_abort_boundary == 2 && seen_x_batch_abort == 2 &&
-                seen_x_abort_giveup == 2 &&
+                seen_x_abort_giveup == 2 && seen_x_equal_giveup == 2 &&
                 (SPAD_EN == 0 || (seen_x_spill > 0 &&
                 seen_x_restore > 0 && seen_x_abort_copy > 0)),
             "every two-context scenario was exercised");

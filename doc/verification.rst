@@ -650,6 +650,27 @@ the testbench counts. A scheduler that keeps the count over an abort, as the
 RTL did before this rule, fails the first part with both new descriptors run
 in the first batch.
 
+The third part repeats the second with equal mode at the next pick. A short
+low job runs first, so that its end leaves the high context preferred. While
+the second low job runs, the high context is made high and given a
+descriptor. The testbench aborts it in the cycle of the give-up, and in the
+cycle of the next pick it sets equal mode and pushes a new descriptor to the
+high context. It checks that ``run_ctx`` shows the high context after the
+offer. The testbench's own model of the table then picks the other context
+of that ``run_ctx`` among the two ready contexts, which is the low context,
+and the case checks that the low job resumes after the abort and that the new
+high job is taken only after the record of the low job, since a job continues
+in equal mode. The scheduler of the earlier RTL, which kept its preference
+register when the offer was not taken, was run in a copy of the tree
+(``make test-seq SEQ_BUILDS=default SEQ_CASES=x_abort_batch``).
+``a_batch_abort`` of the bound checker fired in this part with
+context 0 high. With the earlier checker, which dropped the note in equal
+mode, ``a_batch_bound`` fired instead, because the high context started a job
+in a batch of zero. With assertions switched off (``+verilator+noassert``),
+the testbench's own checks failed in both runs of the part: the high context
+took the new job 3 cycles after the abort, before the low job resumed, and
+ran one job in a batch of zero. Mutant M73 fails the part as well.
+
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.
 
@@ -1371,9 +1392,9 @@ without a SPILL is accepted when the saved-plane rule allows it.
        this is at most 9 jobs.
    * - ``sched:batch``
      - ``a_batch_abort``
-     - While the mode has a high context, a preempted job waits and the
-       other context has been aborted since the cycle in which the job gave
-       up the engine, the other context starts and resumes no job.
+     - While a preempted job waits and the other context has been aborted
+       since the cycle in which the job gave up the engine, the other
+       context starts and resumes no job, in every mode.
    * - ``sched:batch``
      - ``a_pass_between``
      - A job launches a pass other than a copy between its take or its
@@ -1483,12 +1504,16 @@ the RTL.
    * - ``sched:bug_close``
      - an abort leaves the batch count
      - ``a_batch_abort``
+   * - ``sched:bug_prefer``
+     - an offer that is not taken leaves the preference register
+     - ``a_batch_abort``
 
-In the last run of the 14 tasks, on a shared machine at a load average of
-10 to 13, the five proofs took 6 s (``sched:switch``) to 814 s
-(``sched:image``, run alone after the others), the two cover tasks 320 s and
-273 s, and the bug tasks 5 s to 212 s. The 13 tasks other than
-``sched:image`` ran with two jobs in 1,664 s of task time.
+In the last run of the 15 tasks, on a shared machine at a load average of
+9 to 15, the five proofs took 8 s (``sched:switch``) to 746 s
+(``sched:restore``), with ``sched:image`` at 325 s, run alone after the
+others. The two cover tasks took 342 s and 329 s, and the bug tasks 7 s to
+375 s. The 14 tasks other than ``sched:image`` ran with two jobs in 2,392 s
+of task time (``make formal`` with the sched tasks in ``FORMAL_RUNS``).
 
 No bug task is planted for ``a_return_bound``. Each context has one job
 state, so ``a_preempted_first`` holds by the structure of ``rtm_seq_job``,
@@ -1537,16 +1562,19 @@ that the rule was written for:
 #. The aborted job ends, and the job of context 0 resumes while the new
    descriptor of context 1 waits.
 
-``a_batch_abort`` is checked only while the mode has a high context. Without
-that condition the proof fails with a trace in which the low job gives up the
-engine, the high context is aborted in the same cycle, the mode is set to
-equal and the high context is given a descriptor. In equal mode
-the scheduler then offers the engine to the context of its preference
-register, which is the aborted context, and not to the other context of
-``run_ctx`` as the table of section Scheduling gives. Through the APB port
-this needs the write of the abort, of ``SCHED`` and of the push within three
-cycles, which one APB port cannot do, because each write takes two cycles.
-The choice in equal mode after a preemption is therefore not proved.
+``a_batch_abort`` is checked in every mode. In equal mode the rule follows
+from the table of section Scheduling, because the context that was given the
+engine and took nothing counts as the one that held it last, so the other
+context, whose job is preempted, comes first. ``bug_prefer`` fails on this
+case. In its trace the low job gives up the engine, the high context is
+aborted in the same cycle, and in the cycle of the next pick the mode is
+equal and the high context has a descriptor again. Its copy of the scheduler
+keeps the preference register over an offer that is not taken, as the RTL
+did before, so it gives the engine to the aborted context. Through the APB
+port this needs the write of the abort, of ``SCHED`` and of the push within
+three cycles, which one APB port cannot do, because each write takes two
+cycles. The third part of ``x_abort_batch`` in ``make test-seq`` drives the
+same cycles at the ports of ``rtm_seq``.
 
 ``ctx_abort_batch`` of ``make test-top`` checks this case at the ports.
 Before the abort closed the batch, the new job was taken 3 cycles after the
@@ -1935,6 +1963,28 @@ M72"`` killed both.
      - an abort leaves a batch of one
      - ``a_batch_abort``, in the part of the case that aborts the high
        context as the low job gives up the engine and pushes two cycles later
+
+The row M73 was picked by hand on the line that sets the preference of the
+scheduler when an offer is not taken, because no operator of the fixed list
+changes that line. Its fault gives the preference to the offered context
+instead of the other one. The job-end branch of the same file holds the same
+text, so ``make mutants-relocate`` cannot move the row, and its line number
+must be edited by hand when the lines above it change. It names the case
+``x_abort_batch`` of the default build, and ``make mutants MUTANT_IDS=M73``
+killed it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M73
+     - after an offer that is not taken, the pick in equal mode tries the
+       offered context first
+     - ``a_batch_abort``, in the third part of the case with context 0
+       high, where the engine goes to the aborted high context before the
+       low job resumes
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.

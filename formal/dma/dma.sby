@@ -19,6 +19,16 @@ walk_cover burst
 walk_wr_cover burst
 walk_wr_long_cover burst
 ids_cover burst
+copy_spill bit copy_check keep_order
+copy_restore bit copy_check keep_order
+copy_hidden bit copy_check keep_hidden
+copy_axi bit copy_check keep_axi
+copy_drain bit copy_check keep_drain
+copy_cover bit
+bug_copy_order bit copy_check keep_order dma_bug
+bug_copy_hidden bit copy_check keep_hidden dma_bug
+bug_copy_axi bit copy_check keep_axi dma_bug
+bug_copy_drain bit copy_check keep_drain wr_bug
 
 [options]
 ready: mode bmc
@@ -60,6 +70,28 @@ walk_wr_long_cover: mode cover
 walk_wr_long_cover: depth 21
 ids_cover: mode cover
 ids_cover: depth 10
+copy_spill: mode bmc
+copy_spill: depth 20
+copy_restore: mode bmc
+copy_restore: depth 18
+copy_hidden: mode bmc
+copy_hidden: depth 16
+copy_axi: mode bmc
+copy_axi: depth 16
+copy_drain: mode bmc
+copy_drain: depth 32
+copy_cover: mode cover
+copy_cover: depth 30
+bug_copy_order: mode bmc
+bug_copy_order: depth 18
+bug_copy_hidden: mode bmc
+bug_copy_hidden: depth 16
+bug_copy_axi: mode bmc
+bug_copy_axi: depth 16
+bug_copy_drain: mode bmc
+bug_copy_drain: depth 32
+dma_bug: expect fail
+wr_bug: expect fail
 bit: vcd_sim on
 
 [engines]
@@ -83,8 +115,28 @@ walk_cover: smtbmc boolector
 walk_wr_cover: smtbmc boolector
 walk_wr_long_cover: smtbmc boolector
 ids_cover: smtbmc yices
+copy_spill: abc scorr; bmc3
+copy_restore: abc scorr; bmc3
+copy_hidden: abc bmc3
+copy_axi: abc scorr; bmc3
+copy_drain: abc bmc3
+copy_cover: smtbmc yices
+bug_copy_order: abc bmc3
+bug_copy_hidden: abc bmc3
+bug_copy_axi: abc bmc3
+bug_copy_drain: abc bmc3
 
 [script]
+# Plant one deliberate test bug in a copy of the DMA top or of a write channel
+bug_copy_order: exec -expect-return 0 -- sed -f copy_order.sed rtm_dma.v > rtm_dma_bug.v
+bug_copy_hidden: exec -expect-return 0 -- sed -f copy_hidden.sed rtm_dma.v > rtm_dma_bug.v
+bug_copy_axi: exec -expect-return 0 -- sed -f copy_axi.sed rtm_dma.v > rtm_dma_bug.v
+dma_bug: exec -expect-stdout ^5$ -- diff rtm_dma.v rtm_dma_bug.v | wc -l
+dma_bug: exec -expect-return 0 -- sed s/^rtm_dma.v$/rtm_dma_bug.v/ files.f > bug_files.f
+bug_copy_drain: exec -expect-return 0 -- sed -f copy_drain.sed rtm_dma_wr_chan.v > rtm_dma_wr_chan_bug.v
+wr_bug: exec -expect-stdout ^5$ -- diff rtm_dma_wr_chan.v rtm_dma_wr_chan_bug.v | wc -l
+wr_bug: exec -expect-return 0 -- sed s/^rtm_dma_wr_chan.v$/rtm_dma_wr_chan_bug.v/ files.f > bug_files.f
+
 ready: read_slang -D RTM_FV_CHECK_READY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 read: read_slang -D RTM_FV_CHECK_READ -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
@@ -105,8 +157,31 @@ walk_cover: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G M
 walk_wr_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 walk_wr_long_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=512 -G MAX_ROWS=1 --top rtm_dma_burst_fv -f files.f
 ids_cover: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_burst_fv -f files.f
+copy_spill: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_LOSSLESS -G RD_CHANNELS=6 -G COPY_ONLY=1 -G DIRECTION=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+copy_restore: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_LOSSLESS -G RD_CHANNELS=6 -G COPY_ONLY=1 -G DIRECTION=2 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
+copy_hidden: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+copy_axi: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+copy_drain: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+copy_cover: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
+bug_copy_order: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_LOSSLESS -G RD_CHANNELS=6 -G COPY_ONLY=1 -G DIRECTION=2 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f bug_files.f
+bug_copy_hidden: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f bug_files.f
+bug_copy_axi: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f bug_files.f
+bug_copy_drain: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f bug_files.f
 ~burst: prep -top rtm_dma_fv
 burst: prep -top rtm_dma_burst_fv
+
+# Keep the copy assertions of the task, and fail on a pattern that matches fewer
+keep_order: select -set keep c:*a_copy_one_port c:*a_copy_created c:*a_copy_order c:*a_copy_drained
+keep_order: select -assert-count 8 @keep
+keep_hidden: select -set keep c:*a_copy_rd_hidden c:*a_copy_wr_hidden
+keep_hidden: select -assert-count 2 @keep
+keep_axi: select -set keep c:*a_copy_*_limit c:*a_copy_w_after_aw c:*a_copy_*_context c:*a_copy_*_id
+keep_axi: select -assert-count 7 @keep
+keep_drain: select -set keep c:*a_copy_progress
+keep_drain: select -assert-count 1 @keep
+copy_check: chformal -assert -remove t:$check @keep %d
+copy_check: chformal -cover -remove
+copy_cover: chformal -assert -remove
 bit: memory_map -formal
 bit: techmap
 bit: setundef -anyseq
@@ -126,6 +201,7 @@ rtm_fifo.v
 rtm_ram_1r1w.v
 rtm_dma_fv.sv
 rtm_dma_burst_fv.sv
+rtm_dma_copy_fv.sv
 
 [files]
 rtl/rtm_defs.vh
@@ -144,3 +220,34 @@ rtl/dma/rtm_dma_resp.v
 rtl/dma/rtm_dma.v
 formal/dma/rtm_dma_fv.sv
 formal/dma/rtm_dma_burst_fv.sv
+formal/dma/rtm_dma_copy_fv.sv
+
+[file copy_order.sed]
+/^      assign rd_stream_ready\[SOURCE\] = copy_reg ? in_ready : m_rd_ready\[SOURCE\];/{
+i\
+      // Deliberate test bug: the read channel of a copy pops a beat while the copy slice is full
+s/copy_reg ? in_ready :/copy_reg ? 1'b1 :/
+}
+
+[file copy_hidden.sed]
+/^      assign m_rd_valid\[SOURCE\] = rd_stream_valid\[SOURCE\] & ~copy_reg;/{
+i\
+      // Deliberate test bug: the datapath sees the beats of a copy
+s/ & ~copy_reg;/;/
+}
+
+[file copy_axi.sed]
+/^  ) u_aw (/,/^  );/{
+/^      .id_context(context_reg),/{
+i\
+      // Deliberate test bug: the AW bursts of a copy carry the other context
+s/(context_reg)/(context_reg ^ copy_reg)/
+}
+}
+
+[file copy_drain.sed]
+/^      ({{(FIFO_CNT_W - BURST_W) {1'b0}}, issue_beats} <= ready_beats_reg);/{
+i\
+      // Deliberate test bug: an AW waits for one beat more than its burst
+s/ <= ready_beats_reg);/ < ready_beats_reg);/
+}

@@ -10,7 +10,10 @@ module rtm_dma_fv #(
     parameter integer MAX_ROW_BYTES = 128,
     parameter integer MAX_ROWS      = 2,
     parameter integer SPAD_KIB      = 512,
-    parameter integer DRAIN_CYCLES  = 4
+    parameter integer DRAIN_CYCLES  = 4,
+    parameter integer DRAIN_BOUND   = 24,
+    parameter integer COPY_ONLY     = 0,
+    parameter integer DIRECTION     = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,6 +30,7 @@ module rtm_dma_fv #(
     input wire        clear,
     input wire        count_clear,
     input wire        id_context,
+    input wire        copy_in,
     input wire [15:0] cfg_attr,
     input wire [ 5:0] m_rd_ready,
     input wire [ 3:0] s_wr_valid,
@@ -208,7 +212,14 @@ module rtm_dma_fv #(
   wire [ 255:0] r_data;
 
   // Read data carry a tag of channel and sequence number in byte 0, the one
-  // byte that the tail mask of a row never clears. Write data are not read.
+  // byte that the tail mask of a row never clears. Write data are read only by
+  // the copy tasks, which mark the beats of the datapath with tag 8'hff.
+`ifdef RTM_FV_COPY
+  wire [1023:0] s_wr_data = {4{248'd0, 8'hff}};
+`else
+  wire [1023:0] s_wr_data = 1024'd0;
+`endif
+
   rtm_dma #(
       .RD_FIFO_DEPTH(RD_FIFO_DEPTH),
       .WR_FIFO_DEPTH(WR_FIFO_DEPTH),
@@ -229,7 +240,7 @@ module rtm_dma_fv #(
       .abort          (abort_in),
       .clear          (clear),
       .count_clear    (count_clear),
-      .copy           (1'b0),
+      .copy           (copy_in),
       .id_context     (id_context),
       .drained        (drained),
       .err_valid      (err_valid),
@@ -247,7 +258,7 @@ module rtm_dma_fv #(
       .m_rd_eof       (m_rd_eof),
       .s_wr_valid     (s_wr_valid),
       .s_wr_ready     (s_wr_ready),
-      .s_wr_data      (1024'd0),
+      .s_wr_data      (s_wr_data),
       .s_wr_eol       (s_wr_eol),
       .s_wr_eof       (s_wr_eof),
       .m_spad_rd_valid(m_spad_rd_valid),
@@ -315,6 +326,9 @@ module rtm_dma_fv #(
     end
     // Clear only in the drain after an abort or an error, as the sequencer does
     if (clear) assume (drained && u_dma.halt);
+`ifndef RTM_FV_COPY
+    assume (!copy_in);
+`endif
   end
 
   // Change the ID context only after a cycle with nothing outstanding, no channel busy and no
@@ -677,6 +691,7 @@ module rtm_dma_fv #(
     end
   end
 
+`ifndef RTM_FV_COPY
   always @(*) begin
     if (running) begin
       c_rd_full : cover (rd_out_reg == MAX_RD_OUT);
@@ -690,6 +705,133 @@ module rtm_dma_fv #(
       c_drained : cover (settled && drained && abort_in_flight_reg);
     end
   end
+`endif
+
+`ifdef RTM_FV_COPY
+  // The datapath offers WR0 and WR1 only the beats that their commands still owe, so that
+  // no beat of its own is left in a FIFO for the next copy
+  wire [1:0] stream_owed;
+
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_stream_owed
+      reg  [3:0] owed_reg;
+      wire [3:0] cmd_owed = (cmd_rows == 12'd2) ? {cmd_beats[2:0], 1'b0} : cmd_beats[3:0];
+
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          owed_reg <= 4'd0;
+        end else if (cmd_valid && cmd_channel == RTM_CH_WR0 + c) begin
+          owed_reg <= cmd_owed;
+        end else if (s_wr_valid[c] && s_wr_ready[c]) begin
+          owed_reg <= owed_reg - 4'd1;
+        end
+      end
+
+      assign stream_owed[c] = (owed_reg != 4'd0);
+
+      always @(*) begin
+        if (s_wr_valid[c]) assume (stream_owed[c]);
+      end
+    end
+  endgenerate
+
+  // Under a fair memory every channel and the scratchpad take what is offered at once, read
+  // and write responses come without stray or error once they are owed, and nothing aborts
+  wire b_owed = (b_wait_reg[0] != {OUT_W{1'b0}}) || (b_wait_reg[1] != {OUT_W{1'b0}}) ||
+      (b_wait_reg[2] != {OUT_W{1'b0}}) || (b_wait_reg[3] != {OUT_W{1'b0}});
+
+`ifdef RTM_FV_COPY_LOSSLESS
+  // Run without abort and without error responses
+  always @(*) begin
+    assume (!abort_in && !clear);
+    if (m_axi_rvalid && r_known) assume (!m_axi_rresp[1]);
+    if (m_axi_bvalid && b_known) assume (!m_axi_bresp[1]);
+  end
+`endif
+
+`ifdef RTM_FV_COPY_FAIR
+  integer fair_c;
+  always @(*) begin
+    assume (!abort_in && !clear);
+    assume (m_rd_ready == 6'h3f && s_wr_valid[1:0] == stream_owed);
+    if (rst_n) begin
+      assume (m_axi_arready && m_axi_awready && m_axi_wready);
+      assume (spad_wr_ready == 4'hf && spad_rd_answer == 6'h3f);
+      for (fair_c = 0; fair_c < NUM_RD; fair_c = fair_c + 1) begin
+        assume (spad_rd_ready[fair_c] == ({29'd0, spad_out_reg[fair_c]} < SPAD_OUT));
+      end
+      assume (m_axi_rvalid == (rd_out_reg != {OUT_W{1'b0}}));
+      assume (m_axi_bvalid == b_owed);
+    end
+    if (m_axi_rvalid) assume (r_known && m_axi_rresp == 2'b00);
+    if (m_axi_bvalid) assume (b_known && m_axi_bresp == 2'b00);
+  end
+`endif
+
+  // Follow the copy from the read channels to the write channels
+  wire [1:0] copy_arrive;
+  wire [11:0] copy_seq;
+  wire [1:0] copy_spad_fire;
+  wire [15:0] copy_spad_tag;
+
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_copy_port
+      localparam integer SOURCE = (c == 0) ? RTM_COPY_BLOCK_RD : RTM_COPY_FLOW_RD;
+      localparam integer TARGET = ((c == 0) ? RTM_COPY_BLOCK_WR : RTM_COPY_FLOW_WR) - RTM_CH_WR0;
+
+      assign copy_arrive[c] = (r_legal && r_idx == SOURCE) || spad_rd_resp[SOURCE];
+      assign copy_seq[c*SEQ_W+:SEQ_W] = arrive_reg[SOURCE];
+      assign copy_spad_fire[c] = m_spad_wr_valid[TARGET] & spad_wr_ready[TARGET];
+      assign copy_spad_tag[c*8+:8] = m_spad_wr_data[TARGET*DATA_W+:8];
+    end
+  endgenerate
+
+  rtm_dma_copy_fv #(
+      .MAX_RD_OUT (MAX_RD_OUT),
+      .MAX_WR_OUT (MAX_WR_OUT),
+`ifdef RTM_FV_COPY_FAIR
+      .FAIR       (1),
+`else
+      .FAIR       (0),
+`endif
+      .COPY_ONLY  (COPY_ONLY),
+      .DIRECTION  (DIRECTION),
+      .DRAIN_BOUND(DRAIN_BOUND)
+  ) u_copy (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .running      (running),
+      .copy         (copy_in),
+      .cmd_valid    (cmd_valid),
+      .cmd_channel  (cmd_channel),
+      .cmd_row_bytes(cmd_row_bytes),
+      .cmd_rows     (cmd_rows),
+      .cmd_stride   (cmd_stride),
+      .cmd_target   (cmd_target),
+      .id_context   (id_context),
+      .ch_busy      (ch_busy),
+      .halt         (u_dma.halt),
+      .clear        (clear),
+      .lossy_event  (abort_in || (r_legal && m_axi_rresp[1]) || (b_legal && m_axi_bresp[1])),
+      .src_arrive   (copy_arrive),
+      .src_seq      (copy_seq),
+      .w_fire       (w_fire),
+      .w_id         (w_id),
+      .w_queued     (aw_queued),
+      .w_tag        (m_axi_wdata[7:0]),
+      .spad_wr_fire (copy_spad_fire),
+      .spad_wr_tag  (copy_spad_tag),
+      .m_rd_valid   (m_rd_valid),
+      .s_wr_ready   (s_wr_ready),
+      .rd_out       (rd_out_reg),
+      .wr_out       (wr_out_reg),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_wvalid (m_axi_wvalid)
+  );
+`endif
 
 `ifdef RTM_FV_WINDOW
   // Windows of the write commands, and the invariants that carry them from

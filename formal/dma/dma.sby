@@ -25,10 +25,13 @@ copy_hidden bit copy_check keep_hidden
 copy_axi bit copy_check keep_axi
 copy_drain bit copy_check keep_drain
 copy_cover bit
+limit_context bit burst
+limit_context_cover burst
 bug_copy_order bit copy_check keep_order dma_bug
 bug_copy_hidden bit copy_check keep_hidden dma_bug
 bug_copy_axi bit copy_check keep_axi dma_bug
 bug_copy_drain bit copy_check keep_drain wr_bug
+bug_limit_context bit burst keep_port dma_bug
 
 [options]
 ready: mode bmc
@@ -82,6 +85,10 @@ copy_drain: mode bmc
 copy_drain: depth 32
 copy_cover: mode cover
 copy_cover: depth 30
+limit_context: mode bmc
+limit_context: depth 18
+limit_context_cover: mode cover
+limit_context_cover: depth 16
 bug_copy_order: mode bmc
 bug_copy_order: depth 18
 bug_copy_hidden: mode bmc
@@ -90,6 +97,8 @@ bug_copy_axi: mode bmc
 bug_copy_axi: depth 16
 bug_copy_drain: mode bmc
 bug_copy_drain: depth 32
+bug_limit_context: mode bmc
+bug_limit_context: depth 18
 dma_bug: expect fail
 wr_bug: expect fail
 bit: vcd_sim on
@@ -121,16 +130,20 @@ copy_hidden: abc bmc3
 copy_axi: abc scorr; bmc3
 copy_drain: abc bmc3
 copy_cover: smtbmc yices
+limit_context: abc scorr; bmc3
+limit_context_cover: smtbmc boolector
 bug_copy_order: abc bmc3
 bug_copy_hidden: abc bmc3
 bug_copy_axi: abc bmc3
 bug_copy_drain: abc bmc3
+bug_limit_context: abc bmc3
 
 [script]
 # Plant one deliberate test bug in a copy of the DMA top or of a write channel
 bug_copy_order: exec -expect-return 0 -- sed -f copy_order.sed rtm_dma.v > rtm_dma_bug.v
 bug_copy_hidden: exec -expect-return 0 -- sed -f copy_hidden.sed rtm_dma.v > rtm_dma_bug.v
 bug_copy_axi: exec -expect-return 0 -- sed -f copy_axi.sed rtm_dma.v > rtm_dma_bug.v
+bug_limit_context: exec -expect-return 0 -- sed -f limit_context.sed rtm_dma.v > rtm_dma_bug.v
 dma_bug: exec -expect-stdout ^5$ -- diff rtm_dma.v rtm_dma_bug.v | wc -l
 dma_bug: exec -expect-return 0 -- sed s/^rtm_dma.v$/rtm_dma_bug.v/ files.f > bug_files.f
 bug_copy_drain: exec -expect-return 0 -- sed -f copy_drain.sed rtm_dma_wr_chan.v > rtm_dma_wr_chan_bug.v
@@ -163,10 +176,13 @@ copy_hidden: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW
 copy_axi: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 copy_drain: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 copy_cover: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
+limit_context: read_slang -D RTM_FV_LIMIT -G MAX_RD_OUT=2 -G MAX_ROW_BYTES=64 -G CONTEXT_FREE=1 --top rtm_dma_burst_fv -f files.f
+limit_context_cover: read_slang -D RTM_FV_LIMIT -G MAX_RD_OUT=2 -G MAX_ROW_BYTES=64 -G CONTEXT_FREE=1 --top rtm_dma_burst_fv -f files.f
 bug_copy_order: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_LOSSLESS -G RD_CHANNELS=6 -G COPY_ONLY=1 -G DIRECTION=2 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f bug_files.f
 bug_copy_hidden: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f bug_files.f
 bug_copy_axi: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f bug_files.f
 bug_copy_drain: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f bug_files.f
+bug_limit_context: read_slang -D RTM_FV_LIMIT -G MAX_RD_OUT=2 -G MAX_ROW_BYTES=64 -G CONTEXT_FREE=1 --top rtm_dma_burst_fv -f bug_files.f
 ~burst: prep -top rtm_dma_fv
 burst: prep -top rtm_dma_burst_fv
 
@@ -179,7 +195,10 @@ keep_axi: select -set keep c:*a_copy_*_limit c:*a_copy_w_after_aw c:*a_copy_*_co
 keep_axi: select -assert-count 7 @keep
 keep_drain: select -set keep c:*a_copy_progress
 keep_drain: select -assert-count 1 @keep
+keep_port: select -set keep c:*a_rd_limit c:*a_ar_held c:*a_ar_context
+keep_port: select -assert-count 3 @keep
 copy_check: chformal -assert -remove t:$check @keep %d
+keep_port: chformal -assert -remove t:$check @keep %d
 copy_check: chformal -cover -remove
 copy_cover: chformal -assert -remove
 bit: memory_map -formal
@@ -243,6 +262,13 @@ i\
       // Deliberate test bug: the AW bursts of a copy carry the other context
 s/(context_reg)/(context_reg ^ copy_reg)/
 }
+}
+
+[file limit_context.sed]
+/^      context_reg <= id_context;/{
+i\
+      // Deliberate test bug: the registered context never returns to 0
+s/<= id_context;/<= context_reg | id_context;/
 }
 
 [file copy_drain.sed]

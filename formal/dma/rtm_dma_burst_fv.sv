@@ -12,6 +12,7 @@ module rtm_dma_burst_fv #(
     parameter integer LIMIT_MASK    = 6'b100001,
     parameter integer LIMIT_REACH   = 0,
     parameter integer STRAY_CONTEXT = 1,
+    parameter integer CONTEXT_FREE  = 0,
     parameter integer WALK_STRB     = 1
 ) (
     input wire clk,
@@ -305,8 +306,8 @@ module rtm_dma_burst_fv #(
       assume (cmd_row_bytes != 16'd0 && {16'd0, cmd_row_bytes} <= MAX_ROW_BYTES);
       assume (cmd_base[8:0] == 9'd0 && cmd_stride[8:0] == 9'd0);
     end
-    // Keep one context for the whole run, so that the induction needs no pass boundary
-    if (running) assume (id_context == context_prev_reg);
+    // Keep one context for the whole run unless the task lets it change between passes
+    if (running && CONTEXT_FREE == 0) assume (id_context == context_prev_reg);
     if (m_axi_rvalid) begin
       assume (r_here || STRAY_CONTEXT != 0);
       if (r_here) begin
@@ -317,11 +318,13 @@ module rtm_dma_burst_fv #(
     assume (!s_wr_valid);
   end
 
-  // At most 16 read bursts outstanding, so the next AR waits for an R last
+  // At most 16 read bursts outstanding, so the next AR waits for an R last, and every AR
+  // carries the context of its pass
   always @(*) begin
     if (running) begin
       a_rd_limit : assert (rd_out_reg <= MAX_RD_OUT);
       a_ar_held : assert (rd_out_reg != MAX_RD_OUT || r_done || !m_axi_arvalid);
+      a_ar_context : assert (!m_axi_arvalid || m_axi_arid[4] == id_context);
     end
   end
 
@@ -351,6 +354,25 @@ module rtm_dma_burst_fv #(
     if (running) begin
       c_rd_full : cover (rd_out_reg == MAX_RD_OUT);
       c_ar_after_full : cover (full_seen_reg && rd_out_reg == MAX_RD_OUT - 1 && ar_fire);
+    end
+  end
+
+  // Reach the limit in a pass of the other context, after a change that followed bursts
+  reg ar_seen_reg;
+  reg switched_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_seen_reg  <= 1'b0;
+      switched_reg <= 1'b0;
+    end else begin
+      if (ar_fire) ar_seen_reg <= 1'b1;
+      if (running && ar_seen_reg && id_context != context_prev_reg) switched_reg <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (running && CONTEXT_FREE != 0) begin
+      c_full_switched : cover (switched_reg && rd_out_reg == MAX_RD_OUT);
     end
   end
 
@@ -393,7 +415,7 @@ module rtm_dma_burst_fv #(
       a_dma_out_limit : assert (dma_out <= MAX_RD_OUT);
       a_dma_out : assert ({1'b0, dma_out} == port_out);
       a_id_out_sum : assert (id_out_sum == {3'd0, rd_out_reg});
-      a_context : assert (!running || u_dma.context_reg == id_context);
+      a_context : assert (!running || u_dma.context_reg == context_prev_reg);
       a_ar_out_id : assert (!ar_out_valid || (ar_out_id[3:0] < NUM_RD &&
                                               ar_out_id[4] == u_dma.context_reg));
       a_ar_skid_id : assert (!ar_skid_valid || (ar_skid_id[3:0] < NUM_RD &&

@@ -258,14 +258,14 @@ module rtm_dma_copy_fv #(
     end
   endgenerate
 
-  // Reach the end of a SPILL of two beats and of a RESTORE of four beats in each segment,
-  // both segments writing in one cycle, and a change of context between copies
+  // Reach the end of a SPILL of two beats in each segment and of a RESTORE of four and three
+  // beats, both segments writing in one cycle, and a change of context between copies
   reg context_copy_reg;
   reg copied_reg;
   reg switched_reg;
   wire both_given = rd_given_reg == 2'b11 && wr_given_reg == 2'b11;
   wire both_spill = both_given && bytes_reg[0] == 16'd64 && bytes_reg[1] == 16'd64;
-  wire both_restore = both_given && bytes_reg[0] == 16'd128 && bytes_reg[1] == 16'd128;
+  wire both_restore = both_given && bytes_reg[0] == 16'd128 && bytes_reg[1] == 16'd96;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -735,11 +735,6 @@ module rtm_dma_fv #(
     end
   endgenerate
 
-  // Under a fair memory every channel and the scratchpad take what is offered at once, read
-  // and write responses come without stray or error once they are owed, and nothing aborts
-  wire b_owed = (b_wait_reg[0] != {OUT_W{1'b0}}) || (b_wait_reg[1] != {OUT_W{1'b0}}) ||
-      (b_wait_reg[2] != {OUT_W{1'b0}}) || (b_wait_reg[3] != {OUT_W{1'b0}});
-
 `ifdef RTM_FV_COPY_LOSSLESS
   // Run without abort and without error responses
   always @(*) begin
@@ -750,7 +745,12 @@ module rtm_dma_fv #(
 `endif
 
 `ifdef RTM_FV_COPY_FAIR
+  // Under a fair memory every channel and the scratchpad take what is offered at once, read
+  // and write responses come without stray or error once they are owed, and nothing aborts
+  wire b_owed = (b_wait_reg[0] != {OUT_W{1'b0}}) || (b_wait_reg[1] != {OUT_W{1'b0}}) ||
+      (b_wait_reg[2] != {OUT_W{1'b0}}) || (b_wait_reg[3] != {OUT_W{1'b0}});
   integer fair_c;
+
   always @(*) begin
     assume (!abort_in && !clear);
     assume (m_rd_ready == 6'h3f && s_wr_valid[1:0] == stream_owed);

@@ -25,6 +25,7 @@ copy_hidden bit copy_check keep_hidden
 copy_axi bit copy_check keep_axi
 copy_drain bit copy_check keep_drain
 copy_cover bit
+copy_switch_cover bit
 limit_context bit burst
 limit_context_cover burst
 bug_copy_order bit copy_check keep_order dma_bug
@@ -85,6 +86,8 @@ copy_drain: mode bmc
 copy_drain: depth 32
 copy_cover: mode cover
 copy_cover: depth 30
+copy_switch_cover: mode cover
+copy_switch_cover: depth 24
 limit_context: mode bmc
 limit_context: depth 18
 limit_context_cover: mode cover
@@ -130,6 +133,7 @@ copy_hidden: abc bmc3
 copy_axi: abc scorr; bmc3
 copy_drain: abc bmc3
 copy_cover: smtbmc yices
+copy_switch_cover: smtbmc yices
 limit_context: abc scorr; bmc3
 limit_context_cover: smtbmc boolector
 bug_copy_order: abc bmc3
@@ -176,6 +180,7 @@ copy_hidden: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW
 copy_axi: read_slang -D RTM_FV_COPY -G RD_CHANNELS=6 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 copy_drain: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 copy_cover: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
+copy_switch_cover: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_FAIR -G RD_CHANNELS=6 -G COPY_ONLY=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 limit_context: read_slang -D RTM_FV_LIMIT -G MAX_RD_OUT=2 -G MAX_ROW_BYTES=64 -G CONTEXT_FREE=1 --top rtm_dma_burst_fv -f files.f
 limit_context_cover: read_slang -D RTM_FV_LIMIT -G MAX_RD_OUT=2 -G MAX_ROW_BYTES=64 -G CONTEXT_FREE=1 --top rtm_dma_burst_fv -f files.f
 bug_copy_order: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_LOSSLESS -G RD_CHANNELS=6 -G COPY_ONLY=1 -G DIRECTION=2 -G MAX_ROWS=1 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f bug_files.f
@@ -201,6 +206,11 @@ copy_check: chformal -assert -remove t:$check @keep %d
 keep_port: chformal -assert -remove t:$check @keep %d
 copy_check: chformal -cover -remove
 copy_cover: chformal -assert -remove
+copy_cover: chformal -cover -remove c:*c_copy_switched
+copy_cover: select -assert-count 3 t:$check r:FLAVOR=cover %i
+copy_switch_cover: chformal -assert -remove
+copy_switch_cover: chformal -cover -remove c:*c_copy_both c:*c_restore_done c:*c_spill_done
+copy_switch_cover: select -assert-count 1 t:$check r:FLAVOR=cover %i
 bit: memory_map -formal
 bit: techmap
 bit: setundef -anyseq

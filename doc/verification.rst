@@ -722,6 +722,41 @@ folding it into the property and copying the whole queue.
        in the last row and the last burst of a command of the most rows that
        each walk task allows, and a burst of each of the ten IDs
      - reached within 24, 16, 14, 21 and 10 steps
+   * - ``dma:copy_spill``, ``dma:copy_restore``
+     - with ``copy`` driven by the harness, every beat that enters RD5
+       (RD4) during a copy is written on WR0 (WR1) in arrival order,
+       exactly once, no other beat is written there, and no beat is left
+       between the channels once the copy has ended. Stray responses of
+       either context reach neither channel. See Copy path.
+     - bounded, 20 steps (SPILL, segments of 2 beats) and 18 steps
+       (RESTORE, segments of 4 beats), no abort and no error response
+   * - ``dma:copy_hidden``
+     - while ``copy`` is set, the datapath sees no valid on RD4 and RD5 and
+       no ready on WR0 and WR1
+     - bounded, 16 steps, with datapath passes between copies, aborts and
+       error responses
+   * - ``dma:copy_axi``
+     - with ``copy`` set or not: at most 2 read and 2 write bursts
+       outstanding, no W before its AW, bit 4 of every AR and AW ID equal
+       to ``id_context``, and while ``copy`` is set AR only for RD4 and RD5
+       and AW only for WR0 and WR1
+     - bounded, 16 steps, the harness of ``dma:copy_hidden``
+   * - ``dma:copy_drain``, ``dma:copy_cover``, ``dma:copy_switch_cover``
+     - under a fair memory, a copy ends within 24 cycles of its last
+       command. The covers reach the end of a SPILL and of a RESTORE of both
+       segments, both segments writing in one cycle, and a copy after a
+       change of context.
+     - bounded, 32 steps, covers reached at steps 19 and 22
+   * - ``dma:limit_context``, ``limit_context_cover``
+     - the outstanding read limit, ARVALID held at the limit and the
+       context bit of every AR, with ``id_context`` changing between passes
+     - bounded, 18 steps at a limit of 2 bursts, cover reached within 16
+       steps
+   * - ``dma:bug_copy_order``, ``bug_copy_hidden``, ``bug_copy_axi``,
+       ``bug_copy_drain``, ``bug_limit_context``
+     - each copy path task and the changing-context limit task rejects a
+       copy of the DMA with a deliberate test bug (see Copy path)
+     - bounded, expected to fail
    * - ``spad:prove``, ``spad:cover``
      - each bank serves exactly its oldest request that heads its channel,
        by handshake cycle and then channel, at most one a cycle, every
@@ -843,8 +878,8 @@ registers seen from both pages.
 The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0
 and 1 and write channels 0 and 1, in either target, with two rows at most,
-FIFOs of 16 beats (the least the channel credit counters allow) and two
-bursts outstanding in each direction. The read tasks and ``dma:route`` give
+``copy`` held low, FIFOs of 16 beats (the least the channel credit counters
+allow) and two bursts outstanding in each direction. The read tasks and ``dma:route`` give
 commands to the read channels only, and the write tasks to the write
 channels only. Memory answers in order within an ID and in any order across
 IDs, with any delay, error responses and stray IDs. The scratchpad accepts
@@ -1176,6 +1211,249 @@ Bitwuzla on ``dma:cover`` had not reached all eight covers within 200 s of
 wall time and was stopped. A run of ``dma:ready`` and ``dma:drain`` as one
 task at 20 steps took 125 s, more than the two apart, so tasks are not
 merged.
+
+Copy path
+~~~~~~~~~
+
+The copy tasks build the DMA harness with ``RTM_FV_COPY``, which lets the
+harness drive ``copy`` and adds the checker ``formal/dma/rtm_dma_copy_fv.sv``.
+Commands go to RD4, RD5, WR0 and WR1 only, and the checker holds the harness
+to the rules that the sequencer follows (section Copy path of the
+microarchitecture chapter):
+
+* ``copy`` changes only after a cycle in which the four channels were idle
+  and took no command, or while the DMA is halted.
+* While ``copy`` is set, a command comes only after a cycle with ``copy``
+  set, and each of the four channels gets at most one command until ``copy``
+  falls.
+* The read and the write command of a segment have the same rows and row
+  bytes, the row bytes are a multiple of 32 and the stride equals them. Every
+  command of a copy reads the scratchpad and writes memory (SPILL) or the
+  reverse (RESTORE).
+* ``copy`` falls only when each segment has both of its commands or none,
+  unless the DMA is halted, and no command follows the clear of an abort
+  while ``copy`` stays set.
+
+Between copies the same channels may run datapath passes, and the datapath
+then offers a write channel only the beats that its command still owes.
+``id_context`` changes only between passes, as in the other DMA tasks, and
+memory and the scratchpad answer as there, with stray responses of both
+contexts. A read beat carries its channel and arrival number in byte 0 as in
+``dma:route``, and a datapath beat carries 8'hff. When ``copy`` rises or the
+DMA is cleared, the checker records the arrival number of the next beat of
+each segment. It counts the beats that have entered the read channel and
+have not been written, and checks every beat that leaves the write channel on
+W or as a scratchpad write. The data checks are off from an abort or an error
+response until the clear after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_copy_order``
+     - a beat written by WR0 (WR1) carries the tag of RD5 (RD4) and the next
+       arrival number of the segment
+   * - ``a_copy_created``
+     - a beat is written only while a beat that entered the read channel has
+       not been written
+   * - ``a_copy_one_port``
+     - a beat leaves on W or as a scratchpad write, never both
+   * - ``a_copy_drained``
+     - once every segment of the copy has both commands and the four
+       channels are idle, every beat that entered has been written
+   * - ``a_copy_rd_hidden``, ``a_copy_wr_hidden``
+     - in a cycle with ``copy`` set in the cycle before, or with ``copy`` set
+       and the DMA not halted, ``m_rd_valid`` of RD4 and RD5 and
+       ``s_wr_ready`` of WR0 and WR1 are low
+   * - ``a_copy_rd_limit``, ``a_copy_wr_limit``
+     - the harness counts of outstanding read and write bursts stay within
+       the limit of 2
+   * - ``a_copy_w_after_aw``
+     - W is valid only while an accepted AW waits for its data
+   * - ``a_copy_ar_context``, ``a_copy_aw_context``
+     - bit 4 of every AR and AW ID equals ``id_context``
+   * - ``a_copy_ar_id``, ``a_copy_aw_id``
+     - in a cycle with ``copy`` set in the cycle before, AR carries the ID of
+       RD4 or RD5 and AW that of WR0 or WR1
+   * - ``a_copy_progress``
+     - under a fair memory, a copy whose commands have all been given ends
+       within 24 cycles
+
+Stray responses are routed by the DMA from their full ID, so a stray beat of
+either context that reached a copy segment would carry the stray tag and
+fail ``a_copy_order``. No separate assertion is needed for it.
+
+Under the fair memory of ``dma:copy_drain`` and the cover tasks, memory
+and the scratchpad take every request at once, answer every owed burst
+without delay, stray or error, and nothing aborts. The bound of 24 cycles is
+the harness's own. The check is meant to catch a copy that stops, and the
+nominal copy length of the interface specification cannot be reached at
+these depths. A run with segments of up to four beats found a SPILL of two
+4-beat segments, each split at a 4 KiB page, that ended 24 cycles after its
+last command, so the drain task keeps segments of up to two beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Harness
+     - Depth and reason
+   * - ``dma:copy_spill``
+     - SPILLs only, one row of up to 64 bytes a segment, no datapath pass,
+       no abort, no error response
+     - 20 steps. Under the fair memory a SPILL of two 2-beat segments has
+       ended (``c_spill_done``) at step 19, the last step of the task.
+   * - ``dma:copy_restore``
+     - RESTOREs only, one row of up to 128 bytes a segment, otherwise as
+       ``dma:copy_spill``
+     - 18 steps. A RESTORE of a 4-beat and a 3-beat segment has ended
+       (``c_restore_done``) at step 17. A RESTORE of two 4-beat segments
+       ends at step 18, one step beyond the task, so every write of it is
+       checked but not its end. Four beats let a beat be lost behind a full
+       copy slice while the write command is late and a later beat show it.
+   * - ``dma:copy_hidden``, ``dma:copy_axi``
+     - both directions, rows of up to 64 bytes, datapath passes between
+       copies, aborts, error responses and clears
+     - 16 steps. The deliberate test bugs of these tasks fail at steps 7
+       and 10.
+   * - ``dma:copy_drain``
+     - fair memory, rows of up to 64 bytes
+     - 32 steps. The four commands of a copy come at steps 2 to 5 at the
+       earliest, and a copy whose last command comes by step 6 reaches the
+       bound of 24 cycles within the task.
+   * - ``dma:copy_cover``
+     - fair memory, rows of up to 128 bytes
+     - ``c_copy_both`` at step 11, ``c_restore_done`` at step 17 and
+       ``c_spill_done`` at step 19
+   * - ``dma:copy_switch_cover``
+     - fair memory, rows of up to 64 bytes
+     - ``c_copy_switched`` (an AW of a copy after a copy of the other
+       context) at step 22. With rows of up to 128 bytes this cover
+       had not been reached after 7 minutes, so it has a task of its own.
+
+No copy task is unbounded. ``abc pdr`` on ``dma:copy_hidden``, in an earlier
+form of the harness, was stopped after 9 minutes of wall time with one of its
+two assertions proved. As one
+task for both directions, the order check reached step 17 in 178 s of BMC,
+and with aborts and error responses step 15 took 75 s alone, so the order
+tasks are split by direction and run without aborts.
+
+``dma:limit_context`` runs the limit harness with ``CONTEXT_FREE=1``, so
+that ``id_context`` changes between passes under the rule of the other DMA
+tasks (after a cycle with the DMA drained, no channel busy and no command).
+The helper assertion ``a_context`` compares the DMA's registered context
+with the ``id_context`` of the cycle before, which is the same as before in
+the tasks with one context. A new assertion ``a_ar_context`` checks bit 4 of
+every AR ID at the port, in ``dma:limit_prove`` as well. k-induction at 2
+steps failed on ``a_ar_out_id``, because the induction step may start with a
+burst of the old context in the AR skid buffer. An added invariant, that an
+idle read channel has no burst left in its walker, was not inductive alone,
+and ``abc pdr`` was still working in frame 11 after 5 minutes. The task
+therefore runs bounded, at a limit of 2 bursts (``MAX_RD_OUT=2``) so that a
+pass of each context fits. ``c_full_switched`` of
+``dma:limit_context_cover`` reaches the full limit in a pass after a change
+of context at step 14, and the BMC runs to 18 steps.
+
+Each new property group has a task on a copy of the RTL with a deliberate
+test bug, which the task plants with ``sed`` as the scheduler tasks do. The
+product is never changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Deliberate test bug in the copy
+     - Expected result
+   * - ``dma:bug_copy_order``
+     - ``rtm_dma``: the read channel of a copy pops a beat while the copy
+       slice is full, in the harness of ``dma:copy_restore``
+     - ``a_copy_order`` fails at step 13
+   * - ``dma:bug_copy_hidden``
+     - ``rtm_dma``: the datapath sees the beats of RD4 and RD5 during a copy
+     - ``a_copy_rd_hidden`` fails at step 7
+   * - ``dma:bug_copy_axi``
+     - ``rtm_dma``: the AW bursts of a copy carry the other context
+     - ``a_copy_aw_context`` fails at step 10
+   * - ``dma:bug_copy_drain``
+     - ``rtm_dma_wr_chan``: an AW waits for one beat more than its burst
+     - ``a_copy_progress`` fails at step 28
+   * - ``dma:bug_limit_context``
+     - ``rtm_dma``: the registered ID context never returns to 0
+     - ``a_ar_context`` fails at step 5
+
+These proofs still leave gaps:
+
+* Every copy task is bounded, and copies are short: one row a segment, at
+  most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats and 2 bursts
+  outstanding. A full write FIFO that holds the reads back through the read
+  FIFO is not reached, so that case and longer copies are checked in
+  simulation only (``make test-dma`` and the bound checker ``rtm_dma_sva``).
+* The order tasks run without abort and error response, so the data of a
+  copy after the clear of an abort are checked in simulation only.
+* The drain check uses the harness's bound, not the nominal copy length.
+* Which planes a copy moves and where is the sequencer's rule, proved by
+  ``seq:windows`` and not by these tasks.
+* The limit with a changing context is checked at 2 bursts to 18 steps.
+  At the 16 bursts of the product it is proved with one context only
+  (``dma:limit_prove``).
+
+The new tasks were timed with ``make formal``, one or two at a time, on the
+same 8-core machine at a load average of 8 to 12 from other work. The times
+are the process times that SymbiYosys reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - CPU time
+   * - ``dma:copy_switch_cover``
+     - smtbmc yices
+     - 242 s
+   * - ``dma:copy_restore``
+     - abc scorr, bmc3
+     - 238 s
+   * - ``dma:copy_spill``
+     - abc scorr, bmc3
+     - 183 s
+   * - ``dma:copy_cover``
+     - smtbmc yices
+     - 93 s
+   * - ``dma:copy_axi``
+     - abc scorr, bmc3
+     - 75 s
+   * - ``dma:limit_context_cover``
+     - smtbmc boolector
+     - 65 s
+   * - ``dma:copy_hidden``
+     - abc bmc3
+     - 61 s
+   * - ``dma:copy_drain``
+     - abc bmc3
+     - 60 s
+   * - ``dma:limit_context``
+     - abc scorr, bmc3
+     - 52 s
+   * - ``dma:bug_copy_order``
+     - abc bmc3
+     - 30 s
+   * - ``dma:bug_copy_axi``
+     - abc bmc3
+     - 25 s
+   * - ``dma:bug_copy_hidden``
+     - abc bmc3
+     - 23 s
+   * - ``dma:bug_copy_drain``
+     - abc bmc3
+     - 23 s
+   * - ``dma:bug_limit_context``
+     - abc bmc3
+     - 16 s
+
+The 14 tasks together take 1,186 s (19.8 CPU-minutes), and each stays within
+5 CPU-minutes. ``dma:copy_switch_cover`` and ``dma:copy_restore`` come
+closest, at about 4 minutes each.
 
 Context scheduler
 ~~~~~~~~~~~~~~~~~

@@ -12,7 +12,9 @@ FORMAL_JOBS ?= 2
 FORMAL_RUNS := \
   sched:restore sched:cover sched:bug_restore sched:batch sched:return sched:image \
   sched:cover_image sched:bug_spill \
+  dma:copy_cover dma:copy_switch_cover dma:copy_restore dma:copy_spill \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
+  dma:copy_axi dma:limit_context_cover dma:limit_context dma:copy_drain dma:copy_hidden \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
@@ -23,7 +25,8 @@ FORMAL_RUNS := \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
   csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug \
   slice:prove slice:cover slice:bug_ready slice:bug_entry \
-  sched:bug_count sched:bug_allow sched:switch sched:bug_take sched:bug_boundary
+  sched:bug_count sched:bug_allow sched:switch sched:bug_take sched:bug_boundary \
+  dma:bug_copy_order dma:bug_copy_drain dma:bug_copy_axi dma:bug_copy_hidden dma:bug_limit_context
 
 .PHONY: formal
 formal:

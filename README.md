@@ -338,7 +338,7 @@ weakness found in review.
 | Cycles preempted | The testbench checks `CQ_PREEMPT_CYCLES` against bounds that it derives from the port, not against an exact count, and the bounds widen when the passes around a switch run in the scratchpad, where no AXI traffic shows them. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
 | Preemption seen at the port | The scoreboard takes any AXI activity of the other context during a job as a preemption, so a stray response that carries the other context's bit near the end of a job would be reported as a failure. |
-| Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
+| Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |
 | Scheduler batch after an abort | An abort of the high context during its batch leaves the batch count of the scheduler, so descriptors that the high context receives after the abort run in the batch, up to the count, before the preempted low job resumes, while the interface chapter (section Scheduling) says that they wait. The jobs of one preemption stay within the bound of section Bound of a preempted job. The cover `c_batch_late` of `sched:cover` (`make formal`) reaches it, and the RTL has not been changed. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
 | Unit test messages | In `dv/unit/seq/unit.mk` and `dv/unit/csr/unit.mk` a simulation that ends without its summary line stops the recipe at the line that reads the summary, so the target fails without its "did not finish cleanly" message and its counts. |

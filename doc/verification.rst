@@ -31,7 +31,9 @@ Tests
      - one testbench for each of csr, seq, dma, spad, pyr, warp, grad, iter
        and post (prop is tested with post), constrained random on fixed
        seeds, with backpressure and assertions on. ``<UNIT>_BUILDS`` picks
-       build variants and ``<UNIT>_CASES=a,b`` runs the named cases only
+       build variants, ``<UNIT>_CASES=a,b`` runs the named cases only and
+       ``<UNIT>_TIMEOUT`` sets the wall-clock limit of a build's run in
+       seconds
    * - ``test-top``
      - the class-based top-level testbench: one simulation a test, the
        scoreboard comparing every AXI write and every completion field with
@@ -51,6 +53,15 @@ Every simulation starts from random state (``+verilator+rand+reset+2`` with
 a line ``N passed, N failed``. A top-level test that fails for a listed known
 issue is named in ``TOP_KNOWN_FAIL`` of the Makefile and in the README. It
 still runs and is reported, but it does not fail the target.
+
+Every unit test target runs its builds through ``scripts/unit_run.sh``, which
+prints the counts of each build and their total. A build passes only when
+its log ends with a summary of no failures, the simulation exits with zero
+and the log holds no ``%Error``, ``%Fatal`` or ``Assertion failed``. A
+summary that reports failures gives the counts. Any other end (a crash, an
+assertion, or a stop by the wall-clock limit) is reported as ``did not finish
+cleanly`` with the last lines of the log and counts as one failed case. A stop
+by the limit is also named as ``stopped by the wall-clock limit``.
 
 Top-level tests
 ---------------
@@ -1733,9 +1744,9 @@ wrapper's own wall-clock limit ends a hung simulation that way.
 A wall-clock stop is never a kill, while the cycle watchdog of a testbench
 is a failed check. A top-level run stopped by ``TOP_TIMEOUT`` says so in its
 log and in the output of its target (``stopped by the wall-clock limit``),
-and so do the builds of ``test-seq`` and ``test-csr`` that ``SEQ_TIMEOUT``
-or ``CSR_TIMEOUT`` stops. The runner then judges only the runs and builds
-that finished, and leaves out the log tails of known failures. A row whose
+and so does every unit test build that its ``<UNIT>_TIMEOUT`` stops. The
+runner then judges only the runs and builds that finished, and leaves out the
+log tails of known failures. A row whose
 only failures are such stops is reported as ``timeout`` with the note ``not
 killed, time-out`` and fails, as does a row stopped by ``MUTANT_TIMEOUT``.
 A baseline that such a stop fails is reported as a wall-clock time-out.

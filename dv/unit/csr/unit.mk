@@ -29,27 +29,10 @@ $(CSR_DIR)/%/Vtb_csr: $(CSR_SRCS) dv/unit/csr/unit.mk rtl/rtm_defs.vh
 	  --top-module tb_csr -Mdir $(CSR_DIR)/$* -o Vtb_csr +incdir+rtl \
 	  $(CSR_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(CSR_SRCS)
 
+# Run every build and total the cases
 test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))
-	@pass=0; fail=0; \
-	for name in $(CSR_BUILDS); do \
-	  echo "test-csr: $$name started"; \
-	  rm -f $(call coverage_path,$(CSR_DIR)/$$name.dat,$(CSR_CASES)); \
-	  status=0; \
-	  timeout $(CSR_TIMEOUT) $(CSR_DIR)/$$name/Vtb_csr +verilator+rand+reset+2 \
-	    +verilator+seed+$(CSR_SEED) $(if $(CSR_CASES),+CASES=$(CSR_CASES)) \
-	    $(call coverage_file,$(CSR_DIR)/$$name.dat,$(CSR_CASES)) > $(CSR_DIR)/$$name.log 2>&1 || status=$$?; \
-	  grep -E '^(test|FAIL|ERROR)|%Error|Assertion' $(CSR_DIR)/$$name.log || true; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CSR_DIR)/$$name.log | tail -n 1 || true); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(CSR_DIR)/$$name.log; then \
-	    echo "test-csr: $$name did not finish cleanly, last lines of $(CSR_DIR)/$$name.log:"; \
-	    tail -n 8 $(CSR_DIR)/$$name.log | awk '{ print "  " $$0 }'; \
-	    [ $$status -ne 124 ] || echo "test-csr: $$name stopped by the wall-clock limit of $(CSR_TIMEOUT) s"; \
-	    fail=$$((fail + 1)); \
-	  else \
-	    echo "test-csr: $$name $$line"; \
-	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
-	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(CSR_BUILDS),$(call coverage_path,$(CSR_DIR)/$(name).dat,$(CSR_CASES)))
+	@scripts/unit_run.sh test-csr $(CSR_DIR) $(CSR_TIMEOUT) '^(test|FAIL|ERROR)|%Error|Assertion' \
+	  '$(CSR_BUILDS)' $(CSR_DIR)/{}/Vtb_csr +verilator+rand+reset+2 \
+	  +verilator+seed+$(CSR_SEED) $(if $(CSR_CASES),+CASES=$(CSR_CASES)) \
+	  $(call coverage_file,$(CSR_DIR)/{}.dat,$(CSR_CASES))

@@ -8,12 +8,15 @@ VL_JOBS ?= 2
 # the read slices in rtm_dma, into a folder of its own. It is not part of make ci. That build
 # ignores the FIFO depth parameters of rtm_dma, so their warning is turned off.
 DMA_UNIT_BLOCK ?= 0
+DMA_UNIT_BUILD := $(if $(filter 1,$(DMA_UNIT_BLOCK)),block,default)
 DMA_UNIT_DIR := $(BUILD)/unit-dma$(if $(filter 1,$(DMA_UNIT_BLOCK)),-block)
 DMA_UNIT_DEFINES := $(if $(filter 1,$(DMA_UNIT_BLOCK)),+define+RTM_DMA_CHAN_BLOCK -Wno-UNUSEDPARAM)
 DMA_UNIT_BIN := $(DMA_UNIT_DIR)/obj/Vrtm_dma_tb
 DMA_UNIT_SEED ?= 1
 # Comma list of case names to run, empty for every case
 DMA_CASES ?=
+# Wall-clock limit of the run, in seconds
+DMA_TIMEOUT ?= 1800
 DMA_UNIT_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
   formal/fifo/rtm_fifo_sva.sv formal/dma/rtm_dma_resp_sva.sv formal/dma/rtm_dma_path_sva.sv \
   formal/dma/rtm_dma_burst_sva.sv \
@@ -21,7 +24,7 @@ DMA_UNIT_RTL := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_s
 DMA_UNIT_TB := dv/unit/dma/rtm_dma_tb_pkg.sv dv/unit/dma/rtm_dma_tb.sv
 
 UNIT_TESTS += test-dma
-COVERAGE_FILES += $(DMA_UNIT_DIR)/test.dat
+COVERAGE_FILES += $(DMA_UNIT_DIR)/$(DMA_UNIT_BUILD).dat
 
 .PHONY: test-dma
 
@@ -36,19 +39,10 @@ $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f 
 	  +incdir+rtl $(DMA_UNIT_DEFINES) $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
 	  -CFLAGS -O0
 
-# Run the simulation and pass only on its own clean summary line
+# Run the simulation and report its counts
 test-dma: $(DMA_UNIT_BIN)
-	@echo "test-dma: running seed $(DMA_UNIT_SEED)$(if $(DMA_UNIT_DEFINES), on the layout build)"
-	@rm -f $(DMA_UNIT_DIR)/test.status $(call coverage_path,$(DMA_UNIT_DIR)/test.dat,$(DMA_CASES)); \
-	( timeout 1800 $(DMA_UNIT_BIN) +SEED=$(DMA_UNIT_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(DMA_UNIT_SEED) $(call coverage_file,$(DMA_UNIT_DIR)/test.dat,$(DMA_CASES)) \
-	  $(if $(strip $(DMA_CASES)),+CASES=$(strip $(DMA_CASES))) 2>&1; echo $$? > $(DMA_UNIT_DIR)/test.status ) \
-	  | tee $(DMA_UNIT_DIR)/test.log; \
-	status=$$(cat $(DMA_UNIT_DIR)/test.status 2>/dev/null || echo 1); \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(DMA_UNIT_DIR)/test.log | tail -n 1); \
-	if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
-	  echo "test-dma: simulation ended abnormally (exit $$status), counted as failed"; \
-	  exit 1; \
-	fi; \
-	echo "test-dma: $$summary"; \
-	case "$$summary" in *" 0 failed") ;; *) exit 1 ;; esac
+	@rm -f $(call coverage_path,$(DMA_UNIT_DIR)/$(DMA_UNIT_BUILD).dat,$(DMA_CASES))
+	@scripts/unit_run.sh test-dma $(DMA_UNIT_DIR) $(DMA_TIMEOUT) '' \
+	  $(DMA_UNIT_BUILD) $(DMA_UNIT_BIN) +SEED=$(DMA_UNIT_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(DMA_UNIT_SEED) $(if $(strip $(DMA_CASES)),+CASES=$(strip $(DMA_CASES))) \
+	  $(call coverage_file,$(DMA_UNIT_DIR)/$(DMA_UNIT_BUILD).dat,$(DMA_CASES))

@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 GRAD_SEED ?= 1
 GRAD_CASES ?=
+# Wall-clock limit of one build's run, in seconds
+GRAD_TIMEOUT ?= 600
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/grad/unit.mk)
@@ -35,21 +37,10 @@ $(GRAD_DIR)/%/Vtb_grad: $(GRAD_SRCS) dv/unit/grad/grad_dpi.cpp $(wildcard dv/mod
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(GRAD_CPP))
 
+# Run every build and total the cases
 test-grad: $(addprefix $(GRAD_DIR)/,$(addsuffix /Vtb_grad,$(GRAD_BUILDS)))
-	@pass=0; fail=0; \
-	for name in $(GRAD_BUILDS); do \
-	  echo "test-grad: $$name started"; \
-	  rm -f $(call coverage_path,$(GRAD_DIR)/$$name.dat,$(GRAD_CASES)); \
-	  if timeout 600 $(GRAD_DIR)/$$name/Vtb_grad +SEED=$(GRAD_SEED) +verilator+rand+reset+2 \
-	      $(call coverage_file,$(GRAD_DIR)/$$name.dat,$(GRAD_CASES)) \
-	      +verilator+seed+$(GRAD_SEED) $(if $(strip $(GRAD_CASES)),+CASES=$(GRAD_CASES)) 2>&1 | tee $(GRAD_DIR)/$$name.log; then :; fi; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GRAD_DIR)/$$name.log | tail -n 1); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(GRAD_DIR)/$$name.log; then \
-	    echo "test-grad: $$name did not finish cleanly"; fail=$$((fail + 1)); \
-	  else \
-	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
-	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(GRAD_BUILDS),$(call coverage_path,$(GRAD_DIR)/$(name).dat,$(GRAD_CASES)))
+	@scripts/unit_run.sh test-grad $(GRAD_DIR) $(GRAD_TIMEOUT) '' \
+	  '$(GRAD_BUILDS)' $(GRAD_DIR)/{}/Vtb_grad +SEED=$(GRAD_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(GRAD_SEED) $(if $(strip $(GRAD_CASES)),+CASES=$(GRAD_CASES)) \
+	  $(call coverage_file,$(GRAD_DIR)/{}.dat,$(GRAD_CASES))

@@ -12,6 +12,7 @@ endif
 ITER_OUT := $(BUILD)/unit-iter
 ITER_BIN := $(ITER_OUT)/Vrtm_iter_tb
 ITER_SEED ?= 1
+# Wall-clock limit of the run, in seconds
 ITER_TIMEOUT ?= 300
 ITER_CASES ?=
 
@@ -27,7 +28,7 @@ ITER_DEPS := rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stre
 ITER_STAGE_HOLD_SVA := formal/iter_hold/rtm_iter_stage_hold_sva.sv
 
 UNIT_TESTS += test-iter
-COVERAGE_FILES += $(ITER_OUT)/run.dat
+COVERAGE_FILES += $(ITER_OUT)/default.dat
 
 .PHONY: test-iter
 
@@ -45,20 +46,10 @@ $(ITER_BIN): $(ITER_DEPS)
 	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(ITER_OUT)/build.log; exit 1; }
 
-# Run every case and print the summary; a run that ends without one fails
+# Run the simulation and report its counts
 test-iter: $(ITER_BIN)
-	@echo "test-iter: running"
-	@log=$(ITER_OUT)/run.log; \
-	rm -f $(call coverage_path,$(ITER_OUT)/run.dat,$(ITER_CASES)); \
-	timeout $(ITER_TIMEOUT) $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) \
-	  $(call coverage_file,$(ITER_OUT)/run.dat,$(ITER_CASES)) \
-	  $(if $(strip $(ITER_CASES)),+CASES=$(ITER_CASES)) 2>&1 \
-	  | tee $$log | grep -v -E '^(- |\[)' || true; \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
-	if [ -z "$$summary" ]; then \
-	  echo "test-iter: the run ended without a summary, last lines of $$log:"; \
-	  tail -n 8 $$log | sed 's/^/  /'; \
-	  echo "test-iter: 0 passed, 1 failed"; exit 1; \
-	fi; \
-	echo "test-iter: $$summary"; \
-	[ "$$(echo $$summary | cut -d' ' -f3)" = 0 ]
+	@rm -f $(call coverage_path,$(ITER_OUT)/default.dat,$(ITER_CASES))
+	@scripts/unit_run.sh test-iter $(ITER_OUT) $(ITER_TIMEOUT) '^[^-[]' \
+	  default $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) \
+	  $(if $(strip $(ITER_CASES)),+CASES=$(ITER_CASES)) \
+	  $(call coverage_file,$(ITER_OUT)/default.dat,$(ITER_CASES))

@@ -6,6 +6,8 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 POST_SEED ?= 1
 POST_CASES ?=
+# Wall-clock limit of one build's run, in seconds
+POST_TIMEOUT ?= 600
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/post/unit.mk)
@@ -37,21 +39,10 @@ $(POST_DIR)/%/Vtb_post: $(POST_SRCS) dv/unit/post/post_dpi.cpp $(wildcard dv/mod
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(POST_CPP))
 
+# Run every build and total the cases
 test-post: $(addprefix $(POST_DIR)/,$(addsuffix /Vtb_post,$(POST_BUILDS)))
-	@pass=0; fail=0; \
-	for name in $(POST_BUILDS); do \
-	  echo "test-post: $$name started"; \
-	  rm -f $(call coverage_path,$(POST_DIR)/$$name.dat,$(POST_CASES)); \
-	  if timeout 600 $(POST_DIR)/$$name/Vtb_post +SEED=$(POST_SEED) +verilator+rand+reset+2 \
-	      $(call coverage_file,$(POST_DIR)/$$name.dat,$(POST_CASES)) \
-	      +verilator+seed+$(POST_SEED) $(if $(strip $(POST_CASES)),+CASES=$(POST_CASES)) 2>&1 | tee $(POST_DIR)/$$name.log; then :; fi; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(POST_DIR)/$$name.log | tail -n 1); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(POST_DIR)/$$name.log; then \
-	    echo "test-post: $$name did not finish cleanly"; fail=$$((fail + 1)); \
-	  else \
-	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
-	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(POST_BUILDS),$(call coverage_path,$(POST_DIR)/$(name).dat,$(POST_CASES)))
+	@scripts/unit_run.sh test-post $(POST_DIR) $(POST_TIMEOUT) '' \
+	  '$(POST_BUILDS)' $(POST_DIR)/{}/Vtb_post +SEED=$(POST_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(POST_SEED) $(if $(strip $(POST_CASES)),+CASES=$(POST_CASES)) \
+	  $(call coverage_file,$(POST_DIR)/{}.dat,$(POST_CASES))

@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 PYR_SEED ?= 1
 PYR_CASES ?=
+# Wall-clock limit of one build's run, in seconds
+PYR_TIMEOUT ?= 600
 
 # Run alone, the fragment reads the model sources itself
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/unit/pyr/unit.mk)
@@ -37,22 +39,10 @@ $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.
 	  -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
 	  $(addprefix $(CURDIR)/,$(PYR_CPP))
 
+# Run every build and total the cases
 test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))
-	@pass=0; fail=0; \
-	for name in $(PYR_BUILDS); do \
-	  echo "test-pyr: $$name started"; \
-	  rm -f $(call coverage_path,$(PYR_DIR)/$$name.dat,$(PYR_CASES)); \
-	  if timeout 600 $(PYR_DIR)/$$name/Vtb_pyr +SEED=$(PYR_SEED) +verilator+rand+reset+2 \
-	      $(call coverage_file,$(PYR_DIR)/$$name.dat,$(PYR_CASES)) \
-	      $(if $(PYR_CASES),+CASES=$(PYR_CASES)) \
-	      +verilator+seed+$(PYR_SEED) 2>&1 | tee $(PYR_DIR)/$$name.log; then :; fi; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PYR_DIR)/$$name.log | tail -n 1); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $(PYR_DIR)/$$name.log; then \
-	    echo "test-pyr: $$name did not finish cleanly"; fail=$$((fail + 1)); \
-	  else \
-	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
-	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(PYR_BUILDS),$(call coverage_path,$(PYR_DIR)/$(name).dat,$(PYR_CASES)))
+	@scripts/unit_run.sh test-pyr $(PYR_DIR) $(PYR_TIMEOUT) '' \
+	  '$(PYR_BUILDS)' $(PYR_DIR)/{}/Vtb_pyr +SEED=$(PYR_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(PYR_SEED) $(if $(PYR_CASES),+CASES=$(PYR_CASES)) \
+	  $(call coverage_file,$(PYR_DIR)/{}.dat,$(PYR_CASES))

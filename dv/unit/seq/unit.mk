@@ -34,28 +34,10 @@ $(SEQ_DIR)/%/Vtb_seq: $(SEQ_SRCS) dv/unit/seq/unit.mk rtl/rtm_defs.vh
 	  --top-module tb_seq -Mdir $(SEQ_DIR)/$* -o Vtb_seq +incdir+rtl \
 	  $(SEQ_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SEQ_SRCS)
 
+# Run every build and total the cases
 test-seq: $(addprefix $(SEQ_DIR)/,$(addsuffix /Vtb_seq,$(SEQ_BUILDS)))
-	@pass=0; fail=0; \
-	for name in $(SEQ_BUILDS); do \
-	  echo "test-seq: $$name started"; \
-	  rm -f $(call coverage_path,$(SEQ_DIR)/$$name.dat,$(SEQ_CASES)); \
-	  status=0; \
-	  timeout $(SEQ_TIMEOUT) $(SEQ_DIR)/$$name/Vtb_seq +SEED=$(SEQ_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$(SEQ_SEED) $(if $(SEQ_CASES),+CASES=$(SEQ_CASES)) \
-	    $(call coverage_file,$(SEQ_DIR)/$$name.dat,$(SEQ_CASES)) \
-	    > $(SEQ_DIR)/$$name.log 2>&1 || status=$$?; \
-	  grep -E '^(test|FAIL|ERROR|scenarios)|%Error|Assertion' $(SEQ_DIR)/$$name.log || true; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SEQ_DIR)/$$name.log | tail -n 1 || true); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(SEQ_DIR)/$$name.log; then \
-	    echo "test-seq: $$name did not finish cleanly, last lines of $(SEQ_DIR)/$$name.log:"; \
-	    tail -n 8 $(SEQ_DIR)/$$name.log | awk '{ print "  " $$0 }'; \
-	    [ $$status -ne 124 ] || echo "test-seq: $$name stopped by the wall-clock limit of $(SEQ_TIMEOUT) s"; \
-	    fail=$$((fail + 1)); \
-	  else \
-	    echo "test-seq: $$name $$line"; \
-	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
-	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(SEQ_BUILDS),$(call coverage_path,$(SEQ_DIR)/$(name).dat,$(SEQ_CASES)))
+	@scripts/unit_run.sh test-seq $(SEQ_DIR) $(SEQ_TIMEOUT) '^(test|FAIL|ERROR|scenarios)|%Error|Assertion' \
+	  '$(SEQ_BUILDS)' $(SEQ_DIR)/{}/Vtb_seq +SEED=$(SEQ_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(SEQ_SEED) $(if $(SEQ_CASES),+CASES=$(SEQ_CASES)) \
+	  $(call coverage_file,$(SEQ_DIR)/{}.dat,$(SEQ_CASES))

@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 VL_JOBS ?= 2
 SPAD_SEED ?= 1
 SPAD_CASES ?=
+# Wall-clock limit of one build's run, in seconds
+SPAD_TIMEOUT ?= 900
 
 SPAD_DIR := $(BUILD)/unit-spad
 SPAD_BUILDS := kib512 kib32
@@ -25,25 +27,10 @@ $(SPAD_DIR)/%/Vtb_spad: $(SPAD_SRCS) dv/unit/spad/unit.mk rtl/rtm_defs.vh rtl/sp
 	  --top-module tb_spad -Mdir $(SPAD_DIR)/$* -o Vtb_spad +incdir+rtl \
 	  $(SPAD_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SPAD_SRCS)
 
-# Run each build and pass only on its own clean summary line
+# Run every build and total the cases
 test-spad: $(addprefix $(SPAD_DIR)/,$(addsuffix /Vtb_spad,$(SPAD_BUILDS)))
-	@pass=0; fail=0; \
-	for name in $(SPAD_BUILDS); do \
-	  echo "test-spad: $$name started"; \
-	  rm -f $(call coverage_path,$(SPAD_DIR)/$$name.dat,$(SPAD_CASES)); \
-	  timeout 900 $(SPAD_DIR)/$$name/Vtb_spad +SEED=$(SPAD_SEED) +verilator+rand+reset+2 \
-	    +verilator+seed+$(SPAD_SEED) $(if $(strip $(SPAD_CASES)),+CASES=$(strip $(SPAD_CASES))) \
-	    $(call coverage_file,$(SPAD_DIR)/$$name.dat,$(SPAD_CASES)) \
-	    > $(SPAD_DIR)/$$name.log 2>&1 || true; \
-	  grep -E '^(case|FAIL|ERROR)|%Error|Assertion' $(SPAD_DIR)/$$name.log || true; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SPAD_DIR)/$$name.log | tail -n 1); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed\|%Fatal' $(SPAD_DIR)/$$name.log; then \
-	    echo "test-spad: $$name did not finish cleanly"; fail=$$((fail + 1)); \
-	  else \
-	    echo "test-spad: $$name $$line"; \
-	    pass=$$((pass + $$(echo "$$line" | cut -d' ' -f1))); \
-	    fail=$$((fail + $$(echo "$$line" | cut -d' ' -f3))); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(SPAD_BUILDS),$(call coverage_path,$(SPAD_DIR)/$(name).dat,$(SPAD_CASES)))
+	@scripts/unit_run.sh test-spad $(SPAD_DIR) $(SPAD_TIMEOUT) '^(case|FAIL|ERROR)|%Error|Assertion' \
+	  '$(SPAD_BUILDS)' $(SPAD_DIR)/{}/Vtb_spad +SEED=$(SPAD_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(SPAD_SEED) $(if $(strip $(SPAD_CASES)),+CASES=$(strip $(SPAD_CASES))) \
+	  $(call coverage_file,$(SPAD_DIR)/{}.dat,$(SPAD_CASES))

@@ -42,22 +42,10 @@ $(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(WARP_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS))
 
-# Run every build, then report the cases over all of them
+# Run every build and total the cases
 test-warp: $(foreach b,$(WARP_BUILDS),$(WARP_DIR)/$(b)/Vrtm_warp_tb)
-	@pass=0; fail=0; \
-	for b in $(WARP_BUILDS); do \
-	  echo "test-warp: build $$b"; \
-	  rm -f $(call coverage_path,$(WARP_DIR)/$$b.dat,$(WARP_CASES)); \
-	  timeout $(WARP_TIMEOUT) $(WARP_DIR)/$$b/Vrtm_warp_tb +verilator+rand+reset+2 \
-	    $(call coverage_file,$(WARP_DIR)/$$b.dat,$(WARP_CASES)) \
-	    +verilator+seed+$(WARP_SEED) $(if $(strip $(WARP_CASES)),+CASES=$(WARP_CASES)) 2>&1 | tee $(WARP_DIR)/$$b.log || true; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(WARP_DIR)/$$b.log | tail -n 1); \
-	  if [ -z "$$line" ]; then \
-	    echo "test-warp: build $$b ended without a summary"; fail=$$((fail + 1)); \
-	  else \
-	    pass=$$((pass + $${line%% passed*})); \
-	    rest=$${line#*, }; fail=$$((fail + $${rest%% failed*})); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@rm -f $(foreach name,$(WARP_BUILDS),$(call coverage_path,$(WARP_DIR)/$(name).dat,$(WARP_CASES)))
+	@scripts/unit_run.sh test-warp $(WARP_DIR) $(WARP_TIMEOUT) '' \
+	  '$(WARP_BUILDS)' $(WARP_DIR)/{}/Vrtm_warp_tb +verilator+rand+reset+2 \
+	  +verilator+seed+$(WARP_SEED) $(if $(strip $(WARP_CASES)),+CASES=$(WARP_CASES)) \
+	  $(call coverage_file,$(WARP_DIR)/{}.dat,$(WARP_CASES))

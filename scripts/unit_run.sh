@@ -24,9 +24,10 @@ for name in $builds; do
     command+=("${word//'{}'/$name}")
   done
 
-  # Run under the wall-clock limit, showing the filtered lines as they come
+  # Run under the wall-clock limit, showing the filtered lines as they come.
+  # Line buffering keeps the output before a stop by the limit in the log.
   mkdir -p "$folder"
-  timeout "$limit" "${command[@]}" 2>&1 | tee "$log" | grep --line-buffered -E "$filter"
+  timeout "$limit" stdbuf -oL -eL "${command[@]}" 2>&1 | tee "$log" | grep --line-buffered -E "$filter"
   status=${PIPESTATUS[0]}
 
   # Take the counts of a summary that reports failures. A summary of no

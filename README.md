@@ -342,5 +342,4 @@ weakness found in review.
 | Copy path proofs | The DMA proof harnesses hold `copy` low, so the copy path is checked only in simulation (`make test-dma` and the bound checkers of the top-level runs), and the `limit` proofs hold one context for the whole run. |
 | Scheduler choice in equal mode after a preemption | The scheduler keeps its preference register when a low job gives up the engine, so if the high context then takes nothing and the mode is equal by the next pick, the engine can go to the context that was just offered it rather than to the preempted job, which the table of the interface chapter (section Scheduling) gives. A proof of `a_batch_abort` found this with an abort, a write of `SCHED` and a push within three cycles of the give-up, which one APB port cannot make. `a_batch_abort` (`sched:batch` of `make formal`, and the bound checker) is therefore checked only while a context is high, and the choice in equal mode after a preemption is not proved. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
-| Unit test messages | In the wrappers of `test-dma`, `test-grad`, `test-post`, `test-pyr`, `test-spad` and `test-warp` the line that reads the summary fails under pipefail when the log holds none, so a simulation that ends without its summary stops the target without its message and counts. `test-seq`, `test-csr` and `test-iter` report such a run and its counts. The six wrappers were not changed, because their tests were not run again. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |

@@ -61,7 +61,8 @@ and the log holds no ``%Error``, ``%Fatal`` or ``Assertion failed``. A
 summary that reports failures gives the counts. Any other end (a crash, an
 assertion, or a stop by the wall-clock limit) is reported as ``did not finish
 cleanly`` with the last lines of the log and counts as one failed case. A stop
-by the limit is also named as ``stopped by the wall-clock limit``.
+by the limit is also named as ``stopped by the wall-clock limit``. A build
+whose summary counts no check at all (0 passed, 0 failed) fails as well.
 
 Top-level tests
 ---------------

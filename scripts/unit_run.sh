@@ -39,6 +39,12 @@ for name in $builds; do
     echo "$target: $name $summary"
     pass=$((pass + passed))
     fail=$((fail + failed))
+
+    # Fail a build that made no check
+    if [ "$passed" -eq 0 ] && [ "$failed" -eq 0 ]; then
+      echo "$target: $name made no check"
+      fail=$((fail + 1))
+    fi
   else
     echo "$target: $name did not finish cleanly (exit $status), last lines of $log:"
     tail -n 8 "$log" | sed 's/^/  /'

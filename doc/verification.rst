@@ -681,7 +681,8 @@ mode, ``a_batch_bound`` fired instead, because the high context started a job
 in a batch of zero. With assertions switched off (``+verilator+noassert``),
 the testbench's own checks failed in both runs of the part: the high context
 took the new job 3 cycles after the abort, before the low job resumed, and
-ran one job in a batch of zero. Mutant M73 fails the part as well.
+ran one job in a batch of zero. The deliberate-bug task ``sched:bug_prefer``
+plants the old preference on a copy, and the proof rejects it.
 
 These figures were measured by ``make coverage`` over every run of ``make
 test`` and ``make test-top`` at the default seeds.
@@ -2254,27 +2255,12 @@ M72"`` killed both.
      - ``a_batch_abort``, in the part of the case that aborts the high
        context as the low job gives up the engine and pushes two cycles later
 
-The row M73 was picked by hand on the line that sets the preference of the
-scheduler when an offer is not taken, because no operator of the fixed list
-changes that line. Its fault gives the preference to the offered context
-instead of the other one. The job-end branch of the same file holds the same
-text, so ``make mutants-relocate`` cannot move the row, and its line number
-must be edited by hand when the lines above it change. It names the case
-``x_abort_batch`` of the default build, and ``make mutants MUTANT_IDS=M73``
-killed it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Fault
-     - What catches it
-   * - M73
-     - after an offer that is not taken, the pick in equal mode tries the
-       offered context first
-     - ``a_batch_abort``, in the third part of the case with context 0
-       high, where the engine goes to the aborted high context before the
-       low job resumes
+No row is drawn on the line that sets the preference of the scheduler when
+an offer is not taken, because no operator of the fixed list changes that
+line and the job-end branch of the same file holds the same text. The fault
+that gives the preference to the offered context instead of the other one
+is planted on a copy by the deliberate-bug task ``sched:bug_prefer`` of
+``make formal``, which the proof of ``a_batch_abort`` rejects.
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.

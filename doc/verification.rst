@@ -1493,7 +1493,7 @@ tasks are split by direction and run without aborts.
 ``dma:limit_context`` runs the limit harness with ``CONTEXT_FREE=1``, so
 that ``id_context`` changes between passes under the rule of the other DMA
 tasks (after a cycle with the DMA drained, no channel busy and no command).
-The helper assertion ``a_context`` compares the DMA's registered context
+The auxiliary assertion ``a_context`` compares the DMA's registered context
 with the ``id_context`` of the cycle before, which is the same as before in
 the tasks with one context. A new assertion ``a_ar_context`` checks bit 4 of
 every AR ID at the port, in ``dma:limit_prove`` as well. k-induction at 2

@@ -254,6 +254,7 @@ hard blocks and the reduced sizes. Slack is in ps.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_spad` | fifth, with the request slots, macros at the core sides, alone | 33,296 after placement, 4 | 38,265.2 um2, 40.1 % | +291.1 after global routing | | no overflow after global routing, 10,685 violations after the first detailed routing iteration | stopped by the out-of-memory killer at 19.8 GB in the second detailed routing iteration, 52 min after the start on 6 cores | not finished |
 | `rtm_warp` (`LINE_W=32`) | second, with the registered output | 46,665, 16 | 26,182.8 um2, 41.3 % | +85.6, +35.2 | +713.1, +23.5 | 0, 0 | 1 h 12 min on 6 cores, 16.0 GB (five detailed routing iterations: 8,279, 654, 238, 2 and 0 violations) | passed |
 | `rtm_iter`, eight stage blocks | third, with the stage block of this round | 45,514, 32 (8 stage blocks, 24 RAMs) | 292,397.0 um2, 44.9 % | +324.8, +30.2 | +772.0, +10.9 | 0, 0 | 1 h 55 min on 4 cores, 15.2 GB (six detailed routing iterations: 4,195, 279, 86, 11, 11 and 0 violations) | passed |
 | `rtm_iter_stage`, hard block of `rtm_iter` | fourth, laid out again for the `rtm_iter` run above, same RTL | 28,741, 2 | 14,190.5 um2, 31.1 % | +213.7, +64.5 | +804.6, +10.9 | 0, 0 | 44 min on 8 cores, 10.7 GB | passed |
@@ -276,28 +277,30 @@ hard blocks and the reduced sizes. Slack is in ps.
 | `rtm_iter` (eight stage blocks) | second | | 131,331 um2 of cells and blocks, 45 % | +144.3 after global routing | | 2,774 after the first routing iteration | stopped in detailed routing at 15.3 GB | not finished |
 | `rtm_warp` (`LINE_W=32`) | first | 43,215 before the flow, 16 | | | | | stopped by the out-of-memory killer at 13.0 GB in detailed routing | not finished |
 
+The runs of `rtm_iter` and its stage block, `rtm_warp` and the fifth
+attempt of `rtm_spad` were made one at a time, each with no other layout on
+the machine, and read with `make pnr-report`. The detailed router's memory
+grows with its threads: `rtm_warp` peaked at 16.0 GB on 6 cores, and
+`rtm_spad` reached 19.8 GB on 6 cores in its second routing iteration,
+against 15.2 GB on 4 cores in its fourth attempt. Most of the violations of
+`rtm_spad` lie at the pins of its four RAM macros, which hold a 256-bit beat
+each, and its detailed routing has not converged in any attempt (best: 894
+violations at 30 % of the fourth iteration of the fourth attempt).
+
 The fourth attempt of `rtm_grad` repaired hold to 40 ps above zero, as the
 solver stage does, and its detailed routing ended with no violation after five
-iterations (9,010, 645, 227, 6 and 0 violations). The third attempts of the DMA channel blocks and the fourth of
-`rtm_spad` placed their RAM macros with `edge_macros.tcl` and kept their ports
-on the top and bottom sides, as `syn/README.md` describes. The `rtm_spad` run
-was taken to global routing only, to check the placement, because its
-detailed routing needed 12.4 GB in the third attempt and did not fit beside
-the `rtm_grad` run. These four runs were made with the flow steps of
-`make pnr` on 2 to 5 cores each, several at a time, and read with
-`make pnr-report`. The parent `rtm_dma` with the ten channel blocks was
-started after the blocks had passed and had reached global routing when
-the round ended. `rtm_iter` and `rtm_warp` were not run in this round: `rtm_iter` needs
-its stage block laid out again first (about 1 h 50 min) and then about 16 GB
-alone for several hours, and `rtm_warp` 13 GB or more, which the other runs
-left no room for. Their rows are their last attempts. The global-routing
-figures of the third `rtm_grad` attempt are those of the flow's report at WC
-and of `make pnr-sta PNR_STA_ODB=5_1_grt.odb` at BC. The slack of `rtm_prop`
-and `rtm_post` was measured with `make pnr-sta` on their extracted
-parasitics, because they were laid out with the earlier port constraints
-(minimum delays from the ideal clock edge). The `rtm_iter` row was made with
-the stage block of the second stage attempt, whose BC hold failed. No figure
-of the layout exists for the whole top.
+iterations (9,010, 645, 227, 6 and 0 violations). The third attempts of the
+DMA channel blocks and the later attempts of `rtm_spad` placed their RAM
+macros with `edge_macros.tcl` and kept their ports on the top and bottom
+sides, as `syn/README.md` describes. The channel blocks were laid out on 2
+cores each, several runs at a time. The parent `rtm_dma` with the ten
+channel blocks reached global routing in its only attempt. The
+global-routing figures of the third `rtm_grad` attempt are those of the
+flow's report at WC and of `make pnr-sta PNR_STA_ODB=5_1_grt.odb` at BC. The
+slack of `rtm_prop` and `rtm_post` was measured with `make pnr-sta` on their
+extracted parasitics, because they were laid out with the earlier port
+constraints (minimum delays from the ideal clock edge). No figure of the
+layout exists for the whole top.
 
 ## Known issues
 
@@ -306,7 +309,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks and `rtm_iter_stage` (this round), and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed on the present RTL: `rtm_seq` and `rtm_csr` (passed before the two camera contexts; `rtm_seq` with two contexts was stopped in its first detailed routing iteration), the parent `rtm_dma` (first attempt still in global routing when its round ended), `rtm_spad` (fourth attempt stopped by the out-of-memory killer at 894 violations in detailed routing, and its request slots are new since) and `rtm_warp` (first attempt stopped by the out-of-memory killer, and its output register is new since). Each needs the machine to itself and 1 to 3 hours, so they were not started in the round that changed their RTL. Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks, `rtm_iter_stage` and `rtm_warp`, and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (not laid out yet). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup path of the whole top before placement was the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth` at full size, on the RTL before this round). The reduced-size run of the present RTL gives +65.3 ps in `rtm_post` and +75.6 ps in `rtm_seq`. |
 | Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |

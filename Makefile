@@ -110,6 +110,7 @@ help:
 	@echo "  mutants-draw    add drawn rows (MUTANT_COUNT=3 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=<rev>)"
 	@echo "  mutants-relocate  move rows whose line moved, by their old text"
 	@echo "  formal          SymbiYosys proofs (formal/)"
+	@echo "  formal-long     the longest proofs, outside ci (FORMAL_LONG_RUNS)"
 	@echo "  coefficients    default filter coefficients against their derivation"
 	@echo "  accuracy        fixed-point against double model, small sequences"
 	@echo "  accuracy-full   the same at 1920 x 1080"

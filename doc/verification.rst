@@ -788,6 +788,14 @@ a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
 
+``make formal`` runs every task of the table below but the seven longest,
+``sched:image``, ``sched:restore``, ``sched:cover_image``,
+``iter_chain:stall``, ``iter_chain:stall_cover``, ``iter_chain:bug_shift``
+and ``dma:copy_switch_cover``, which take 5 to 25 minutes each under load.
+``make formal-long`` runs those seven outside ``make ci``, so that CI fits
+its time on two cores. Run it after every change of the scheduler, the
+solver stage or the DMA copy path.
+
 .. list-table::
    :header-rows: 1
 

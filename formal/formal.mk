@@ -6,20 +6,22 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 
 # Proofs and covers, as proof:task of formal/<proof>/<proof>.sby, the
-# longest first so that the parallel runs finish together. spad:prove_full and
+# longest first so that the parallel runs finish together. The tasks of
+# FORMAL_LONG_RUNS take 5 to 25 minutes each and run in make formal-long,
+# outside make ci, to keep CI on two cores within its time. spad:prove_full and
 # spad:cover_full, the request order at the ten channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
-  sched:restore sched:cover sched:bug_restore sched:batch sched:return sched:image \
-  sched:cover_image sched:bug_spill \
-  dma:copy_cover dma:copy_switch_cover dma:copy_restore dma:copy_spill \
+  sched:cover sched:bug_restore sched:batch sched:return \
+  sched:bug_spill \
+  dma:copy_cover dma:copy_restore dma:copy_spill \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:copy_axi dma:limit_context_cover dma:limit_context dma:copy_drain dma:copy_hidden \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
-  iter_chain:stall iter_chain:bug_shift iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
-  iter_chain:cover iter_chain:stall_cover iter_chain:bug_count \
+  iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
+  iter_chain:cover iter_chain:bug_count \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
@@ -29,6 +31,12 @@ FORMAL_RUNS := \
   sched:bug_count sched:bug_allow sched:bug_close sched:bug_prefer sched:switch sched:bug_take sched:bug_boundary \
   dma:bug_copy_order dma:bug_copy_drain dma:bug_copy_axi dma:bug_copy_hidden dma:bug_limit_context
 
-.PHONY: formal
+FORMAL_LONG_RUNS := sched:image sched:restore sched:cover_image \
+  iter_chain:stall iter_chain:stall_cover iter_chain:bug_shift dma:copy_switch_cover
+
+.PHONY: formal formal-long
 formal:
 	bash formal/run_formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_RUNS)
+
+formal-long:
+	bash formal/run_formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_LONG_RUNS)

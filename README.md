@@ -283,7 +283,7 @@ attempt of `rtm_spad` were made one at a time, each with no other layout on
 the machine, and read with `make pnr-report`. The detailed router's memory
 grows with its threads: `rtm_warp` peaked at 16.0 GB on 6 cores, and
 `rtm_spad` reached 19.8 GB on 6 cores in its second routing iteration,
-against 15.2 GB on 4 cores in its fourth attempt. Most of the violations of
+against 15.2 GB on 4 cores in its fourth attempt. `rtm_csr` with two contexts needed 15.6 GB on 3 cores, twice the 7.6 GB of its one-context layout, and ran beside the CI runs of the round until it was stopped. Most of the violations of
 `rtm_spad` lie at the pins of its four RAM macros, which hold a 256-bit beat
 each, and its detailed routing has not converged in any attempt (best: 894
 violations at 30 % of the fourth iteration of the fourth attempt).

@@ -2098,8 +2098,8 @@ makes no check, fails the run.
 
 ``make mutants`` runs the table. Every distinct target string first runs on
 the unmutated tree in its build folder, so that the baselines reuse the
-unit test builds, and strings that differ only in their case lists share one
-build. In ``make ci`` the mutants start after the unit tests and ``elab`` for
+unit test builds, and the strings of one unit run one after another, because
+they write the same logs in that folder. In ``make ci`` the mutants start after the unit tests and ``elab`` for
 this reason. Each mutant then runs its own target on its own copy, which is removed
 afterwards, so every mutant builds its unit testbench once, in the variant its
 target names. Where ccache is installed, the copies share the compile cache

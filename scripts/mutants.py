@@ -546,10 +546,13 @@ def run(args):
         copy_tree(baseline, os.path.join(build, "source"))
     tests = [r for r in rows if split_target(r["target"])[0] not in PROOF_TOOLS]
     targets = sorted({r["target"] for r in tests})
+    # Baselines in the shared build folder of the tree write the same unit
+    # logs, so they run one unit at a time there
     groups = {}
     for text in targets:
-        groups.setdefault(build_key(text), []).append(text)
-    print("mutants: %d rows, %d baselines in %d builds, %d at a time" % (
+        key = split_target(text)[0] if args.baseline_build else build_key(text)
+        groups.setdefault(key, []).append(text)
+    print("mutants: %d rows, %d baselines in %d groups, %d at a time" % (
         len(rows), len(targets), len(groups), args.jobs), flush=True)
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -32,10 +32,10 @@ for name in $builds; do
 
   # Take the counts of a summary that reports failures. A summary of no
   # failures stands only with a zero exit and no error from the simulator.
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  summary=$(grep -a -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   read -r passed _ failed _ <<< "${summary:-x x x x}"
   if [ -n "$summary" ] && { [ "$failed" -ne 0 ] || { [ "$status" -eq 0 ] &&
-      ! grep -q -E '%Error|%Fatal|Assertion failed' "$log"; }; }; then
+      ! grep -a -q -E '%Error|%Fatal|Assertion failed' "$log"; }; }; then
     echo "$target: $name $summary"
     pass=$((pass + passed))
     fail=$((fail + failed))

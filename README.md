@@ -149,7 +149,7 @@ stalls on every channel.
 | Formal proofs and covers | every task passes | 90 of 90 tasks passed: 83 in `make formal` and the 7 longest in `make formal-long` (outside CI, run in the same `.ci/run` before the split). Among them 15 tasks of the context scheduler with both job states, whose five properties are proved unbounded, 14 bounded tasks of the DMA copy path and of the read limit with a changing context, the stage hand-off with a free enable (`iter_chain:stall`, unbounded) and 4 tasks of the read stream slice, unbounded or to the depth that the verification chapter gives for each, 20 of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (785 of 785), branches 100.0 % (1,064 of 1,064), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 129 of 129 bins hit, among them SPILLs of a whole and of a partial image and preemptions with the image saved, separate bins for descriptor and AXI errors, the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 19 of 19 targets passed in 28 min 20 s on 8 cores, part of it beside the full-size two-camera run, with 165 CPU-minutes in all (`formal` 66, `mutants` 47, `test-top` 28). The commits after that run change the README and the interface chapter only | `.ci/run` |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 19 of 19 targets passed in 26 min 54 s on 8 cores with nothing else running, 203 CPU-minutes in all (`formal` 75, `mutants` 64, `test-top` 35), at a load average near 20 | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL before the scratchpad slots, the read stream slices and the warp output register, table below. Not run on the present RTL | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
@@ -317,7 +317,7 @@ weakness found in review.
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size synthesis and the layout of `rtm_seq` have not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | The `.ci/run` of the present tree with every proof used 210 CPU-minutes (42 min 43 s on 8 cores beside a layout on 3 of them), of which `make formal` took 96, `make mutants` 57 and `make test-top` 33, which would need about 105 minutes on 2 cores. The seven longest proofs (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`, 37 % of the proof time) therefore run in `make formal-long` outside CI, and in CI their properties are checked only in simulation, by the bound checkers. CPU times under such load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in `.ci/run`), and no run on two cores has been timed. |
+| CI time on two cores | The last `.ci/run` used 203 CPU-minutes (26 min 54 s on 8 cores at a load average near 20), so a 2-core machine may need up to about 100 minutes, within the 120-minute limit but over the half-hour aim, and no run on two cores has been timed. CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit the seven longest proofs (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`, 37 % of the proof time) run in `make formal-long` outside CI, and in CI their properties are checked only in simulation, by the bound checkers. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

@@ -788,13 +788,16 @@ a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
 
-``make formal`` runs every task of the table below but the seven longest,
-``sched:image``, ``sched:restore``, ``sched:cover_image``,
-``iter_chain:stall``, ``iter_chain:stall_cover``, ``iter_chain:bug_shift``
-and ``dma:copy_switch_cover``, which take 5 to 25 minutes each under load.
-``make formal-long`` runs those seven outside ``make ci``, so that CI fits
-its time on two cores. Run it after every change of the scheduler, the
-solver stage or the DMA copy path.
+``make formal`` runs every task of the table below but eleven, which
+``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
+cores. Seven of them take 5 to 25 minutes each under load (``sched:image``,
+``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
+``iter_chain:stall_cover``, ``iter_chain:bug_shift`` and
+``dma:copy_switch_cover``). The other four, ``sched:batch``,
+``sched:return``, ``sched:cover`` and ``sched:bug_restore``, take 1 to 27
+minutes, and ``sched:return``, which proves in 44 s when run alone, did not
+finish within the 30-minute limit in one CI run. Run ``make formal-long``
+after every change of the scheduler, the solver stage or the DMA copy path.
 
 .. list-table::
    :header-rows: 1

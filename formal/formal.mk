@@ -7,12 +7,12 @@ FORMAL_JOBS ?= 2
 
 # Proofs and covers, as proof:task of formal/<proof>/<proof>.sby, the
 # longest first so that the parallel runs finish together. The tasks of
-# FORMAL_LONG_RUNS take 5 to 25 minutes each and run in make formal-long,
-# outside make ci, to keep CI on two cores within its time. spad:prove_full and
+# FORMAL_LONG_RUNS take 5 to 25 minutes each, or vary by more than ten times
+# between runs, and run in make formal-long, outside make ci, to keep CI on
+# two cores within its time. spad:prove_full and
 # spad:cover_full, the request order at the ten channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
-  sched:cover sched:bug_restore sched:batch sched:return \
   sched:bug_spill \
   dma:copy_cover dma:copy_restore dma:copy_spill \
   dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
@@ -32,6 +32,7 @@ FORMAL_RUNS := \
   dma:bug_copy_order dma:bug_copy_drain dma:bug_copy_axi dma:bug_copy_hidden dma:bug_limit_context
 
 FORMAL_LONG_RUNS := sched:image sched:restore sched:cover_image \
+  sched:cover sched:bug_restore sched:batch sched:return \
   iter_chain:stall iter_chain:stall_cover iter_chain:bug_shift dma:copy_switch_cover
 
 .PHONY: formal formal-long

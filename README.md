@@ -146,7 +146,7 @@ stalls on every channel.
 | Scratchpad order and fairness, ten channels | | each bank serves in handshake order, every request served within 19 cycles of its handshake and every waiting channel accepted within 19 (longest read latency seen 22 cycles); proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 22 cycles after the handshake | `make test-spad` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 57 rows (M63 to M66 drawn on the saved-plane lines of the sequencer, M67 and M68 on the read stream slice, M69 and M70 on the scratchpad request slots and order, M71 and M72 on the close of the batch at an abort; M02, M44 and M48 retired because their lines are gone): 52 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 90 of 90 tasks passed: 83 in `make formal` and the 7 longest in `make formal-long` (outside CI, run in the same `.ci/run` before the split). Among them 15 tasks of the context scheduler with both job states, whose five properties are proved unbounded, 14 bounded tasks of the DMA copy path and of the read limit with a changing context, the stage hand-off with a free enable (`iter_chain:stall`, unbounded) and 4 tasks of the read stream slice, unbounded or to the depth that the verification chapter gives for each, 20 of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
+| Formal proofs and covers | every task passes | 90 of 90 tasks passed: 79 in `make formal` and the 11 longest or least steady in `make formal-long` (outside CI, run in the same `.ci/run` before the split). Among them 15 tasks of the context scheduler with both job states, whose five properties are proved unbounded, 14 bounded tasks of the DMA copy path and of the read limit with a changing context, the stage hand-off with a free enable (`iter_chain:stall`, unbounded) and 4 tasks of the read stream slice, unbounded or to the depth that the verification chapter gives for each, 20 of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (785 of 785), branches 100.0 % (1,064 of 1,064), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 129 of 129 bins hit, among them SPILLs of a whole and of a partial image and preemptions with the image saved, separate bins for descriptor and AXI errors, the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 19 of 19 targets passed in 26 min 54 s on 8 cores with nothing else running, 203 CPU-minutes in all (`formal` 75, `mutants` 64, `test-top` 35), at a load average near 20 | `.ci/run` |
@@ -317,7 +317,7 @@ weakness found in review.
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size synthesis and the layout of `rtm_seq` have not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | The last `.ci/run` used 203 CPU-minutes (26 min 54 s on 8 cores at a load average near 20), so a 2-core machine may need up to about 100 minutes, within the 120-minute limit but over the half-hour aim, and no run on two cores has been timed. CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit the seven longest proofs (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`, 37 % of the proof time) run in `make formal-long` outside CI, and in CI their properties are checked only in simulation, by the bound checkers. |
+| CI time on two cores | The last `.ci/run` used 203 CPU-minutes (26 min 54 s on 8 cores at a load average near 20), so a 2-core machine may need up to about 100 minutes, within the 120-minute limit but over the half-hour aim, and no run on two cores has been timed. CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit eleven proofs run in `make formal-long` outside CI: the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

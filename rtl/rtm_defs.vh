@@ -121,8 +121,8 @@ localparam integer RTM_SPAD_MAX_KIB = 512;
 // DMA channels and AXI IDs. The ID is the channel number with the context
 // of the pass in its top bit.
 localparam integer RTM_NUM_RD = 6;
-localparam integer RTM_NUM_WR = 4;
-localparam integer RTM_NUM_CH = 10;
+localparam integer RTM_NUM_WR = 5;
+localparam integer RTM_NUM_CH = 11;
 localparam integer RTM_CH_W = 4;
 localparam [3:0] RTM_CH_RD0 = 4'd0;
 localparam [3:0] RTM_CH_RD1 = 4'd1;
@@ -134,11 +134,16 @@ localparam [3:0] RTM_CH_WR0 = 4'd6;
 localparam [3:0] RTM_CH_WR1 = 4'd7;
 localparam [3:0] RTM_CH_WR2 = 4'd8;
 localparam [3:0] RTM_CH_WR3 = 4'd9;
+localparam [3:0] RTM_CH_WR4 = 4'd10;
 
 // Pass configuration bus from rtm_seq, stable from pass_start to the next.
 // In a striped SOLVE pass width is the read width of the stripe, sx0 its first
 // read column in the level, sw the number of core columns written, and
 // core_lo and core_hi the first and last core column counted from sx0.
+// A split pass is divided between the two chains at cut, counted from sx0 and
+// a multiple of 8 columns of the level. Chain 0 reads [0, min(width, cut + S))
+// and chain 1 [max(0, cut - S), width), and chain 0 owns the core columns
+// below cut. Split is clear in one-chain builds and in bypass passes.
 localparam integer RTM_PCFG_KIND_LSB = 0;
 localparam integer RTM_PCFG_LEVEL_LSB = 3;
 localparam integer RTM_PCFG_WIDTH_LSB = 6;
@@ -162,6 +167,8 @@ localparam integer RTM_PCFG_SX0_LSB = 144;
 localparam integer RTM_PCFG_SW_LSB = 156;
 localparam integer RTM_PCFG_CORE_LO_LSB = 168;
 localparam integer RTM_PCFG_CORE_HI_LSB = 180;
+localparam integer RTM_PCFG_SPLIT_BIT = 192;
+localparam integer RTM_PCFG_CUT_LSB = 193;
 localparam integer RTM_PCFG_W = `RTM_PCFG_W;
 
 // APB register offsets
@@ -396,7 +403,7 @@ localparam integer RTM_SETUP_W = `RTM_SETUP_W;
 // Each packed bus ends with its last field
 localparam RTM_WIDTHS_OK = (RTM_DESC_ATTR_LSB + 16 == RTM_DESC_W)
     && (RTM_CMPL_PREEMPT_CYCLES_LSB + 32 == RTM_CMPL_W)
-    && (RTM_PCFG_CORE_HI_LSB + RTM_DIM_W == RTM_PCFG_W)
+    && (RTM_PCFG_CUT_LSB + RTM_DIM_W == RTM_PCFG_W)
     && (RTM_SETUP_KIND_LSB + 3 == RTM_SETUP_W);
 
 // Queue depths

@@ -1,6 +1,7 @@
 // Rotuma-OFA top level
 
 module rtm_top #(
+    parameter integer CHAINS  = 1,
     parameter integer STAGES  = 32,
     parameter integer LINE_W  = 960,
     parameter integer CHAIN_W = 960,
@@ -233,6 +234,12 @@ module rtm_top #(
   wire [      RTM_REC_W-1:0] rec_data;
   wire                       rec_eol;
   wire                       rec_eof;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                       rec1_valid;
+  wire [               31:0] rec1_data;
+  wire                       rec1_eol;
+  wire                       rec1_eof;
+  // verilator lint_on UNUSEDSIGNAL
   wire                       prec_valid;
   wire                       prec_ready;
   wire [     RTM_PREC_W-1:0] prec_data;
@@ -243,6 +250,7 @@ module rtm_top #(
       .STAGES (STAGES),
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
+      .CHAINS (CHAINS),
       .SPAD_EN(SPAD_EN),
       .POST_EN(POST_EN),
       .TRI_EN (TRI_EN)
@@ -631,6 +639,7 @@ module rtm_top #(
   );
 
   rtm_iter #(
+      .CHAINS (CHAINS),
       .STAGES (STAGES),
       .CHAIN_W(CHAIN_W)
   ) u_iter (
@@ -641,12 +650,14 @@ module rtm_top #(
       .pcfg        (pcfg),
       .s_du_valid  (du_valid),
       .s_du_ready  (du_ready),
-      .s_du_data   (du_data),
+      .s_du_data   ({32'd0, du_data}),
+      .s_du_two    (1'b0),
       .s_du_eol    (du_eol),
       .s_du_eof    (du_eof),
       .s_grad_valid(grad_valid),
       .s_grad_ready(grad_ready),
-      .s_grad_data (grad_data),
+      .s_grad_data ({64'd0, grad_data}),
+      .s_grad_two  (1'b0),
       .s_grad_eol  (grad_eol),
       .s_grad_eof  (grad_eof),
       .m_rec_valid (rec_valid),
@@ -654,6 +665,11 @@ module rtm_top #(
       .m_rec_data  (rec_data),
       .m_rec_eol   (rec_eol),
       .m_rec_eof   (rec_eof),
+      .m_rec1_valid(rec1_valid),
+      .m_rec1_ready(1'b1),
+      .m_rec1_data (rec1_data),
+      .m_rec1_eol  (rec1_eol),
+      .m_rec1_eof  (rec1_eof),
       .acc_sum     (iter_acc_sum),
       .acc_valid   (iter_acc_valid)
   );
@@ -700,11 +716,19 @@ module rtm_top #(
       .s_lvl_data (lvl_data),
       .s_lvl_eol  (lvl_eol),
       .s_lvl_eof  (lvl_eof),
-      .m_wr_valid (wr_valid),
-      .m_wr_ready (wr_ready),
-      .m_wr_data  (wr_data),
-      .m_wr_eol   (wr_eol),
-      .m_wr_eof   (wr_eof)
+      .m_wr_valid (wr_valid[3:0]),
+      .m_wr_ready (wr_ready[3:0]),
+      .m_wr_data  (wr_data[4*BEAT_W-1:0]),
+      .m_wr_eol   (wr_eol[3:0]),
+      .m_wr_eof   (wr_eof[3:0])
   );
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire wr4_ready_unused = wr_ready[4];
+  // verilator lint_on UNUSEDSIGNAL
+  assign wr_valid[4] = 1'b0;
+  assign wr_data[4*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
+  assign wr_eol[4] = 1'b0;
+  assign wr_eof[4] = 1'b0;
 
 endmodule

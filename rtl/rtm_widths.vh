@@ -12,7 +12,7 @@
 `define RTM_NUM_CTX 2
 `define RTM_DESC_W 583
 `define RTM_CMPL_W 288
-`define RTM_PCFG_W 192
+`define RTM_PCFG_W 205
 `define RTM_SETUP_W 225
 
 `endif

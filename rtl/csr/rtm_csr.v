@@ -6,6 +6,7 @@ module rtm_csr #(
     parameter integer STAGES  = 32,
     parameter integer LINE_W  = 960,
     parameter integer CHAIN_W = 960,
+    parameter integer CHAINS = 1,
     parameter integer SPAD_EN = 1,
     parameter integer POST_EN = 1,
     parameter integer TRI_EN  = 1
@@ -73,7 +74,7 @@ module rtm_csr #(
   end
 
   // Build identification
-  localparam [31:0] BUILD_STAGES_VALUE = {CHAIN_W[15:0], 8'd0, STAGES[7:0]};
+  localparam [31:0] BUILD_STAGES_VALUE = {CHAIN_W[15:0], CHAINS[7:0], STAGES[7:0]};
   localparam [31:0] BUILD_LINES_VALUE = {LINE_W[14:0], 1'b0, LINE_W[15:0]};
   localparam [31:0] BUILD_OPTIONS_VALUE = {29'd0, (TRI_EN != 0), (POST_EN != 0), (SPAD_EN != 0)};
 

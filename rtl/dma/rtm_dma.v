@@ -18,7 +18,7 @@ module rtm_dma #(
     input  wire [11:0] cmd_rows,
     input  wire [31:0] cmd_stride,
     input  wire        cmd_target,
-    output wire [ 9:0] ch_busy,
+    output wire [10:0] ch_busy,
 
     // Control and status
     // Port name is fixed by the top level
@@ -50,13 +50,13 @@ module rtm_dma #(
     output wire [   5:0] m_rd_eof,
 
     // Write streams
-    input  wire [   3:0] s_wr_valid,
-    output wire [   3:0] s_wr_ready,
-    input  wire [1023:0] s_wr_data,
+    input  wire [   4:0] s_wr_valid,
+    output wire [   4:0] s_wr_ready,
+    input  wire [1279:0] s_wr_data,
     // Write rows are counted from the command, the bound checker tests the flags
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   3:0] s_wr_eol,
-    input  wire [   3:0] s_wr_eof,
+    input  wire [   4:0] s_wr_eol,
+    input  wire [   4:0] s_wr_eof,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Scratchpad reads
@@ -67,10 +67,10 @@ module rtm_dma #(
     input  wire [6*256-1:0] m_spad_rd_data,
 
     // Scratchpad writes
-    output wire [      3:0] m_spad_wr_valid,
-    input  wire [      3:0] m_spad_wr_ready,
-    output wire [ 4*14-1:0] m_spad_wr_addr,
-    output wire [4*256-1:0] m_spad_wr_data,
+    output wire [      4:0] m_spad_wr_valid,
+    input  wire [      4:0] m_spad_wr_ready,
+    output wire [ 5*14-1:0] m_spad_wr_addr,
+    output wire [5*256-1:0] m_spad_wr_data,
 
     // AXI4 write address
     output wire [ 4:0] m_axi_awid,

@@ -70,7 +70,7 @@ module rtm_dma_resp #(
   localparam integer ID_W = RTM_AXI_ID_W;
   localparam integer CH_W = RTM_CH_W;
   localparam integer CTX_BIT = RTM_AXI_ID_CTX_BIT;
-  localparam integer WR_IDX_W = 2;
+  localparam integer WR_IDX_W = 3;
   localparam integer AXI_RESP_ERR_BIT = 1;
 
   integer                k;
@@ -173,7 +173,7 @@ module rtm_dma_resp #(
 
   wire [    CH_W-1:0] b_channel = b_id_reg[CH_W-1:0];
   wire [WR_IDX_W-1:0] b_idx = b_channel[WR_IDX_W-1:0] - RTM_CH_WR0[WR_IDX_W-1:0];
-  wire                b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR3);
+  wire                b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR4);
   wire                b_here = (b_id_reg[CTX_BIT] == id_context);
   wire                b_ok = b_valid_reg && b_is_wr && b_here && wr_has_out[b_idx];
   wire                b_stray = b_valid_reg && !b_ok;

@@ -3,6 +3,9 @@
 `include "rtm_widths.vh"
 
 module rtm_iter #(
+    // verilator lint_off UNUSEDPARAM
+    parameter integer CHAINS    = 1,
+    // verilator lint_on UNUSEDPARAM
     parameter integer STAGES    = 32,
     parameter integer CHAIN_W   = 960,
     parameter integer IN_DEPTH  = 4,
@@ -15,33 +18,43 @@ module rtm_iter #(
     input wire         pass_start,
     input wire [`RTM_PCFG_W-1:0] pcfg,
 
-    input  wire        s_du_valid,
-    output wire        s_du_ready,
-    input  wire [31:0] s_du_data,
+    // Up to two pixels a transfer, the first in the low half
+    input  wire         s_du_valid,
+    output wire         s_du_ready,
+    input  wire [ 63:0] s_du_data,
+    input  wire         s_du_two,
     // verilator lint_off UNUSEDSIGNAL
     // Input flags are checked by the bound checker, positions come from pcfg
-    input  wire        s_du_eol,
-    input  wire        s_du_eof,
+    input  wire         s_du_eol,
+    input  wire         s_du_eof,
     // verilator lint_on UNUSEDSIGNAL
 
-    input  wire        s_grad_valid,
-    output wire        s_grad_ready,
-    input  wire [63:0] s_grad_data,
+    input  wire         s_grad_valid,
+    output wire         s_grad_ready,
+    input  wire [127:0] s_grad_data,
+    input  wire         s_grad_two,
     // verilator lint_off UNUSEDSIGNAL
-    input  wire        s_grad_eol,
-    input  wire        s_grad_eof,
+    input  wire         s_grad_eol,
+    input  wire         s_grad_eof,
     // verilator lint_on UNUSEDSIGNAL
 
-    output wire        m_rec_valid,
-    input  wire        m_rec_ready,
-    output wire [95:0] m_rec_data,
-    output wire        m_rec_eol,
-    output wire        m_rec_eof,
+    // Records in raster order, or chain 0's core in a split SOLVE pass
+    output wire         m_rec_valid,
+    input  wire         m_rec_ready,
+    output wire [ 95:0] m_rec_data,
+    output wire         m_rec_eol,
+    output wire         m_rec_eof,
+
+    // Chain 1's core du in a split SOLVE pass
+    output wire         m_rec1_valid,
+    input  wire         m_rec1_ready,
+    output wire [ 31:0] m_rec1_data,
+    output wire         m_rec1_eol,
+    output wire         m_rec1_eof,
 
     output wire [47:0] acc_sum,
     output wire        acc_valid
 );
-
   // verilator lint_off UNUSEDPARAM
   // Shared definitions, most of which other units use
   `include "rtm_defs.vh"
@@ -130,9 +143,17 @@ module rtm_iter #(
   assign s_grad_ready = take_open & read_g_reg & du_ok;
 
   wire [IN_W-1:0] in_s_data = {
-    read_g_reg ? s_grad_data : {RTM_PIX_GRAD_W{1'b0}},
-    read_du_reg ? s_du_data : {RTM_PIX_FLOW_W{1'b0}}
+    read_g_reg ? s_grad_data[RTM_PIX_GRAD_W-1:0] : {RTM_PIX_GRAD_W{1'b0}},
+    read_du_reg ? s_du_data[RTM_PIX_FLOW_W-1:0] : {RTM_PIX_FLOW_W{1'b0}}
   };
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire second_unused = ^{s_du_data[63:32], s_du_two, s_grad_data[127:64], s_grad_two, m_rec1_ready};
+  // verilator lint_on UNUSEDSIGNAL
+  assign m_rec1_valid = 1'b0;
+  assign m_rec1_data = 32'd0;
+  assign m_rec1_eol = 1'b0;
+  assign m_rec1_eof = 1'b0;
 
   rtm_fifo #(
       .DATA_W(IN_W),

@@ -51,7 +51,7 @@ module rtm_seq #(
     output wire [11:0] ch_cmd_rows,
     output wire [31:0] ch_cmd_stride,
     output wire        ch_cmd_target,
-    input  wire [ 9:0] ch_busy,
+    input  wire [10:0] ch_busy,
     output wire        dma_abort,
     output wire        dma_clear,
     output wire        dma_count_clear,

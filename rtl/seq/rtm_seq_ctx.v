@@ -53,7 +53,7 @@ module rtm_seq_ctx #(
     output wire [11:0] ch_cmd_rows,
     output wire [31:0] ch_cmd_stride,
     output wire        ch_cmd_target,
-    input  wire [ 9:0] ch_busy,
+    input  wire [10:0] ch_busy,
     input  wire        dma_drained,
     input  wire        dma_err_valid,
     input  wire [ 3:0] dma_err_channel,

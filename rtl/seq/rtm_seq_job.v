@@ -35,7 +35,7 @@ module rtm_seq_job (
     input  wire       err_valid,
     output wire       busy,
     output wire       cancel,
-    input  wire [9:0] ch_busy,
+    input  wire [10:0] ch_busy,
     input  wire       dma_drained,
     input  wire       dma_err_valid,
     input  wire [3:0] dma_err_channel,

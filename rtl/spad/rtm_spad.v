@@ -12,10 +12,10 @@ module rtm_spad #(
     output wire [      5:0] m_rd_resp,
     output wire [6*256-1:0] m_rd_data,
     // write ports
-    input  wire [      3:0] s_wr_valid,
-    output wire [      3:0] s_wr_ready,
-    input  wire [ 4*14-1:0] s_wr_addr,
-    input  wire [4*256-1:0] s_wr_data
+    input  wire [      4:0] s_wr_valid,
+    output wire [      4:0] s_wr_ready,
+    input  wire [ 5*14-1:0] s_wr_addr,
+    input  wire [5*256-1:0] s_wr_data
 );
 
   // The shared header has more constants than this unit needs

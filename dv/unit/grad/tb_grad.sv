@@ -30,7 +30,7 @@ module tb_grad #(
     int iy
   );
 
-  localparam int PCFG_W = 192;
+  localparam int PCFG_W = 205;
 
   localparam bit [2:0] KIND_PYR = 3'd0;
   localparam bit [2:0] KIND_SOLVE0 = 3'd1;

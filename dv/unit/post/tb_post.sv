@@ -29,7 +29,7 @@ module tb_post #(
   import "DPI-C" function int unsigned post_model_median_get(int index);
 
   localparam int BEAT_W = 256;
-  localparam int PCFG_W = 192;
+  localparam int PCFG_W = 205;
   localparam int NCH = 4;
 
   localparam bit [2:0] KIND_PYR = 3'd0;

@@ -26,7 +26,7 @@ module tb_pyr #(
   );
 
   localparam int BEAT_W = 256;
-  localparam int PCFG_W = 192;
+  localparam int PCFG_W = 205;
   localparam int LEVELS = 4;
   localparam int BEAT_PIX = 16;
 

@@ -80,6 +80,11 @@ module rtm_top #(
 
   localparam integer NUM_CTX = RTM_NUM_CTX;
 
+  // Two chains take two du and G pixels a transfer from memory
+  localparam integer PAIR = (CHAINS == 2) ? 1 : 0;
+  localparam integer PAIR_FLOW_W = (PAIR + 1) * RTM_PIX_FLOW_W;
+  localparam integer PAIR_GRAD_W = (PAIR + 1) * RTM_PIX_GRAD_W;
+
   // Queues between registers and sequencer, one of each per context
   wire [               NUM_CTX-1:0] desc_valid;
   wire [               NUM_CTX-1:0] desc_ready;
@@ -212,19 +217,21 @@ module rtm_top #(
   wire                       gcalc_eof;
   wire                       gmem_valid;
   wire                       gmem_ready;
-  wire [ RTM_PIX_GRAD_W-1:0] gmem_data;
+  wire [2*RTM_PIX_GRAD_W-1:0] gmem_data;
+  wire                       gmem_two;
   wire                       gmem_eol;
   wire                       gmem_eof;
   wire                       grad_valid;
   wire                       grad_ready;
-  wire [ RTM_PIX_GRAD_W-1:0] grad_data;
+  wire [2*RTM_PIX_GRAD_W:0]  grad_data;
   wire                       grad_eol;
   wire                       grad_eof;
 
-  // Residual flow from memory
+  // Residual flow from memory, two pixels a transfer with two chains
   wire                       du_valid;
   wire                       du_ready;
-  wire [ RTM_PIX_FLOW_W-1:0] du_data;
+  wire [2*RTM_PIX_FLOW_W-1:0] du_data;
+  wire                       du_two;
   wire                       du_eol;
   wire                       du_eof;
 
@@ -234,12 +241,11 @@ module rtm_top #(
   wire [      RTM_REC_W-1:0] rec_data;
   wire                       rec_eol;
   wire                       rec_eof;
-  // verilator lint_off UNUSEDSIGNAL
   wire                       rec1_valid;
-  wire [               31:0] rec1_data;
+  wire                       rec1_ready;
+  wire [ RTM_PIX_FLOW_W-1:0] rec1_data;
   wire                       rec1_eol;
   wire                       rec1_eof;
-  // verilator lint_on UNUSEDSIGNAL
   wire                       prec_valid;
   wire                       prec_ready;
   wire [     RTM_PREC_W-1:0] prec_data;
@@ -297,6 +303,7 @@ module rtm_top #(
   );
 
   rtm_seq #(
+      .CHAINS  (CHAINS),
       .STAGES (STAGES),
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
@@ -363,6 +370,7 @@ module rtm_top #(
   );
 
   rtm_dma #(
+      .CHAINS (CHAINS),
       .SPAD_EN(SPAD_EN)
   ) u_dma (
       .clk            (clk),
@@ -577,9 +585,18 @@ module rtm_top #(
       .m_grad_eof  (gcalc_eof)
   );
 
+  // Leave the second pixel of a transfer empty with one chain
+  generate
+    if (PAIR == 0) begin : g_one_pixel
+      assign du_data[2*RTM_PIX_FLOW_W-1:RTM_PIX_FLOW_W]   = {RTM_PIX_FLOW_W{1'b0}};
+      assign gmem_data[2*RTM_PIX_GRAD_W-1:RTM_PIX_GRAD_W] = {RTM_PIX_GRAD_W{1'b0}};
+    end
+  endgenerate
+
   // Gradient records read back from memory
   rtm_unpack #(
-      .PIX_W(RTM_PIX_GRAD_W)
+      .PIX_W(RTM_PIX_GRAD_W),
+      .TWO  (PAIR)
   ) u_gmem_unpack (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -592,24 +609,25 @@ module rtm_top #(
       .s_beat_eof  (rd_eof[5]),
       .m_pix_valid (gmem_valid),
       .m_pix_ready (gmem_ready),
-      .m_pix_data  (gmem_data),
+      .m_pix_data  (gmem_data[PAIR_GRAD_W-1:0]),
+      .m_pix_two   (gmem_two),
       .m_pix_eol   (gmem_eol),
       .m_pix_eof   (gmem_eof)
   );
 
   // The solver takes G from grad in SOLVE0 and from memory otherwise
   rtm_stream_mux #(
-      .DATA_W(RTM_PIX_GRAD_W)
+      .DATA_W(2 * RTM_PIX_GRAD_W + 1)
   ) u_grad_mux (
       .sel     (route_g_mem),
       .s0_valid(gcalc_valid),
       .s0_ready(gcalc_ready),
-      .s0_data (gcalc_data),
+      .s0_data ({1'b0, {RTM_PIX_GRAD_W{1'b0}}, gcalc_data}),
       .s0_eol  (gcalc_eol),
       .s0_eof  (gcalc_eof),
       .s1_valid(gmem_valid),
       .s1_ready(gmem_ready),
-      .s1_data (gmem_data),
+      .s1_data ({gmem_two, gmem_data}),
       .s1_eol  (gmem_eol),
       .s1_eof  (gmem_eof),
       .m_valid (grad_valid),
@@ -620,7 +638,8 @@ module rtm_top #(
   );
 
   rtm_unpack #(
-      .PIX_W(RTM_PIX_FLOW_W)
+      .PIX_W(RTM_PIX_FLOW_W),
+      .TWO  (PAIR)
   ) u_du_unpack (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -633,7 +652,8 @@ module rtm_top #(
       .s_beat_eof  (rd_eof[4]),
       .m_pix_valid (du_valid),
       .m_pix_ready (du_ready),
-      .m_pix_data  (du_data),
+      .m_pix_data  (du_data[PAIR_FLOW_W-1:0]),
+      .m_pix_two   (du_two),
       .m_pix_eol   (du_eol),
       .m_pix_eof   (du_eof)
   );
@@ -650,14 +670,14 @@ module rtm_top #(
       .pcfg        (pcfg),
       .s_du_valid  (du_valid),
       .s_du_ready  (du_ready),
-      .s_du_data   ({32'd0, du_data}),
-      .s_du_two    (1'b0),
+      .s_du_data   (du_data),
+      .s_du_two    (du_two),
       .s_du_eol    (du_eol),
       .s_du_eof    (du_eof),
       .s_grad_valid(grad_valid),
       .s_grad_ready(grad_ready),
-      .s_grad_data ({64'd0, grad_data}),
-      .s_grad_two  (1'b0),
+      .s_grad_data (grad_data[2*RTM_PIX_GRAD_W-1:0]),
+      .s_grad_two  (grad_data[2*RTM_PIX_GRAD_W]),
       .s_grad_eol  (grad_eol),
       .s_grad_eof  (grad_eof),
       .m_rec_valid (rec_valid),
@@ -666,7 +686,7 @@ module rtm_top #(
       .m_rec_eol   (rec_eol),
       .m_rec_eof   (rec_eof),
       .m_rec1_valid(rec1_valid),
-      .m_rec1_ready(1'b1),
+      .m_rec1_ready(rec1_ready),
       .m_rec1_data (rec1_data),
       .m_rec1_eol  (rec1_eol),
       .m_rec1_eof  (rec1_eof),
@@ -723,12 +743,37 @@ module rtm_top #(
       .m_wr_eof   (wr_eof[3:0])
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  wire wr4_ready_unused = wr_ready[4];
-  // verilator lint_on UNUSEDSIGNAL
-  assign wr_valid[4] = 1'b0;
-  assign wr_data[4*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
-  assign wr_eol[4] = 1'b0;
-  assign wr_eof[4] = 1'b0;
+  // Pack chain 1's core du of a split SOLVE pass for WR4
+  generate
+    if (CHAINS == 2) begin : g_wr4
+      rtm_pack #(
+          .PIX_W (RTM_PIX_FLOW_W),
+          .BEAT_W(BEAT_W)
+      ) u_wr4_pack (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (dp_clear),
+          .s_pix_valid (rec1_valid),
+          .s_pix_ready (rec1_ready),
+          .s_pix_data  (rec1_data),
+          .s_pix_eol   (rec1_eol),
+          .s_pix_eof   (rec1_eof),
+          .m_beat_valid(wr_valid[4]),
+          .m_beat_ready(wr_ready[4]),
+          .m_beat_data (wr_data[4*BEAT_W+:BEAT_W]),
+          .m_beat_eol  (wr_eol[4]),
+          .m_beat_eof  (wr_eof[4])
+      );
+    end else begin : g_no_wr4
+      // verilator lint_off UNUSEDSIGNAL
+      wire lane_unused = &{1'b0, wr_ready[4], rec1_valid, rec1_data, rec1_eol, rec1_eof};
+      // verilator lint_on UNUSEDSIGNAL
+      assign rec1_ready = 1'b0;
+      assign wr_valid[4] = 1'b0;
+      assign wr_data[4*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
+      assign wr_eol[4] = 1'b0;
+      assign wr_eof[4] = 1'b0;
+    end
+  endgenerate
 
 endmodule

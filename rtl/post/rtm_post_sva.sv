@@ -47,8 +47,16 @@ module rtm_post_sva #(
   wire [DIM_W-1:0] height = pcfg[RTM_PCFG_HEIGHT_LSB+:DIM_W];
   wire pyr_kind = (kind == RTM_PASS_PYR);
 
-  // Count the core columns of a striped pass, the whole width otherwise
-  wire [DIM_W-1:0] width = striped ? pcfg[RTM_PCFG_SW_LSB+:DIM_W] : pcfg[RTM_PCFG_WIDTH_LSB+:DIM_W];
+  // Count the core columns of a striped pass, the whole width otherwise, and
+  // chain 0's core columns of a split SOLVE pass
+  wire [DIM_W-1:0] read_width = pcfg[RTM_PCFG_WIDTH_LSB+:DIM_W];
+  wire [DIM_W-1:0] core_lo = striped ? pcfg[RTM_PCFG_CORE_LO_LSB+:DIM_W] : {DIM_W{1'b0}};
+  wire [DIM_W-1:0] core_hi = striped ? pcfg[RTM_PCFG_CORE_HI_LSB+:DIM_W] : read_width - 1'b1;
+  wire [DIM_W-1:0] cut = pcfg[RTM_PCFG_CUT_LSB+:DIM_W];
+  wire lane_split = pcfg[RTM_PCFG_SPLIT_BIT] && (kind == RTM_PASS_SOLVE);
+  wire [DIM_W-1:0] lane_hi = (core_hi < cut) ? core_hi : cut - 1'b1;
+  wire [DIM_W-1:0] width = lane_split ? lane_hi - core_lo + 1'b1 :
+                           striped ? pcfg[RTM_PCFG_SW_LSB+:DIM_W] : read_width;
 
   // Count beats of a row from pixels and pixels per beat
   function automatic [DIM_W-1:0] beats;

@@ -14,7 +14,7 @@ module rtm_dma_burst_sva #(
     input wire [11:0] cmd_rows,
     input wire [31:0] cmd_stride,
     input wire        cmd_target,
-    input wire [ 9:0] ch_busy,
+    input wire [10:0] ch_busy,
     // Port name is fixed by the top level
     /* verilator lint_off SYMRSVDWORD */
     input wire        abort,
@@ -54,9 +54,9 @@ module rtm_dma_burst_sva #(
 );
 
   localparam integer NUM_RD = 6;
-  localparam integer NUM_CH = 10;
+  localparam integer NUM_CH = 11;
   localparam [3:0] CH_WR0 = 4'd6;
-  localparam [3:0] CH_WR3 = 4'd9;
+  localparam [3:0] CH_WR4 = 4'd10;
   localparam integer BURST_BEATS = 16;
   localparam integer PAGE_BEATS = 128;
   localparam integer AW_QUEUE_D = 64;
@@ -108,7 +108,7 @@ module rtm_dma_burst_sva #(
       m_axi_arvalid |-> integer'(m_axi_arid[3:0]) < NUM_RD);
   a_aw_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid |-> m_axi_awid[3:0] >= CH_WR0 && m_axi_awid[3:0] <= CH_WR3);
+      m_axi_awvalid |-> m_axi_awid[3:0] >= CH_WR0 && m_axi_awid[3:0] <= CH_WR4);
 
   // Transfers may stop short after an abort or an error response
   reg stopped_reg;

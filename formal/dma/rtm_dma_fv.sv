@@ -33,13 +33,13 @@ module rtm_dma_fv #(
     input wire        copy_in,
     input wire [15:0] cfg_attr,
     input wire [ 5:0] m_rd_ready,
-    input wire [ 3:0] s_wr_valid,
-    input wire [ 3:0] s_wr_eol,
-    input wire [ 3:0] s_wr_eof,
+    input wire [ 4:0] s_wr_valid,
+    input wire [ 4:0] s_wr_eol,
+    input wire [ 4:0] s_wr_eof,
 
     // Scratchpad side
     input wire [5:0] spad_rd_ready,
-    input wire [3:0] spad_wr_ready,
+    input wire [4:0] spad_wr_ready,
     input wire [5:0] spad_rd_answer,
 
     // Memory side
@@ -162,7 +162,7 @@ module rtm_dma_fv #(
   wire checking = past_valid_reg;
   wire running = past_valid_reg && rst_n && past_rst_n_reg;
 
-  wire [   9:0] ch_busy;
+  wire [  10:0] ch_busy;
   wire          drained;
   wire          err_valid;
   wire [   3:0] err_channel;
@@ -175,7 +175,7 @@ module rtm_dma_fv #(
   wire [1535:0] m_rd_data;
   wire [   5:0] m_rd_eol;
   wire [   5:0] m_rd_eof;
-  wire [   3:0] s_wr_ready;
+  wire [   4:0] s_wr_ready;
   wire [   4:0] m_axi_awid;
   wire [  31:0] m_axi_awaddr;
   wire [   7:0] m_axi_awlen;
@@ -204,9 +204,9 @@ module rtm_dma_fv #(
   wire          m_axi_rready;
   wire [   5:0] m_spad_rd_valid;
   wire [  83:0] m_spad_rd_addr;
-  wire [   3:0] m_spad_wr_valid;
-  wire [  55:0] m_spad_wr_addr;
-  wire [1023:0] m_spad_wr_data;
+  wire [   4:0] m_spad_wr_valid;
+  wire [  69:0] m_spad_wr_addr;
+  wire [1279:0] m_spad_wr_data;
   wire [   5:0] spad_rd_resp;
   wire [1535:0] spad_rd_data;
   wire [ 255:0] r_data;
@@ -215,9 +215,9 @@ module rtm_dma_fv #(
   // byte that the tail mask of a row never clears. Write data are read only by
   // the copy tasks, which mark the beats of the datapath with tag 8'hff.
 `ifdef RTM_FV_COPY
-  wire [1023:0] s_wr_data = {4{248'd0, 8'hff}};
+  wire [1279:0] s_wr_data = {5{248'd0, 8'hff}};
 `else
-  wire [1023:0] s_wr_data = 1024'd0;
+  wire [1279:0] s_wr_data = 1280'd0;
 `endif
 
   rtm_dma #(
@@ -337,7 +337,7 @@ module rtm_dma_fv #(
   reg context_free_reg;
   always @(posedge clk) begin
     context_prev_reg <= id_context;
-    context_free_reg <= drained && ch_busy == 10'd0 && !cmd_valid;
+    context_free_reg <= drained && ch_busy == 11'd0 && !cmd_valid;
   end
   always @(*) begin
     if (running && id_context != context_prev_reg) assume (context_free_reg);
@@ -411,11 +411,13 @@ module rtm_dma_fv #(
   wire [           3:0] w_id = aw_id_reg[aw_head_reg[WR_Q_W-1:0]];
   wire                  w_done = w_fire & m_axi_wlast & aw_queued;
   wire [           3:0] b_channel = m_axi_bid[3:0];
-  wire                  b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR3) &&
+  wire                  b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR4) &&
       (m_axi_bid[4] == id_context);
-  wire [           1:0] b_idx = b_channel[1:0] - RTM_CH_WR0[1:0];
-  wire                  b_known = b_is_wr && (b_wait_reg[b_idx] != {OUT_W{1'b0}});
-  wire                  b_busy = b_is_wr && (wr_id_out_reg[b_idx] != {OUT_W{1'b0}});
+  wire [           2:0] b_idx = b_channel[2:0] - RTM_CH_WR0[2:0];
+  wire [     OUT_W-1:0] b_wait = (b_idx < NUM_WR) ? b_wait_reg[b_idx] : {OUT_W{1'b0}};
+  wire [     OUT_W-1:0] b_open = (b_idx < NUM_WR) ? wr_id_out_reg[b_idx] : {OUT_W{1'b0}};
+  wire                  b_known = b_is_wr && (b_wait != {OUT_W{1'b0}});
+  wire                  b_busy = b_is_wr && (b_open != {OUT_W{1'b0}});
   wire                  b_legal = b_fire & b_known;
 
   always @(posedge clk) begin
@@ -501,7 +503,7 @@ module rtm_dma_fv #(
   wire [NUM_RD-1:0] spad_rd_idle;
 
   always @(*) begin
-    if (!rst_n) assume (spad_rd_ready == 6'd0 && spad_wr_ready == 4'd0);
+    if (!rst_n) assume (spad_rd_ready == 6'd0 && spad_wr_ready == 5'd0);
   end
 
   genvar c;
@@ -606,13 +608,13 @@ module rtm_dma_fv #(
     if (checking && !rst_n && !past_rst_n_reg) begin
       a_reset_quiet : assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
                               !m_axi_rready && !m_axi_bready && m_rd_valid == 6'd0 &&
-                              s_wr_ready == 4'd0);
+                              s_wr_ready == 5'd0);
     end
     if (checking && !past_rst_n_reg) begin
-      a_reset_idle : assert (ch_busy == 10'd0);
+      a_reset_idle : assert (ch_busy == 11'd0);
     end
     if (!rst_n) begin
-      a_spad_reset_quiet : assert (m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+      a_spad_reset_quiet : assert (m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 5'd0);
     end
 `endif
   end
@@ -748,7 +750,8 @@ module rtm_dma_fv #(
   // Under a fair memory every channel and the scratchpad take what is offered at once, read
   // and write responses come without stray or error once they are owed, and nothing aborts
   wire b_owed = (b_wait_reg[0] != {OUT_W{1'b0}}) || (b_wait_reg[1] != {OUT_W{1'b0}}) ||
-      (b_wait_reg[2] != {OUT_W{1'b0}}) || (b_wait_reg[3] != {OUT_W{1'b0}});
+      (b_wait_reg[2] != {OUT_W{1'b0}}) || (b_wait_reg[3] != {OUT_W{1'b0}}) ||
+      (b_wait_reg[4] != {OUT_W{1'b0}});
   integer fair_c;
 
   always @(*) begin
@@ -756,7 +759,7 @@ module rtm_dma_fv #(
     assume (m_rd_ready == 6'h3f && s_wr_valid[1:0] == stream_owed);
     if (rst_n) begin
       assume (m_axi_arready && m_axi_awready && m_axi_wready);
-      assume (spad_wr_ready == 4'hf && spad_rd_answer == 6'h3f);
+      assume (spad_wr_ready == 5'h1f && spad_rd_answer == 6'h3f);
       for (fair_c = 0; fair_c < NUM_RD; fair_c = fair_c + 1) begin
         assume (spad_rd_ready[fair_c] == ({29'd0, spad_out_reg[fair_c]} < SPAD_OUT));
       end
@@ -845,13 +848,14 @@ module rtm_dma_fv #(
   wire        aw_out_valid = u_dma.u_aw.u_skid.out_valid_reg;
   wire        aw_skid_valid = u_dma.u_aw.u_skid.skid_valid_reg;
   wire [ 7:0] wr_cnt_sum = 8'(u_dma.u_resp.wr_cnt_reg[0]) + 8'(u_dma.u_resp.wr_cnt_reg[1]) +
-      8'(u_dma.u_resp.wr_cnt_reg[2]) + 8'(u_dma.u_resp.wr_cnt_reg[3]);
+      8'(u_dma.u_resp.wr_cnt_reg[2]) + 8'(u_dma.u_resp.wr_cnt_reg[3]) +
+      8'(u_dma.u_resp.wr_cnt_reg[4]);
 
   always @(*) begin
     if (checking) begin
       a_aw_skid_order : assert (!aw_skid_valid || aw_out_valid);
-      a_aw_out_id : assert (!aw_out_valid || (aw_out_id >= RTM_CH_WR0 && aw_out_id <= RTM_CH_WR3));
-      a_aw_skid_id : assert (!aw_skid_valid || (aw_skid_id >= RTM_CH_WR0 && aw_skid_id <= RTM_CH_WR3));
+      a_aw_out_id : assert (!aw_out_valid || (aw_out_id >= RTM_CH_WR0 && aw_out_id <= RTM_CH_WR4));
+      a_aw_skid_id : assert (!aw_skid_valid || (aw_skid_id >= RTM_CH_WR0 && aw_skid_id <= RTM_CH_WR4));
       a_wr_out_sum : assert (8'(u_dma.u_resp.wr_out_reg) ==
           wr_cnt_sum + {7'd0, aw_out_valid} + {7'd0, aw_skid_valid});
     end

@@ -15,7 +15,7 @@ module rtm_dma_path_sva #(
     input wire [11:0] cmd_rows,
     input wire [31:0] cmd_stride,
     input wire        cmd_target,
-    input wire [ 9:0] ch_busy,
+    input wire [10:0] ch_busy,
     // Port name is fixed by the top level
     /* verilator lint_off SYMRSVDWORD */
     input wire        abort,
@@ -25,7 +25,7 @@ module rtm_dma_path_sva #(
     input wire        halt,
 
     input wire [   5:0] m_rd_valid,
-    input wire [   3:0] s_wr_ready,
+    input wire [   4:0] s_wr_ready,
     input wire [   5:0] rd_stream_valid,
     input wire [   5:0] rd_stream_ready,
     input wire [1535:0] rd_stream_data,
@@ -35,8 +35,8 @@ module rtm_dma_path_sva #(
     input wire [      5:0] m_spad_rd_ready,
     input wire [      5:0] m_spad_rd_resp,
     input wire [6*256-1:0] m_spad_rd_data,
-    input wire [      3:0] m_spad_wr_valid,
-    input wire [ 4*14-1:0] m_spad_wr_addr,
+    input wire [      4:0] m_spad_wr_valid,
+    input wire [ 5*14-1:0] m_spad_wr_addr,
 
     input wire [ 4:0] m_axi_awid,
     input wire [31:0] m_axi_awaddr,
@@ -64,7 +64,7 @@ module rtm_dma_path_sva #(
 
   localparam integer DATA_W = 256;
   localparam integer NUM_RD = 6;
-  localparam integer NUM_WR = 4;
+  localparam integer NUM_WR = 5;
   localparam [3:0] CH_WR0 = 4'd6;
   localparam integer SPAD_ADDR_W = 14;
   localparam longint BEAT_BYTES = 32;
@@ -94,9 +94,9 @@ module rtm_dma_path_sva #(
 
   // Nothing is accepted in reset and no command survives it
   a_reset_streams :
-  assert property (@(posedge clk) !rst_n && resetting_reg |-> m_rd_valid == 6'd0 && s_wr_ready == 4'd0);
+  assert property (@(posedge clk) !rst_n && resetting_reg |-> m_rd_valid == 6'd0 && s_wr_ready == 5'd0);
   a_reset_idle :
-  assert property (@(posedge clk) resetting_reg |-> ch_busy == 10'd0);
+  assert property (@(posedge clk) resetting_reg |-> ch_busy == 11'd0);
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;

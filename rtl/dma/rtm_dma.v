@@ -1,6 +1,7 @@
-// AXI4 DMA engine, six read and four write channels
+// AXI4 DMA engine, six read and five write channels
 
 module rtm_dma #(
+    parameter integer CHAINS        = 1,
     parameter integer RD_FIFO_DEPTH = 64,
     parameter integer WR_FIFO_DEPTH = 64,
     parameter integer MAX_RD_OUT    = 16,
@@ -140,6 +141,11 @@ module rtm_dma #(
   localparam integer BYTES_W = 6;
   localparam integer SPAD_ADDR_W = RTM_SPAD_ADDR_W;
 
+  // Deeper du and G FIFOs for the two-chain build, sized so that the bursts in flight cover
+  // the read latency of the memory at the rate of a two-pixel SOLVE pass
+  localparam integer RD4_FIFO_DEPTH = (CHAINS > 1) ? 80 : RD_FIFO_DEPTH;
+  localparam integer RD5_FIFO_DEPTH = (CHAINS > 1) ? 128 : RD_FIFO_DEPTH;
+
   // Status and outstanding bursts
   reg                       copy_reg;
   reg                       context_reg;
@@ -234,12 +240,15 @@ module rtm_dma #(
 `define RTM_DMA_WR_PARAMS
 `else
   localparam integer BLOCK_SLICE = 0;
-`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(RD_FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c <= RTM_CH_RD3) ? 1 : 0))
+`define RTM_DMA_RD_PARAMS #(.FIFO_DEPTH(FIFO_DEPTH), .SPAD_EN(SPAD_EN), .OUT_REG((c <= RTM_CH_RD3) ? 1 : 0))
 `define RTM_DMA_WR_PARAMS #(.FIFO_DEPTH(WR_FIFO_DEPTH), .SPAD_EN(SPAD_EN))
 `endif
   genvar c;
   generate
     for (c = 0; c < NUM_RD; c = c + 1) begin : g_rd
+      localparam integer FIFO_DEPTH = (c == RTM_CH_RD5) ? RD5_FIFO_DEPTH :
+          (c == RTM_CH_RD4) ? RD4_FIFO_DEPTH : RD_FIFO_DEPTH;
+
       wire              chan_valid;
       wire              chan_ready;
       wire [DATA_W-1:0] chan_data;

@@ -2,7 +2,7 @@
 
 module rtm_dma_resp #(
     parameter integer NUM_RD     = 6,
-    parameter integer NUM_WR     = 4,
+    parameter integer NUM_WR     = 5,
     parameter integer MAX_RD_OUT = 16,
     parameter integer MAX_WR_OUT = 16,
     parameter integer ADDR_W     = 32,
@@ -175,7 +175,8 @@ module rtm_dma_resp #(
   wire [WR_IDX_W-1:0] b_idx = b_channel[WR_IDX_W-1:0] - RTM_CH_WR0[WR_IDX_W-1:0];
   wire                b_is_wr = (b_channel >= RTM_CH_WR0) && (b_channel <= RTM_CH_WR4);
   wire                b_here = (b_id_reg[CTX_BIT] == id_context);
-  wire                b_ok = b_valid_reg && b_is_wr && b_here && wr_has_out[b_idx];
+  wire [         7:0] wr_has_out_pad = {{(8 - NUM_WR) {1'b0}}, wr_has_out};
+  wire                b_ok = b_valid_reg && b_is_wr && b_here && wr_has_out_pad[b_idx];
   wire                b_stray = b_valid_reg && !b_ok;
   wire                b_err = b_ok && b_resp_reg[AXI_RESP_ERR_BIT];
 

@@ -23,7 +23,7 @@ module rtm_dma_sva #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire        cmd_target,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 9:0] ch_busy,
+    input wire [10:0] ch_busy,
     // Port name is fixed by the top level
     /* verilator lint_off SYMRSVDWORD */
     input wire        abort,
@@ -39,17 +39,17 @@ module rtm_dma_sva #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [   5:0] m_rd_ready,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [   3:0] s_wr_ready,
+    input wire [   4:0] s_wr_ready,
     input wire [   5:0] rd_stream_valid,
     input wire [   5:0] rd_stream_ready,
     input wire [1535:0] rd_stream_data,
     input wire [   5:0] rd_stream_eol,
     input wire [   5:0] rd_stream_eof,
-    input wire [   3:0] wr_in_valid,
-    input wire [   3:0] wr_in_ready,
-    input wire [1023:0] wr_in_data,
-    input wire [   3:0] wr_in_eol,
-    input wire [   3:0] wr_in_eof,
+    input wire [   4:0] wr_in_valid,
+    input wire [   4:0] wr_in_ready,
+    input wire [1279:0] wr_in_data,
+    input wire [   4:0] wr_in_eol,
+    input wire [   4:0] wr_in_eof,
 
     input wire [  4:0] m_axi_awid,
     input wire [ 31:0] m_axi_awaddr,
@@ -81,14 +81,14 @@ module rtm_dma_sva #(
     input wire [      5:0] m_spad_rd_ready,
     input wire [ 6*14-1:0] m_spad_rd_addr,
     input wire [      5:0] m_spad_rd_resp,
-    input wire [      3:0] m_spad_wr_valid,
-    input wire [      3:0] m_spad_wr_ready,
-    input wire [ 4*14-1:0] m_spad_wr_addr,
-    input wire [4*256-1:0] m_spad_wr_data,
+    input wire [      4:0] m_spad_wr_valid,
+    input wire [      4:0] m_spad_wr_ready,
+    input wire [ 5*14-1:0] m_spad_wr_addr,
+    input wire [5*256-1:0] m_spad_wr_data,
     input wire [      5:0] rd_spad_push,
     input wire [      5:0] rd_spad_pending,
     input wire [      5:0] rd_spad_mode,
-    input wire [      3:0] wr_spad_mode,
+    input wire [      4:0] wr_spad_mode,
 
     input wire [RD_OUT_W-1:0] rd_out,
     input wire [WR_OUT_W-1:0] wr_out,
@@ -100,23 +100,23 @@ module rtm_dma_sva #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [         5:0] rd_ret_take,
     input wire [         5:0] rd_ret_valid,
-    input wire [         3:0] wr_push,
-    input wire [         3:0] wr_push_ready,
-    input wire [         3:0] wr_w_pop,
-    input wire [         3:0] wr_w_valid,
-    input wire [         3:0] wr_ret_take,
-    input wire [         3:0] wr_ret_valid,
+    input wire [         4:0] wr_push,
+    input wire [         4:0] wr_push_ready,
+    input wire [         4:0] wr_w_pop,
+    input wire [         4:0] wr_w_valid,
+    input wire [         4:0] wr_ret_take,
+    input wire [         4:0] wr_ret_valid,
     input wire [        71:0] rd_row_beats,
     input wire [        71:0] rd_rows,
-    input wire [        47:0] wr_row_beats,
-    input wire [        47:0] wr_rows
+    input wire [        59:0] wr_row_beats,
+    input wire [        59:0] wr_rows
 );
 
   localparam integer DATA_W = 256;
   localparam integer DIM_W = 12;
   localparam integer NUM_RD = 6;
-  localparam integer NUM_WR = 4;
-  localparam integer NUM_CH = 10;
+  localparam integer NUM_WR = 5;
+  localparam integer NUM_CH = 11;
   localparam [13:0] PAGE_END = 14'd4096;
   localparam integer QUEUE_DEPTH = 64;
   localparam integer SPAD_ADDR_W = 14;
@@ -125,9 +125,9 @@ module rtm_dma_sva #(
   localparam integer SPAD_OUT_W = 3;
   localparam integer SPAD_WAIT_W = 5;
   localparam integer SLICES = 4;
-  localparam [9:0] COPY_CHANNELS = 10'b00_1111_0000;
+  localparam [10:0] COPY_CHANNELS = 11'b000_1111_0000;
   localparam [5:0] COPY_SOURCES = 6'b11_0000;
-  localparam [3:0] COPY_TARGETS = 4'b0011;
+  localparam [4:0] COPY_TARGETS = 5'b0_0011;
 
   // Track AW lengths in handshake order
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
@@ -246,13 +246,13 @@ module rtm_dma_sva #(
   a_rd_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_push & ~rd_push_ready) == 6'd0);
   a_wr_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_push & ~wr_push_ready) == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_push & ~wr_push_ready) == 5'd0);
   a_wr_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_w_pop & ~wr_w_valid) == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_w_pop & ~wr_w_valid) == 5'd0);
   a_rd_return_known :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_ret_take & ~rd_ret_valid) == 6'd0);
   a_wr_return_known :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_ret_take & ~wr_ret_valid) == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_ret_take & ~wr_ret_valid) == 5'd0);
 
   // A read channel stays busy while its stream, output register included, holds a beat
   a_rd_valid_busy :
@@ -311,25 +311,30 @@ module rtm_dma_sva #(
   wire [3:0] ar_channel = m_axi_arid[3:0];
   wire [3:0] aw_channel = m_axi_awid[3:0];
   wire [7:0] ar_spad_mode = {2'b00, rd_spad_mode};
-  wire [3:0] aw_spad_mode = wr_spad_mode;
-  wire [1:0] aw_index = aw_channel[1:0] - 2'd2;
+  wire [7:0] aw_spad_mode = {3'b000, wr_spad_mode};
+  wire [2:0] aw_index = aw_channel[2:0] - 3'd6;
 
   a_spad_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid && ar_channel < 4'd8 |-> !ar_spad_mode[ar_channel[2:0]]);
   a_spad_no_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && aw_channel >= 4'd6 && aw_channel < 4'd10 |-> !aw_spad_mode[aw_index]);
+      m_axi_awvalid && aw_channel >= 4'd6 && aw_channel < 4'd11 |-> !aw_spad_mode[aw_index]);
+
+  // Every write burst carries the ID of a write channel
+  a_aw_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> aw_channel >= 4'd6 && aw_channel <= 4'd10);
 
   // Scratchpad quiet in reset, after abort and without the scratchpad
   a_spad_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+  assert property (@(posedge clk) !rst_n |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 5'd0);
   a_spad_halt_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      halt |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+      halt |-> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 5'd0);
   a_spad_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort && !clear |=> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+      abort && !clear |=> m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 5'd0);
   a_spad_drained :
   assert property (@(posedge clk) disable iff (!rst_n) drained |-> rd_spad_pending == 6'd0);
 
@@ -346,8 +351,8 @@ module rtm_dma_sva #(
   end
 
   wire cmd_copy = cmd_valid && (cmd_channel >= 4'd4) && (cmd_channel <= 4'd7);
-  wire context_free = drained && (halt || (ch_busy == 10'd0 && !cmd_valid));
-  wire copy_free = halt || ((ch_busy & COPY_CHANNELS) == 10'd0 && !cmd_copy);
+  wire context_free = drained && (halt || (ch_busy == 11'd0 && !cmd_valid));
+  wire copy_free = halt || ((ch_busy & COPY_CHANNELS) == 11'd0 && !cmd_copy);
 
   a_context_idle :
   assert property (@(posedge clk) disable iff (!rst_n) id_context != $past(
@@ -370,7 +375,7 @@ module rtm_dma_sva #(
       copy_q || (copy && !halt) |-> (m_rd_valid & COPY_SOURCES) == 6'd0);
   a_copy_wr_hidden :
   assert property (@(posedge clk) disable iff (!rst_n)
-      copy_q || (copy && !halt) |-> (s_wr_ready & COPY_TARGETS) == 4'd0);
+      copy_q || (copy && !halt) |-> (s_wr_ready & COPY_TARGETS) == 5'd0);
 
   // Copy path: RD5 into WR0 and RD4 into WR1, in order and unchanged, through a slice of two
   // beats that keeps one beat a clock
@@ -434,7 +439,7 @@ module rtm_dma_sva #(
       a_cmd_no_scratchpad :
       assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !cmd_target);
       a_spad_built :
-      assert property (@(posedge clk) m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 4'd0);
+      assert property (@(posedge clk) m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 5'd0);
     end
   endgenerate
 

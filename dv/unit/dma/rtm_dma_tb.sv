@@ -1,7 +1,8 @@
 // DMA unit testbench
 
 module rtm_dma_tb #(
-    parameter int SPAD_EN = 1
+    parameter int SPAD_EN = 1,
+    parameter int CHAINS  = 2
 );
 
   import rtm_dma_tb_pkg::*;
@@ -16,6 +17,9 @@ module rtm_dma_tb #(
   localparam int UNSLICED = 4;
   localparam longint SLICE_LATENCY = 1;
   localparam int LONG_LATENCY = 200;
+  localparam int SOLVE_STALL = 30;
+  localparam real SOLVE_RATE = 0.70;
+  localparam real SOLVE_MARGIN = 0.02;
   localparam longint RD_LAG = 1;
   localparam longint WR_LAG = 2;
   localparam longint ERR_LAG = 2;
@@ -38,7 +42,7 @@ module rtm_dma_tb #(
   logic [  11:0] cmd_rows;
   logic [  31:0] cmd_stride;
   logic          cmd_target;
-  logic [   9:0] ch_busy;
+  logic [  10:0] ch_busy;
   logic          abort;
   logic          clear;
   logic          count_clear;
@@ -58,11 +62,11 @@ module rtm_dma_tb #(
   logic [1535:0] m_rd_data;
   logic [   5:0] m_rd_eol;
   logic [   5:0] m_rd_eof;
-  logic [   3:0] s_wr_valid;
-  logic [   3:0] s_wr_ready;
-  logic [1023:0] s_wr_data;
-  logic [   3:0] s_wr_eol;
-  logic [   3:0] s_wr_eof;
+  logic [   4:0] s_wr_valid;
+  logic [   4:0] s_wr_ready;
+  logic [1279:0] s_wr_data;
+  logic [   4:0] s_wr_eol;
+  logic [   4:0] s_wr_eof;
   logic [   4:0] m_axi_awid;
   logic [  31:0] m_axi_awaddr;
   logic [   7:0] m_axi_awlen;
@@ -105,12 +109,13 @@ module rtm_dma_tb #(
   logic [  83:0] m_spad_rd_addr;
   logic [   5:0] m_spad_rd_resp;
   logic [1535:0] m_spad_rd_data;
-  logic [   3:0] m_spad_wr_valid;
-  logic [   3:0] m_spad_wr_ready;
-  logic [  55:0] m_spad_wr_addr;
-  logic [1023:0] m_spad_wr_data;
+  logic [   4:0] m_spad_wr_valid;
+  logic [   4:0] m_spad_wr_ready;
+  logic [  69:0] m_spad_wr_addr;
+  logic [1279:0] m_spad_wr_data;
 
   rtm_dma #(
+      .CHAINS    (CHAINS),
       .MAX_WR_OUT(MAX_WR_OUT),
       .SPAD_EN   (SPAD_EN)
   ) u_dut (
@@ -229,6 +234,8 @@ module rtm_dma_tb #(
   bit [31:0] next_free;
   int passed = 0;
   int failed = 0;
+  bit pair_du_g = 0;
+  longint aw_id_seen[32];
   int case_fail_base;
   string case_name;
 
@@ -281,6 +288,16 @@ module rtm_dma_tb #(
       spad.wr_addr[w] = m_spad_wr_addr[w*14+:14];
       spad.wr_data[w] = m_spad_wr_data[w*256+:256];
     end
+
+    // Count AW handshakes per ID
+    if (m_axi_awvalid === 1'b1 && mem.aw_ready) aw_id_seen[m_axi_awid]++;
+
+    // Take du and G in step, as the two unpackers of a SOLVE pass do: a du beat holds eight
+    // pixels and a G beat four
+    consumer[COPY_FLOW_RD].hold = pair_du_g &&
+        (8 * consumer[COPY_FLOW_RD].beats > 4 * consumer[COPY_BLOCK_RD].beats);
+    consumer[COPY_BLOCK_RD].hold = pair_du_g &&
+        (4 * consumer[COPY_BLOCK_RD].beats > 8 * consumer[COPY_FLOW_RD].beats);
 
     // Step the subordinate, scratchpad, consumers and producers
     mem.step();
@@ -387,13 +404,13 @@ module rtm_dma_tb #(
 
   // Per-cycle checks against the testbench's own bookkeeping
   task automatic check_cycle();
-    if (rst_n !== 1'b1 && (m_spad_rd_valid !== 6'd0 || m_spad_wr_valid !== 4'd0))
+    if (rst_n !== 1'b1 && (m_spad_rd_valid !== 6'd0 || m_spad_wr_valid !== 5'd0))
       fail($sformatf("scratchpad request in reset at cycle %0d", cycle_count));
     if (rst_n !== 1'b1 || reset_release < 0) return;
 
     // No scratchpad request after an abort until clear
     if (abort_cycle >= 0 && cycle_count > abort_cycle &&
-        (m_spad_rd_valid !== 6'd0 || m_spad_wr_valid !== 4'd0))
+        (m_spad_rd_valid !== 6'd0 || m_spad_wr_valid !== 5'd0))
       fail($sformatf("scratchpad request at cycle %0d after the abort", cycle_count));
 
     // Drained only once every accepted scratchpad read has returned
@@ -842,7 +859,7 @@ module rtm_dma_tb #(
     mem.inject_stray_b(3);
     run_cycles(40);
     mem.inject_stray_b(15);
-    wait_channels(10'b00_1100_0011, CASE_CYCLES);
+    wait_channels(11'b000_1100_0011, CASE_CYCLES);
     run_cycles(20);
     if (mem.stray_cycles == 0) fail("no stray response was delivered");
     $display("  %0d stray cycles injected, %0d pulses seen", mem.stray_cycles,
@@ -906,7 +923,7 @@ module rtm_dma_tb #(
 
     // Release AR and check the real transfer
     mem.ar_stall = 0;
-    wait_channels(10'(1 << channel), CASE_CYCLES);
+    wait_channels(NUM_CH'(1 << channel), CASE_CYCLES);
     check_counters();
     end_case();
   endtask
@@ -1006,7 +1023,7 @@ module rtm_dma_tb #(
     cycle();
     if (cmd_channel !== 4'd1 || cmd_valid !== 1'b1 || rst_n !== 1'b1)
       fail("command not presented in the first cycle after reset");
-    wait_channels(10'b01_0000_0010, CASE_CYCLES);
+    wait_channels(11'b001_0000_0010, CASE_CYCLES);
     mem.check_writes(1);
     check_counters();
     end_case();
@@ -1063,7 +1080,7 @@ module rtm_dma_tb #(
     wr.base = alloc(wr.rows * wr.stride);
     cmd_q.push_back(rd);
     cmd_q.push_back(wr);
-    wait_channels(10'b00_0100_0001, CASE_CYCLES);
+    wait_channels(11'b000_0100_0001, CASE_CYCLES);
     rate_r = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
     rate_w = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
     beats  = consumer[0].beats;
@@ -1119,7 +1136,7 @@ module rtm_dma_tb #(
     wr = fixed_desc(9, 4096, 12);
     cmd_q.push_back(rd);
     cmd_q.push_back(wr);
-    wait_channels(10'b10_0000_1000, CASE_CYCLES);
+    wait_channels(11'b010_0000_1000, CASE_CYCLES);
     rate_r = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
     rate_w = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
     $display("  R %0d beats at %0.3f beats/clock, W %0d beats at %0.3f beats/clock", mem.r_beats,
@@ -1220,7 +1237,7 @@ module rtm_dma_tb #(
     set_spad_traffic(60);
     reset_all(3);
     for (int c = 0; c < NUM_CH; c++) begin
-      mixed_round(10'(1 << c), '1, 3000, 12);
+      mixed_round(NUM_CH'(1 << c), '1, 3000, 12);
       spad.check_writes(1);
     end
     if (mem.ar_fires != 0 || mem.aw_fires != 0)
@@ -1240,8 +1257,8 @@ module rtm_dma_tb #(
     for (int r = 0; r < 4; r++) begin
       bit [NUM_CH-1:0] spad_set;
       $display("  round %0d", r);
-      if (r == 0) spad_set = 10'b00_1111_1000;
-      else spad_set = 10'(rng.next());
+      if (r == 0) spad_set = 11'b000_1111_1000;
+      else spad_set = NUM_CH'(rng.next());
       mixed_round('1, spad_set, 3000, 16);
       mem.check_writes(1);
       spad.check_writes(1);
@@ -1280,7 +1297,7 @@ module rtm_dma_tb #(
     wr.base = spad_alloc(wr.rows * wr.stride);
     cmd_q.push_back(rd);
     cmd_q.push_back(wr);
-    wait_channels(10'b00_1001_0000, CASE_CYCLES);
+    wait_channels(11'b000_1001_0000, CASE_CYCLES);
     span_r = spad.last_fire[4] - spad.first_fire[4] + 1;
     span_w = spad.last_fire[7] - spad.first_fire[7] + 1;
     rate_r = real'(spad.fires[4]) / real'(span_r);
@@ -1352,7 +1369,7 @@ module rtm_dma_tb #(
     // The scratchpad path works again after clear
     spad.written.delete();
     spad.expected.delete();
-    mixed_round(10'b00_1011_1000, '1, 2000, 6);
+    mixed_round(11'b000_1011_1000, '1, 2000, 6);
     spad.check_writes(1);
     end_case();
   endtask
@@ -1369,7 +1386,7 @@ module rtm_dma_tb #(
     if (rd_bytes !== 32'd0 || wr_bytes !== 32'd0)
       fail($sformatf("scratchpad traffic counted: rd_bytes %0d wr_bytes %0d", rd_bytes, wr_bytes));
     spad.check_writes(1);
-    mixed_round('1, 10'b01_0101_0101, 2000, 8);
+    mixed_round('1, 11'b001_0101_0101, 2000, 8);
     mem.check_writes(1);
     spad.check_writes(1);
     check_counters();
@@ -1451,7 +1468,7 @@ module rtm_dma_tb #(
         if (odd_end && rd_hi != width - 1) continue;
         cmd_q.push_back(window(bpp == 4 ? 4 : 5, 0, plane_rd, stride, bpp, rd_lo, rd_hi, rows));
         cmd_q.push_back(window(7, 0, plane_wr, stride, bpp, co_lo, co_hi, rows));
-        wait_channels((bpp == 4) ? 10'b00_1001_0000 : 10'b00_1010_0000, CASE_CYCLES);
+        wait_channels((bpp == 4) ? 11'b000_1001_0000 : 11'b000_1010_0000, CASE_CYCLES);
       end
       mem.check_writes(1);
     end
@@ -1492,7 +1509,7 @@ module rtm_dma_tb #(
       $display("  start %s", wr.image());
       cmd_q.push_back(rd);
       cmd_q.push_back(wr);
-      wait_channels(10'(1 << rd.channel) | 10'(1 << wr.channel), CASE_CYCLES);
+      wait_channels(NUM_CH'(1 << rd.channel) | NUM_CH'(1 << wr.channel), CASE_CYCLES);
     end
     $display("  %0d read rows cross a 4 KiB page", crossings);
     if (crossings == 0) fail("no row crossed a 4 KiB page");
@@ -1530,19 +1547,19 @@ module rtm_dma_tb #(
         int lo, hi;
         stripe_core(s, width, chain_w, stages, lo, hi);
         cmd_q.push_back(window(7, target, plane, stride, bpp, lo, hi, rows));
-        wait_channels(10'b00_1000_0000, CASE_CYCLES);
+        wait_channels(11'b000_1000_0000, CASE_CYCLES);
       end
       if (target) spad.check_writes(1);
       else mem.check_writes(1);
 
       // Read the whole plane and every halo window back
       cmd_q.push_back(window(4, target, plane, stride, bpp, 0, width - 1, rows));
-      wait_channels(10'b00_0001_0000, CASE_CYCLES);
+      wait_channels(11'b000_0001_0000, CASE_CYCLES);
       for (int s = 0; s < stripes; s++) begin
         int lo, hi;
         stripe_read(s, width, chain_w, stages, lo, hi);
         cmd_q.push_back(window(5, target, plane, stride, bpp, lo, hi, rows));
-        wait_channels(10'b00_0010_0000, CASE_CYCLES);
+        wait_channels(11'b000_0010_0000, CASE_CYCLES);
       end
     end
     check_counters();
@@ -1668,7 +1685,7 @@ module rtm_dma_tb #(
       cmd_q.push_back(rd[k]);
       cmd_q.push_back(wr[k]);
     end
-    wait_channels(10'b00_1111_0000, CASE_CYCLES);
+    wait_channels(11'b000_1111_0000, CASE_CYCLES);
     copy_level = 0;
     run_cycles(2);
     for (int k = 0; k < 2; k++) begin
@@ -1690,7 +1707,7 @@ module rtm_dma_tb #(
     rd[0] = copy_pair(0, 1, 0, 128, 16, wr[0]);
     cmd_q.push_back(rd[0]);
     cmd_q.push_back(wr[0]);
-    wait_channels(10'b00_0110_0000, CASE_CYCLES);
+    wait_channels(11'b000_0110_0000, CASE_CYCLES);
     copy_level = 0;
     run_cycles(2);
     rate = real'(mem.w_fires) / real'(mem.last_w - mem.first_w + 1);
@@ -1707,7 +1724,7 @@ module rtm_dma_tb #(
     rd[1] = copy_pair(1, 0, 1, 128, 16, wr[1]);
     cmd_q.push_back(rd[1]);
     cmd_q.push_back(wr[1]);
-    wait_channels(10'b00_1001_0000, CASE_CYCLES);
+    wait_channels(11'b000_1001_0000, CASE_CYCLES);
     copy_level = 0;
     run_cycles(2);
     span = spad.last_fire[wr[1].channel] - spad.first_fire[wr[1].channel] + 1;
@@ -1810,7 +1827,7 @@ module rtm_dma_tb #(
       mem.inject_stray_b(other + 7);
       mem.inject_stray_r(other + 1, 16);
       mem.b_stall = 20;
-      wait_channels(10'b10_1000_1010, CASE_CYCLES);
+      wait_channels(11'b010_1000_1010, CASE_CYCLES);
       run_cycles(20);
       $display("  context %0d: %0d stray cycles so far of context 0 and %0d of context 1", ctx,
                mem.stray_cycles_ctx[0], mem.stray_cycles_ctx[1]);
@@ -1823,6 +1840,130 @@ module rtm_dma_tb #(
       check_counters();
     end
     context_level = 0;
+    end_case();
+  endtask
+
+  // Command pair of a split SOLVE pass: du on RD4 and WR1 or WR4, G on RD5
+  function automatic rtm_dma_desc solve_desc(int channel, int pixels, int bytes_per_pixel,
+                                             int rows);
+    rtm_dma_desc d = new;
+    d.channel = channel;
+    d.row_bytes = pixels * bytes_per_pixel;
+    d.rows = rows;
+    d.stride = (d.row_bytes + 32 * rng.range(1, 4) + 31) & ~31;
+    d.base = alloc(d.rows * d.stride);
+    return d;
+  endfunction
+
+  // WR4 beside WR1, RD4 and RD5 in both ID contexts, with strays of the other context on
+  // WR4's ID while its bursts are outstanding
+  task automatic case_wr4_contexts();
+    begin_case("wr4_both_contexts");
+    set_traffic(20, 24, 70);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      int own = 16 * ctx + CH_WR4;
+      int other = 16 * (1 - ctx) + CH_WR4;
+      longint own_mark = aw_id_seen[own];
+      longint other_mark = aw_id_seen[other];
+      longint stray_mark = mem.stray_cycles_ctx[1-ctx];
+      int pixels0 = 8 * rng.range(20, 40);
+      int pixels1 = 8 * rng.range(20, 40) + rng.range(1, 7);
+      context_level = 1'(ctx);
+      run_cycles(2);
+      mem.b_stall = 80;
+      cmd_q.push_back(solve_desc(4, pixels0 + pixels1, 4, 6));
+      cmd_q.push_back(solve_desc(5, pixels0 + pixels1, 8, 6));
+      cmd_q.push_back(solve_desc(7, pixels0, 4, 6));
+      cmd_q.push_back(solve_desc(CH_WR4, pixels1, 4, 6));
+      while (aw_id_seen[own] == own_mark && cycle_count - case_start < CASE_CYCLES) cycle();
+      run_cycles(20);
+      mem.inject_stray_b(other);
+      run_cycles(20);
+      mem.inject_stray_b(other);
+      mem.b_stall = 20;
+      wait_channels(11'b100_1011_0000, CASE_CYCLES);
+      run_cycles(20);
+      $display("  context %0d: %0d AW with ID %0d, %0d with ID %0d, %0d stray cycles of context %0d",
+               ctx, aw_id_seen[own] - own_mark, own, aw_id_seen[other] - other_mark, other,
+               mem.stray_cycles_ctx[1-ctx] - stray_mark, 1 - ctx);
+      if (aw_id_seen[own] == own_mark) fail($sformatf("no AW with ID %0d", own));
+      if (aw_id_seen[other] != other_mark)
+        fail($sformatf("AW with ID %0d while the pass runs context %0d", other, ctx));
+      if (mem.stray_cycles_ctx[1-ctx] == stray_mark)
+        fail("no stray B of the other context was delivered");
+      if (err_valid !== 1'b0) fail("err_valid after stray B on the ID of WR4");
+      mem.check_writes(1);
+      check_counters();
+    end
+    context_level = 0;
+    end_case();
+  endtask
+
+  // Abort while WR4 has bursts outstanding beside the other channels of a split SOLVE pass
+  task automatic case_abort_wr4();
+    longint ar_mark;
+    longint aw_mark;
+    longint start;
+    begin_case("abort_wr4_busy");
+    set_traffic(15, 40, 60);
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    cmd_q.push_back(solve_desc(4, 960, 4, 16));
+    cmd_q.push_back(solve_desc(5, 960, 8, 16));
+    cmd_q.push_back(solve_desc(7, 480, 4, 16));
+    cmd_q.push_back(solve_desc(CH_WR4, 480, 4, 16));
+    start = cycle_count;
+    while ((mem.bursts_seen[CH_WR4] < 3 || mem.write_open[CH_WR4-FIRST_WR] == 0) &&
+           cycle_count - start < 20000)
+      cycle();
+    if (ch_busy[CH_WR4] !== 1'b1 || mem.write_open[CH_WR4-FIRST_WR] == 0)
+      fail("WR4 idle or without a burst outstanding at the abort");
+    $display("  abort with %0d WR4 bursts accepted, %0d write bursts in flight",
+             mem.bursts_seen[CH_WR4], mem.aw_q.size() + mem.b_q.size());
+    abort_request = 1;
+    cycle();
+    cycle();
+    ar_mark = mem.ar_fires;
+    aw_mark = mem.aw_fires;
+    if (mem.write_done_cycle[CH_WR4-FIRST_WR] >= 0) fail("WR4 finished before the abort");
+    finish_halt(ar_mark, aw_mark, 0);
+    end_case();
+  endtask
+
+  // RD4 and RD5 of a pure SOLVE pass at 200 cycles of latency and 30 % R stalls. The FIFOs
+  // of the two-chain build must keep enough bursts in flight for the R rate the memory allows.
+  task automatic case_split_solve_rate();
+    rtm_dma_desc du;
+    rtm_dma_desc g;
+    real rate;
+    real need;
+    begin_case("split_solve_rate");
+    set_traffic(0, LONG_LATENCY, 100);
+    mem.min_latency = LONG_LATENCY;
+    mem.r_stall = SOLVE_STALL;
+    cfg_attr = 16'h0303;
+    reset_all(3);
+    du = solve_desc(4, 512, 4, 24);
+    g = solve_desc(5, 512, 8, 24);
+    pair_du_g = 1;
+    cmd_q.push_back(du);
+    cmd_q.push_back(g);
+    wait_channels(11'b000_0011_0000, CASE_CYCLES);
+    pair_du_g = 0;
+    rate = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
+    need = SOLVE_RATE - SOLVE_MARGIN;
+    $display("  R %0d beats at %0.3f beats/clock, RD4 %0d and RD5 %0d beats", mem.r_beats, rate,
+             consumer[4].beats, consumer[5].beats);
+`ifdef RTM_DMA_CHAN_BLOCK
+    $display("  the layout build keeps 64-beat FIFOs, rate not checked");
+`else
+    if (CHAINS > 1 && rate < need)
+      fail($sformatf("R rate %0.3f below %0.2f", rate, need));
+    if (CHAINS == 1) $display("  one-chain FIFOs, rate not checked");
+`endif
+    check_counters();
     end_case();
   endtask
 
@@ -1868,6 +2009,7 @@ module rtm_dma_tb #(
     end
     copy = 0;
     id_context = 0;
+    for (int i = 0; i < 32; i++) aw_id_seen[i] = 0;
     parse_cases();
 
     if (want("random_light")) case_random("random_light", 10, 8, 90, 3000);
@@ -1880,13 +2022,21 @@ module rtm_dma_tb #(
     if (want("b_error_mid_transfer")) case_error("b_error_mid_transfer", 0, 7, 3, 0, 0, 2'd2, '0);
     if (want("b_error_row_end")) case_error("b_error_row_end", 0, 9, 1, 1, 0, 2'd3, '0);
     if (want("r_error_then_more_errors"))
-      case_error("r_error_then_more_errors", 1, 1, 4, 0, 0, 2'd2, 10'b01_0000_1000);
+      case_error("r_error_then_more_errors", 1, 1, 4, 0, 0, 2'd2, 11'b001_0000_1000);
     if (want("abort_reads_in_flight")) case_abort();
     if (want("stray_responses")) case_stray();
     if (want("stray_r_before_ar")) case_stray_r_before_ar();
-    if (want("stray_b_on_aw")) case_stray_b_on_aw("stray_b_on_aw", 4'b0010, 32);
+    if (want("b_error_wr4")) case_error("b_error_wr4", 0, 10, 2, 0, 0, 2'd2, '0);
+    if (want("b_error_wr4_row_end")) case_error("b_error_wr4_row_end", 0, 10, 1, 1, 0, 2'd3, '0);
+    if (want("b_error_wr4_then_wr0"))
+      case_error("b_error_wr4_then_wr0", 0, 10, 3, 0, 0, 2'd2, 11'b000_0100_0000);
+    if (want("abort_wr4_busy")) case_abort_wr4();
+    if (want("stray_b_on_aw")) case_stray_b_on_aw("stray_b_on_aw", 5'b00010, 32);
+    if (want("stray_b_on_aw_wr4")) case_stray_b_on_aw("stray_b_on_aw_wr4", 5'b10000, 32);
     if (want("stray_b_on_aw_all_channels"))
-      case_stray_b_on_aw("stray_b_on_aw_all_channels", 4'b1111, 512);
+      case_stray_b_on_aw("stray_b_on_aw_all_channels", 5'b11111, 512);
+    if (want("wr4_both_contexts")) case_wr4_contexts();
+    if (want("split_solve_rate")) case_split_solve_rate();
     if (want("reset_mid_traffic")) case_reset();
     if (want("throughput")) case_throughput();
     if (want("latency_200")) case_long_latency();

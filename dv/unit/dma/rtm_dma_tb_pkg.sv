@@ -11,8 +11,8 @@
 package rtm_dma_tb_pkg;
 
   localparam int NUM_RD = 6;
-  localparam int NUM_WR = 4;
-  localparam int NUM_CH = 10;
+  localparam int NUM_WR = 5;
+  localparam int NUM_CH = 11;
   localparam int FIRST_WR = 6;
   localparam int BEAT_BYTES = 32;
   localparam int PAGE_BYTES = 4096;
@@ -25,6 +25,7 @@ package rtm_dma_tb_pkg;
   localparam int COPY_BLOCK_WR = 6;
   localparam int COPY_FLOW_RD = 4;
   localparam int COPY_FLOW_WR = 7;
+  localparam int CH_WR4 = 10;
 
   typedef bit [255:0] beat_t;
 
@@ -944,6 +945,7 @@ package rtm_dma_tb_pkg;
     bit active;
     bit done;
     bit ready;
+    bit hold;
     longint beats;
     longint first_cycle;
     longint eof_cycle;
@@ -960,6 +962,7 @@ package rtm_dma_tb_pkg;
       active = 0;
       done = 0;
       ready = 0;
+      hold = 0;
       beats = 0;
       first_cycle = -1;
       eof_cycle = -1;
@@ -980,7 +983,7 @@ package rtm_dma_tb_pkg;
       beat_t want;
       bit want_eol;
       bit want_eof;
-      ready = rng.chance(ready_percent);
+      ready = !hold && rng.chance(ready_percent);
       if (!(valid && ready)) return;
       if (!active || done) begin
         fail($sformatf("read stream %0d delivered a beat with no transfer", channel));

@@ -30,7 +30,7 @@ grad_bug: expect fail
 smtbmc bitwuzla
 
 [script]
-iter: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_mutant.v rtm_iter_equiv_fv.sv --top rtm_iter_equiv_fv
+iter: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_chain_mutant.v rtm_iter_equiv_fv.sv --top rtm_iter_equiv_fv
 iter: prep -top rtm_iter_equiv_fv
 
 # Prove the gradient unit case by case
@@ -57,7 +57,7 @@ memory_map
 [files]
 rtl
 iter: formal/equiv/rtm_iter_equiv_fv.sv
-iter: rtm_iter_mutant.v {mutant}
+iter: rtm_iter_chain_mutant.v {mutant}
 grad: formal/equiv/rtm_grad_equiv_fv.sv
 grad_mutant: rtm_grad_mutant.v {mutant}
 

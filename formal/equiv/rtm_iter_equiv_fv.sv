@@ -4,25 +4,21 @@ module rtm_iter_equiv_fv #(
     parameter integer STAGES  = 1,
     parameter integer CHAIN_W = 8
 ) (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         clear,
-    input wire         pass_start,
-    input wire [191:0] pcfg,
-    input wire         s_du_valid,
-    input wire [ 31:0] s_du_data,
-    input wire         s_du_eol,
-    input wire         s_du_eof,
-    input wire         s_grad_valid,
-    input wire [ 63:0] s_grad_data,
-    input wire         s_grad_eol,
-    input wire         s_grad_eof,
-    input wire         m_rec_ready
+    input wire        clk,
+    input wire        rst_n,
+    input wire        clear,
+    input wire        restart,
+    input wire        start,
+    input wire [11:0] cfg_width,
+    input wire [11:0] cfg_height,
+    input wire [11:0] cfg_core_lo,
+    input wire [11:0] cfg_core_hi,
+    input wire        s_valid,
+    input wire [95:0] s_data,
+    input wire        m_ready
 );
 
-  `include "rtm_defs.vh"
-
-  // Match these to rtm_iter
+  // Match these to rtm_iter_chain
   localparam integer STAGE_LAT = 20;
   localparam integer LEAD = STAGE_LAT - 7;
   localparam integer DELAY_DEPTH = CHAIN_W + 1 + STAGE_LAT;
@@ -41,97 +37,104 @@ module rtm_iter_equiv_fv #(
     if (!past_valid_reg) assume (!rst_n);
   end
 
-  // Hold iterating passes within the chain's line, as the sequencer does
-  wire [2:0] cfg_kind = pcfg[RTM_PCFG_KIND_LSB+:3];
-  wire [RTM_DIM_W-1:0] cfg_width = pcfg[RTM_PCFG_WIDTH_LSB+:RTM_DIM_W];
-  wire cfg_iterate = (cfg_kind == RTM_PASS_SOLVE0) || (cfg_kind == RTM_PASS_SOLVE) ||
-      (cfg_kind == RTM_PASS_FINAL);
-  always @(*) begin
-    if (pass_start && cfg_iterate) assume (cfg_width <= CHAIN_W);
+  // Drive the chain as rtm_iter does: a clear always restarts it, and it
+  // starts with a restart or after one, on a range within its lines
+  reg restarted_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restarted_reg <= 1'b0;
+    end else if (restart) begin
+      restarted_reg <= 1'b1;
+    end
   end
 
-  wire gold_du_ready;
-  wire gold_grad_ready;
-  wire gold_rec_valid;
-  wire [95:0] gold_rec_data;
-  wire gold_rec_eol;
-  wire gold_rec_eof;
+  always @(*) begin
+    if (clear) assume (restart);
+    if (start) assume ((restart || restarted_reg) && cfg_width <= CHAIN_W);
+  end
+
+  wire gold_s_ready;
+  wire gold_m_valid;
+  wire [95:0] gold_m_data;
+  wire gold_m_eol;
+  wire gold_m_eof;
   wire [47:0] gold_acc_sum;
   wire gold_acc_valid;
+  wire gold_busy;
 
-  rtm_iter #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
+  rtm_iter_chain #(
+      .STAGES   (STAGES),
+      .CHAIN_W  (CHAIN_W),
+      .IN_DEPTH (FIFO_DEPTH),
+      .OUT_DEPTH(FIFO_DEPTH)
   ) gold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .pass_start  (pass_start),
-      .pcfg        (pcfg),
-      .s_du_valid  (s_du_valid),
-      .s_du_ready  (gold_du_ready),
-      .s_du_data   (s_du_data),
-      .s_du_eol    (s_du_eol),
-      .s_du_eof    (s_du_eof),
-      .s_grad_valid(s_grad_valid),
-      .s_grad_ready(gold_grad_ready),
-      .s_grad_data (s_grad_data),
-      .s_grad_eol  (s_grad_eol),
-      .s_grad_eof  (s_grad_eof),
-      .m_rec_valid (gold_rec_valid),
-      .m_rec_ready (m_rec_ready),
-      .m_rec_data  (gold_rec_data),
-      .m_rec_eol   (gold_rec_eol),
-      .m_rec_eof   (gold_rec_eof),
-      .acc_sum     (gold_acc_sum),
-      .acc_valid   (gold_acc_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .restart    (restart),
+      .start      (start),
+      .cfg_width  (cfg_width),
+      .cfg_height (cfg_height),
+      .cfg_core_lo(cfg_core_lo),
+      .cfg_core_hi(cfg_core_hi),
+      .s_valid    (s_valid),
+      .s_ready    (gold_s_ready),
+      .s_data     (s_data),
+      .m_valid    (gold_m_valid),
+      .m_ready    (m_ready),
+      .m_data     (gold_m_data),
+      .m_eol      (gold_m_eol),
+      .m_eof      (gold_m_eof),
+      .acc_sum    (gold_acc_sum),
+      .acc_valid  (gold_acc_valid),
+      .busy       (gold_busy)
   );
 
-  wire gate_du_ready;
-  wire gate_grad_ready;
-  wire gate_rec_valid;
-  wire [95:0] gate_rec_data;
-  wire gate_rec_eol;
-  wire gate_rec_eof;
+  wire gate_s_ready;
+  wire gate_m_valid;
+  wire [95:0] gate_m_data;
+  wire gate_m_eol;
+  wire gate_m_eof;
   wire [47:0] gate_acc_sum;
   wire gate_acc_valid;
+  wire gate_busy;
 
-  rtm_iter_mutant #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
+  rtm_iter_chain_mutant #(
+      .STAGES   (STAGES),
+      .CHAIN_W  (CHAIN_W),
+      .IN_DEPTH (FIFO_DEPTH),
+      .OUT_DEPTH(FIFO_DEPTH)
   ) gate (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .pass_start  (pass_start),
-      .pcfg        (pcfg),
-      .s_du_valid  (s_du_valid),
-      .s_du_ready  (gate_du_ready),
-      .s_du_data   (s_du_data),
-      .s_du_eol    (s_du_eol),
-      .s_du_eof    (s_du_eof),
-      .s_grad_valid(s_grad_valid),
-      .s_grad_ready(gate_grad_ready),
-      .s_grad_data (s_grad_data),
-      .s_grad_eol  (s_grad_eol),
-      .s_grad_eof  (s_grad_eof),
-      .m_rec_valid (gate_rec_valid),
-      .m_rec_ready (m_rec_ready),
-      .m_rec_data  (gate_rec_data),
-      .m_rec_eol   (gate_rec_eol),
-      .m_rec_eof   (gate_rec_eof),
-      .acc_sum     (gate_acc_sum),
-      .acc_valid   (gate_acc_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .restart    (restart),
+      .start      (start),
+      .cfg_width  (cfg_width),
+      .cfg_height (cfg_height),
+      .cfg_core_lo(cfg_core_lo),
+      .cfg_core_hi(cfg_core_hi),
+      .s_valid    (s_valid),
+      .s_ready    (gate_s_ready),
+      .s_data     (s_data),
+      .m_valid    (gate_m_valid),
+      .m_ready    (m_ready),
+      .m_data     (gate_m_data),
+      .m_eol      (gate_m_eol),
+      .m_eof      (gate_m_eof),
+      .acc_sum    (gate_acc_sum),
+      .acc_valid  (gate_acc_valid),
+      .busy       (gate_busy)
   );
 
-  // Note the first pass start since reset. Before it, the pass configuration
-  // and the head counters may differ between the copies, because the mutants
-  // drop their reset.
+  // Note the first start since reset. Before it, the range and the head
+  // counters may differ between the copies, because the mutants drop their
+  // reset.
   reg primed_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       primed_reg <= 1'b0;
-    end else if (pass_start) begin
+    end else if (start) begin
       primed_reg <= 1'b1;
     end
   end
@@ -139,13 +142,12 @@ module rtm_iter_equiv_fv #(
 `define RTM_TIE(name) (gold.name == gate.name)
 
   // Tie the registers that the mutants touch
-  wire tie_loose = `RTM_TIE(width_reg) && `RTM_TIE(height_reg) && `RTM_TIE(read_du_reg) &&
-      `RTM_TIE(read_g_reg) && `RTM_TIE(lag_reg) && `RTM_TIE(core_lo_reg) &&
+  wire tie_loose = `RTM_TIE(width_reg) && `RTM_TIE(height_reg) && `RTM_TIE(lag_reg) &&
+      `RTM_TIE(core_lo_reg) &&
       `RTM_TIE(core_hi_reg) && `RTM_TIE(head_col_reg) && `RTM_TIE(head_row_reg);
 
   // Tie the chain control and the accumulator
-  wire tie_control = `RTM_TIE(mode_reg) && `RTM_TIE(advance_reg) && `RTM_TIE(take_col_reg) &&
-      `RTM_TIE(take_row_reg) && `RTM_TIE(take_done_reg) && `RTM_TIE(tail_col_reg) &&
+  wire tie_control = `RTM_TIE(mode_reg) && `RTM_TIE(advance_reg) && `RTM_TIE(tail_col_reg) &&
       `RTM_TIE(tail_row_reg) && `RTM_TIE(lead_valid) && `RTM_TIE(lead_eol) &&
       `RTM_TIE(lead_eof) && `RTM_TIE(head_g_reg) && `RTM_TIE(acc1_valid_reg) &&
       `RTM_TIE(acc1_last_reg) && `RTM_TIE(diff_u_reg) && `RTM_TIE(diff_v_reg) &&
@@ -287,17 +289,17 @@ module rtm_iter_equiv_fv #(
   // Check every output
   always @(*) begin
     if (past_valid_reg) begin
-      a_du_ready : assert (gold_du_ready == gate_du_ready);
-      a_grad_ready : assert (gold_grad_ready == gate_grad_ready);
-      a_rec_valid : assert (gold_rec_valid == gate_rec_valid);
-      a_rec_data : assert (gold_rec_data == gate_rec_data);
-      a_rec_flags : assert (gold_rec_eol == gate_rec_eol && gold_rec_eof == gate_rec_eof);
+      a_s_ready : assert (gold_s_ready == gate_s_ready);
+      a_rec_valid : assert (gold_m_valid == gate_m_valid);
+      a_rec_data : assert (gold_m_data == gate_m_data);
+      a_rec_flags : assert (gold_m_eol == gate_m_eol && gold_m_eof == gate_m_eof);
       a_acc : assert (gold_acc_valid == gate_acc_valid && gold_acc_sum == gate_acc_sum);
+      a_busy : assert (gold_busy == gate_busy);
     end
   end
 
-  // Show a pass start after a reset that followed a pass, and a record
-  // leaving, where the copies could part
+  // Show a start after a reset that followed a pass, and a record leaving,
+  // where the copies could part
   reg reset_after_pass_reg;
   always @(posedge clk) begin
     if (!past_valid_reg) begin
@@ -309,8 +311,8 @@ module rtm_iter_equiv_fv #(
 
   always @(*) begin
     if (past_valid_reg && rst_n) begin
-      c_restart : cover (reset_after_pass_reg && pass_start);
-      c_record : cover (reset_after_pass_reg && gold_rec_valid && m_rec_ready);
+      c_restart : cover (reset_after_pass_reg && start);
+      c_record : cover (reset_after_pass_reg && gold_m_valid && m_ready);
     end
   end
 

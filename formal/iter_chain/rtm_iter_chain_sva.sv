@@ -81,7 +81,7 @@ module rtm_iter_chain_sva #(
 
 endmodule
 
-bind rtm_iter rtm_iter_chain_sva #(
+bind rtm_iter_chain rtm_iter_chain_sva #(
     .STAGES (STAGES),
     .CHAIN_W(CHAIN_W),
     .MAX_LAG(STAGE_LAT)

@@ -15,7 +15,7 @@ smtbmc bitwuzla
 
 [script]
 stage: read_slang -I rtl -I . rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_ram_1r1w_hold_check.sv rtm_iter_stage_hold_check.sv --top rtm_iter_stage -G LINE_W=4 -G DIM_W=4
-chain: read_slang -I rtl -I . rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_ram_1r1w_hold_check.sv rtm_iter_stage_hold_check.sv rtm_iter_hold_check.sv --top rtm_iter -G STAGES=2 -G CHAIN_W=4
+chain: read_slang -I rtl -I . rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_ram_1r1w_hold_check.sv rtm_iter_stage_hold_check.sv rtm_iter_hold_check.sv --top rtm_iter_chain -G STAGES=2 -G CHAIN_W=4 -G OUT_DEPTH=4
 
 # Plant the test bug in a copy of the stage and check the copy differs
 bug_s_reg: exec -expect-return 0 -- sed -f s_reg.sed rtl/iter/rtm_iter_stage.v > rtm_iter_stage_bug.v
@@ -40,9 +40,7 @@ select -set sampled @flops */*u_hold_check.*_last_reg %i %ci:+[D] */w:* %i %ci:+
 one_stage: select -set free */w:en_reg %ci:+[Q] @flops %i
 chain: select -set free */w:*.u_stage.en_reg */w:advance_reg %u %ci:+[Q] @flops %i
 
-# Add the input side of the chain and the FIFOs, whose push and pop are
-# checked instead
-chain: select -set free @free */w:take_col_reg */w:take_row_reg %u */w:take_done_reg %u %ci:+[Q] @flops %i %u
+# Add the FIFOs, whose push and pop are checked instead
 chain: select -set free @free @flops */*u_in_fifo.* %i %u @flops */*u_out_fifo.* %i %u
 
 # Add the accumulator, which takes no record in a stall and drains those it

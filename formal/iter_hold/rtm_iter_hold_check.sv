@@ -9,8 +9,8 @@ module rtm_iter_hold_check #(
     input wire               clk,
     input wire               rst_n,
     input wire               clear,
-    input wire               pass_start,
-    input wire [        1:0] mode_reg,
+    input wire               restart,
+    input wire               start,
     input wire               advance_next,
     input wire               advance_reg,
     input wire               in_pop,
@@ -23,12 +23,10 @@ module rtm_iter_hold_check #(
     input wire [DELAY_W-1:0] delay_held
 );
 
-  localparam [1:0] MODE_BYPASS = 2'd3;
-
-  // Sample the state one clock back. A stall is a clock with the enable low
-  // outside a bypass pass, with neither reset, clear nor pass start.
-  wire               live = rst_n && !clear && !pass_start;
-  wire               stall = live && !advance_reg && (mode_reg != MODE_BYPASS);
+  // Sample the state one clock back. A stall is a clock with the enable low,
+  // with neither reset, clear, restart nor start.
+  wire               live = rst_n && !clear && !restart && !start;
+  wire               stall = live && !advance_reg;
   reg                past_valid_reg = 1'b0;
   reg                stall_reg;
   reg                advance_expect_reg;
@@ -69,15 +67,15 @@ module rtm_iter_hold_check #(
 
 endmodule
 
-bind rtm_iter rtm_iter_hold_check #(
+bind rtm_iter_chain rtm_iter_hold_check #(
     .HELD_W ($bits(`RTM_ITER_HELD)),
     .DELAY_W(3 * DELAY_ADDR_W + 1 + 64 * STAGES)
 ) u_hold_check (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear         (clear),
-    .pass_start    (pass_start),
-    .mode_reg      (mode_reg),
+    .restart       (restart),
+    .start         (start),
     .advance_next  (advance_next),
     .advance_reg   (advance_reg),
     .in_pop        (in_pop),

@@ -35,17 +35,18 @@
 
 `define RTM_ITER_STAGE_OUTPUTS {out_valid, out_eol, out_eof, out_data, out_centre, out_g}
 
-// List the registers of rtm_iter that only a pass start, a clear, a reset or
-// the enable may change. The hold proof names the others in its script.
+// List the registers of rtm_iter_chain that only a start, a restart, a clear,
+// a reset or the enable may change. The hold proof names the others in its
+// script.
 `define RTM_ITER_HELD { \
-    mode_reg, width_reg, height_reg, read_du_reg, read_g_reg, lag_reg, \
+    mode_reg, width_reg, height_reg, lag_reg, \
     core_lo_reg, core_hi_reg, head_col_reg, head_row_reg, tail_col_reg, tail_row_reg, \
     lead_valid, lead_eol, lead_eof, \
     lead_data[0], lead_data[1], lead_data[2], lead_data[3], lead_data[4], lead_data[5], \
     lead_data[6], lead_data[7], lead_data[8], lead_data[9], lead_data[10], lead_data[11], \
     lead_data[12], lead_data[13], head_g_reg}
 
-// List the registers of the gradient delay buffer, in the scope of rtm_iter
+// List the registers of the gradient delay buffer, in the scope of rtm_iter_chain
 `define RTM_ITER_DELAY_HELD { \
     u_delay.rd_addr_reg, u_delay.hold_addr_reg, u_delay.wr_addr_reg, \
     u_delay.primed_reg, u_delay.word_reg}

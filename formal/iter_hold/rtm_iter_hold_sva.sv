@@ -9,8 +9,8 @@ module rtm_iter_hold_sva #(
     input wire               clk,
     input wire               rst_n,
     input wire               clear,
-    input wire               pass_start,
-    input wire [        1:0] mode_reg,
+    input wire               restart,
+    input wire               start,
     input wire               advance_next,
     input wire               advance_reg,
     input wire               in_pop,
@@ -23,10 +23,8 @@ module rtm_iter_hold_sva #(
     input wire [DELAY_W-1:0] delay_held
 );
 
-  localparam [1:0] MODE_BYPASS = 2'd3;
-
-  wire live = rst_n && !clear && !pass_start;
-  wire stall = live && !advance_reg && (mode_reg != MODE_BYPASS);
+  wire live = rst_n && !clear && !restart && !start;
+  wire stall = live && !advance_reg;
 
   // Check the enable follows advance_next
   a_enable :
@@ -59,15 +57,15 @@ module rtm_iter_hold_sva #(
 
 endmodule
 
-bind rtm_iter rtm_iter_hold_sva #(
+bind rtm_iter_chain rtm_iter_hold_sva #(
     .HELD_W ($bits(`RTM_ITER_HELD)),
     .DELAY_W(3 * DELAY_ADDR_W + 1 + 64 * STAGES)
 ) u_hold_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear         (clear),
-    .pass_start    (pass_start),
-    .mode_reg      (mode_reg),
+    .restart       (restart),
+    .start         (start),
     .advance_next  (advance_next),
     .advance_reg   (advance_reg),
     .in_pop        (in_pop),

@@ -1,11 +1,9 @@
-// Jacobi solver chain
+// Jacobi solver, one or two chains
 
 `include "rtm_widths.vh"
 
 module rtm_iter #(
-    // verilator lint_off UNUSEDPARAM
     parameter integer CHAINS    = 1,
-    // verilator lint_on UNUSEDPARAM
     parameter integer STAGES    = 32,
     parameter integer CHAIN_W   = 960,
     parameter integer IN_DEPTH  = 4,
@@ -60,28 +58,66 @@ module rtm_iter #(
   `include "rtm_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // Match these to rtm_iter_stage. A stage registers its gradient record by
-  // G_STEP steps after (x+1, y+1) arrives and emits (x, y) STAGE_LAT after.
+  // Match these to rtm_iter_chain
   localparam integer STAGE_LAT = 20;
-  localparam integer G_STEP = 7;
-  localparam integer LEAD = STAGE_LAT - G_STEP;
+  localparam integer LEAD = 13;
 
-  localparam integer DELAY_DEPTH = CHAIN_W + 1 + STAGE_LAT;
-  localparam integer DELAY_ADDR_W = (DELAY_DEPTH > 1) ? $clog2(DELAY_DEPTH) : 1;
   localparam integer DIM_W = RTM_DIM_W;
   localparam integer IN_W = RTM_PIX_GRAD_W + RTM_PIX_FLOW_W;
-  localparam integer OUT_W = RTM_REC_W + 2;
-  localparam integer IN_CNT_W = $clog2(IN_DEPTH + 1);
-  localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Size the pair. A chain's core is at most CORE_MAX columns, so it never
+  // takes more than CORE_MAX + STAGES columns.
+  localparam integer CORE_MAX = ((CHAIN_W - STAGES) / 8) * 8;
+  localparam integer PAIR_W = 2 * CORE_MAX;
+  localparam integer CHAIN_LAG = STAGES * (1 + STAGE_LAT) + LEAD;
+
+  // Find the largest skew q1 (e0 - w1) of a fused pass over every width the
+  // pair takes, with w1 = W - b1 the width of chain 1's range and q1 the
+  // whole rows of w1 in CHAIN_LAG - 1. Chain 0's input must hold it, see the
+  // microarchitecture chapter.
+  function integer split_skew(input integer pair_w);
+    integer width;
+    integer cut;
+    integer end0;
+    integer begin1;
+    integer width1;
+    integer skew;
+    begin
+      split_skew = 0;
+      for (width = 9; width <= pair_w; width = width + 1) begin
+        cut = ((width + 1) / 2 + 7) / 8 * 8;
+        end0 = (cut + STAGES < width) ? cut + STAGES : width;
+        begin1 = (cut > STAGES) ? cut - STAGES : 0;
+        width1 = width - begin1;
+        skew = ((CHAIN_LAG - 1) / width1) * (end0 - width1);
+        if (skew > split_skew) begin
+          split_skew = skew;
+        end
+      end
+    end
+  endfunction
+
+  localparam integer HALF_LINE = 2 * ((CHAIN_W + 3) / 4);
+  localparam integer SKEW_DEPTH = 2 * ((split_skew(PAIR_W) + 16 + 1) / 2);
+  localparam integer PAIR_DEPTH = (HALF_LINE > SKEW_DEPTH) ? HALF_LINE : SKEW_DEPTH;
+  localparam integer ROW_DEPTH = CORE_MAX + OUT_DEPTH;
+
+  // Refuse a build the pair cannot take
+  if (CHAINS != 1 && CHAINS != 2) begin : g_chains_error
+    $error("rtm_iter: CHAINS must be 1 or 2");
+  end
+  if (CHAINS == 2 && CORE_MAX < 8) begin : g_pair_error
+    $error("rtm_iter: CHAIN_W must exceed STAGES by at least 8 columns in a two-chain build");
+  end
 
   localparam [1:0] MODE_IDLE = 2'd0;
-  localparam [1:0] MODE_FEED = 2'd1;
-  localparam [1:0] MODE_FLUSH = 2'd2;
+  localparam [1:0] MODE_SETUP = 2'd1;
+  localparam [1:0] MODE_ITER = 2'd2;
   localparam [1:0] MODE_BYPASS = 2'd3;
 
   // Decode the pass configuration
   // verilator lint_off UNUSEDSIGNAL
-  // Coefficients, level, sx0 and sw do not concern the chain
+  // Coefficients, level and sx0 do not concern the solver
   wire [`RTM_PCFG_W-1:0] pcfg_used = pcfg;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -96,93 +132,114 @@ module rtm_iter #(
   wire cfg_grad = (cfg_kind == RTM_PASS_GRAD);
   wire cfg_bypass = cfg_prop || cfg_grad;
   wire cfg_striped = pcfg_used[RTM_PCFG_STRIPED_BIT] && cfg_iterate;
-  wire [DIM_W-1:0] cfg_core_lo = pcfg_used[RTM_PCFG_CORE_LO_LSB+:DIM_W];
-  wire [DIM_W-1:0] cfg_core_hi = pcfg_used[RTM_PCFG_CORE_HI_LSB+:DIM_W];
-  localparam integer LAG_ADD_I = STAGE_LAT + 1;
-  localparam [DIM_W:0] LAG_ADD = LAG_ADD_I[DIM_W:0];
-  // verilator lint_off UNUSEDSIGNAL
-  // The lag fits the buffer address because an iterating pass never exceeds
-  // CHAIN_W. Bypass passes can be wider, but they leave the buffer idle.
-  wire [DIM_W:0] cfg_lag = {1'b0, cfg_width} + LAG_ADD;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [DIM_W-1:0] cfg_core_lo = cfg_striped ? pcfg_used[RTM_PCFG_CORE_LO_LSB+:DIM_W] :
+      {DIM_W{1'b0}};
+  wire [DIM_W-1:0] cfg_core_hi = cfg_striped ? pcfg_used[RTM_PCFG_CORE_HI_LSB+:DIM_W] :
+      cfg_width - 1'b1;
+  wire cfg_split = (CHAINS == 2) && pcfg_used[RTM_PCFG_SPLIT_BIT] && cfg_iterate;
+  wire [DIM_W-1:0] cfg_cut = pcfg_used[RTM_PCFG_CUT_LSB+:DIM_W];
 
   reg [1:0] mode_reg;
+  reg iterate_reg;
   reg [DIM_W-1:0] width_reg;
   reg [DIM_W-1:0] height_reg;
   reg read_du_reg;
   reg read_g_reg;
-  reg [DELAY_ADDR_W-1:0] lag_reg;
   reg [DIM_W-1:0] core_lo_reg;
   reg [DIM_W-1:0] core_hi_reg;
-  reg advance_reg;
+  reg split_reg;
+  reg join_reg;
+  reg [DIM_W-1:0] cut_reg;
 
   wire restart = clear | pass_start;
-  wire chain_mode = (mode_reg == MODE_FEED) || (mode_reg == MODE_FLUSH);
+  wire bypass_mode = (mode_reg == MODE_BYPASS);
 
-  // Pair du and gradient words
-  wire in_s_ready;
-  wire in_m_valid;
-  wire [IN_W-1:0] in_m_data;
-  wire [IN_CNT_W-1:0] in_count;
-  wire in_push;
-  wire in_pop;
+  // Latch the pass configuration
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iterate_reg <= 1'b0;
+      width_reg   <= {DIM_W{1'b0}};
+      height_reg  <= {DIM_W{1'b0}};
+      read_du_reg <= 1'b0;
+      read_g_reg  <= 1'b0;
+      core_lo_reg <= {DIM_W{1'b0}};
+      core_hi_reg <= {DIM_W{1'b0}};
+      split_reg   <= 1'b0;
+      join_reg    <= 1'b0;
+      cut_reg     <= {DIM_W{1'b0}};
+    end else if (pass_start) begin
+      iterate_reg <= cfg_iterate;
+      width_reg   <= cfg_width;
+      height_reg  <= cfg_height;
+      read_du_reg <= (cfg_iterate && (cfg_kind != RTM_PASS_SOLVE0) && !cfg_du_zero) || cfg_prop;
+      read_g_reg  <= cfg_iterate || (cfg_prop && cfg_g_read) || cfg_grad;
+      core_lo_reg <= cfg_core_lo;
+      core_hi_reg <= cfg_core_hi;
+      split_reg   <= cfg_split;
+      join_reg    <= cfg_split && (cfg_kind != RTM_PASS_SOLVE);
+      cut_reg     <= cfg_cut;
+    end
+  end
 
+  // Chain starts and state, from the build branch below
+  wire start0;
+  wire start1;
+  wire setup_done;
+  wire [DIM_W-1:0] start0_width;
+  wire [DIM_W-1:0] start0_height;
+  wire [DIM_W-1:0] start0_core_lo;
+  wire [DIM_W-1:0] start0_core_hi;
+  wire busy0;
+  wire busy1;
+
+  // Writes into the chain queues and their room, first and second pixel
+  // verilator lint_off UNUSEDSIGNAL
+  // The bound checker reads these
+  wire [1:0] push0;
+  wire [1:0] push1;
+  wire [1:0] room0;
+  wire [1:0] room1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Divide the input. Count the frame in transfers so the pass reads exactly
+  // one frame, and write each pixel into every queue that needs it.
   reg [DIM_W-1:0] take_col_reg;
   reg [DIM_W-1:0] take_row_reg;
   reg take_done_reg;
 
-  wire take_mode = (mode_reg == MODE_FEED) || (mode_reg == MODE_BYPASS);
-  wire take_open = take_mode & ~take_done_reg & in_s_ready;
+  wire take_mode = (mode_reg == MODE_ITER) || bypass_mode;
+  wire take_open = take_mode & ~take_done_reg;
   wire du_ok = ~read_du_reg | s_du_valid;
   wire g_ok = ~read_g_reg | s_grad_valid;
-  wire take_col_last = (take_col_reg == width_reg - 1'b1);
+  wire room_ok;
+  wire two;
+  wire take_col_last;
   wire take_last = take_col_last && (take_row_reg == height_reg - 1'b1);
+  wire take = take_open & du_ok & g_ok & room_ok;
 
-  assign in_push = take_open & du_ok & g_ok;
-  assign s_du_ready = take_open & read_du_reg & g_ok;
-  assign s_grad_ready = take_open & read_g_reg & du_ok;
+  assign s_du_ready = take_open & read_du_reg & g_ok & room_ok;
+  assign s_grad_ready = take_open & read_g_reg & du_ok & room_ok;
 
-  wire [IN_W-1:0] in_s_data = {
+  wire [IN_W-1:0] pixel0 = {
     read_g_reg ? s_grad_data[RTM_PIX_GRAD_W-1:0] : {RTM_PIX_GRAD_W{1'b0}},
     read_du_reg ? s_du_data[RTM_PIX_FLOW_W-1:0] : {RTM_PIX_FLOW_W{1'b0}}
   };
+  wire [IN_W-1:0] pixel1 = {
+    read_g_reg ? s_grad_data[2*RTM_PIX_GRAD_W-1:RTM_PIX_GRAD_W] : {RTM_PIX_GRAD_W{1'b0}},
+    read_du_reg ? s_du_data[2*RTM_PIX_FLOW_W-1:RTM_PIX_FLOW_W] : {RTM_PIX_FLOW_W{1'b0}}
+  };
 
-  // verilator lint_off UNUSEDSIGNAL
-  wire second_unused = ^{s_du_data[63:32], s_du_two, s_grad_data[127:64], s_grad_two, m_rec1_ready};
-  // verilator lint_on UNUSEDSIGNAL
-  assign m_rec1_valid = 1'b0;
-  assign m_rec1_data = 32'd0;
-  assign m_rec1_eol = 1'b0;
-  assign m_rec1_eof = 1'b0;
-
-  rtm_fifo #(
-      .DATA_W(IN_W),
-      .DEPTH (IN_DEPTH)
-  ) u_in_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .s_valid(in_push),
-      .s_ready(in_s_ready),
-      .s_data (in_s_data),
-      .m_valid(in_m_valid),
-      .m_ready(in_pop),
-      .m_data (in_m_data),
-      .count  (in_count)
-  );
-
-  // Count accepted pixels so the pass reads exactly one frame
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       take_col_reg  <= {DIM_W{1'b0}};
       take_row_reg  <= {DIM_W{1'b0}};
       take_done_reg <= 1'b0;
-    end else if (in_push) begin
+    end else if (take) begin
       if (take_col_last) begin
         take_col_reg <= {DIM_W{1'b0}};
         take_row_reg <= take_row_reg + 1'b1;
       end else begin
-        take_col_reg <= take_col_reg + 1'b1;
+        take_col_reg <= take_col_reg + {{(DIM_W - 2) {1'b0}}, two, ~two};
       end
       if (take_last) begin
         take_done_reg <= 1'b1;
@@ -190,128 +247,107 @@ module rtm_iter #(
     end
   end
 
-  // Queue records with their row flags
-  wire out_s_valid;
-  wire out_s_ready;
-  wire [OUT_W-1:0] out_s_data;
-  wire out_m_valid;
-  wire [OUT_W-1:0] out_m_data;
-  wire [OUT_CNT_W-1:0] out_count;
+  // Chain 0 and the bypass queue
+  wire c0_s_valid;
+  wire c0_s_ready;
+  wire [IN_W-1:0] c0_s_data;
+  wire c0_m_valid;
+  wire c0_m_ready;
+  wire [RTM_REC_W-1:0] c0_m_data;
+  wire c0_m_eol;
+  wire c0_m_eof;
+  wire [RTM_ACC_W-1:0] c0_acc_sum;
+  wire c0_acc_valid;
 
-  rtm_fifo #(
-      .DATA_W(OUT_W),
-      .DEPTH (OUT_DEPTH)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .s_valid(out_s_valid),
-      .s_ready(out_s_ready),
-      .s_data (out_s_data),
-      .m_valid(out_m_valid),
-      .m_ready(m_rec_ready),
-      .m_data (out_m_data),
-      .count  (out_count)
+  wire bypass_valid;
+  wire bypass_ready;
+  wire [IN_W-1:0] bypass_data;
+  wire bypass_pop = bypass_valid & bypass_ready;
+
+  // Chain 1
+  wire c1_m_valid;
+  wire c1_m_ready;
+  wire [RTM_REC_W-1:0] c1_m_data;
+  wire c1_m_eol;
+  wire c1_m_eof;
+
+  // The layout build places the chain as a hard block, which takes no
+  // parameters
+`ifdef RTM_ITER_CHAIN_BLOCK
+`define RTM_ITER_CHAIN_PARAMS(depth)
+`else
+`define RTM_ITER_CHAIN_PARAMS(depth) \
+    #(.STAGES(STAGES), .CHAIN_W(CHAIN_W), .IN_DEPTH(IN_DEPTH), .OUT_DEPTH(depth))
+`endif
+
+  rtm_iter_chain `RTM_ITER_CHAIN_PARAMS((CHAINS == 2) ? ROW_DEPTH : OUT_DEPTH) u_chain0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .restart    (restart),
+      .start      (start0),
+      .cfg_width  (start0_width),
+      .cfg_height (start0_height),
+      .cfg_core_lo(start0_core_lo),
+      .cfg_core_hi(start0_core_hi),
+      .s_valid    (c0_s_valid),
+      .s_ready    (c0_s_ready),
+      .s_data     (c0_s_data),
+      .m_valid    (c0_m_valid),
+      .m_ready    (c0_m_ready),
+      .m_data     (c0_m_data),
+      .m_eol      (c0_m_eol),
+      .m_eof      (c0_m_eof),
+      .acc_sum    (c0_acc_sum),
+      .acc_valid  (c0_acc_valid),
+      .busy       (busy0)
   );
 
-  assign m_rec_valid = out_m_valid;
-  assign m_rec_data  = out_m_data[RTM_REC_W-1:0];
-  assign m_rec_eol   = out_m_data[RTM_REC_W];
-  assign m_rec_eof   = out_m_data[RTM_REC_W+1];
+  // Count the bypass records
+  reg [DIM_W-1:0] bypass_col_reg;
+  reg [DIM_W-1:0] bypass_row_reg;
 
-  // Count the head position in chain and bypass
-  reg [DIM_W-1:0] head_col_reg;
-  reg [DIM_W-1:0] head_row_reg;
-
-  wire head_col_last = (head_col_reg == width_reg - 1'b1);
-  wire head_last = head_col_last && (head_row_reg == height_reg - 1'b1);
-  wire chain_pop = advance_reg && (mode_reg == MODE_FEED);
-  wire bypass_pop = (mode_reg == MODE_BYPASS) && in_m_valid && out_s_ready;
-
-  assign in_pop = chain_pop | bypass_pop;
+  wire bypass_col_last = (bypass_col_reg == width_reg - 1'b1);
+  wire bypass_last = bypass_col_last && (bypass_row_reg == height_reg - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n || restart) begin
-      head_col_reg <= {DIM_W{1'b0}};
-      head_row_reg <= {DIM_W{1'b0}};
-    end else if (in_pop) begin
-      if (head_col_last) begin
-        head_col_reg <= {DIM_W{1'b0}};
-        head_row_reg <= head_row_reg + 1'b1;
+      bypass_col_reg <= {DIM_W{1'b0}};
+      bypass_row_reg <= {DIM_W{1'b0}};
+    end else if (bypass_pop) begin
+      if (bypass_col_last) begin
+        bypass_col_reg <= {DIM_W{1'b0}};
+        bypass_row_reg <= bypass_row_reg + 1'b1;
       end else begin
-        head_col_reg <= head_col_reg + 1'b1;
+        bypass_col_reg <= bypass_col_reg + 1'b1;
       end
     end
   end
-
-  // Take records from the last stage
-  wire [STAGES:0] chain_valid;
-  wire [STAGES:0] chain_eol;
-  wire [STAGES:0] chain_eof;
-  wire [32*(STAGES+1)-1:0] chain_data;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the last stage's centre and record are used, the rest are pruned
-  wire [32*STAGES-1:0] chain_centre;
-  wire [64*STAGES-1:0] chain_g;
-  // verilator lint_on UNUSEDSIGNAL
-
-  wire tail_valid = chain_valid[STAGES];
-  wire tail_eol = chain_eol[STAGES];
-  wire tail_eof = chain_eof[STAGES];
-  wire [31:0] tail_data = chain_data[32*STAGES+:32];
-  wire [31:0] tail_centre = chain_centre[32*(STAGES-1)+:32];
-  wire [63:0] tail_g = chain_g[64*(STAGES-1)+:64];
-  wire chain_push = advance_reg & tail_valid;
-  wire chain_end = chain_push & tail_eof;
-
-  // Count the tail position and keep the core columns. An unstriped pass has
-  // its core from column 0 to width - 1, so it keeps every record.
-  reg [DIM_W-1:0] tail_col_reg;
-  reg [DIM_W-1:0] tail_row_reg;
-
-  wire tail_core = (tail_col_reg >= core_lo_reg) && (tail_col_reg <= core_hi_reg);
-  wire tail_core_last = (tail_col_reg == core_hi_reg);
-  wire tail_row_last = (tail_row_reg == height_reg - 1'b1);
-  wire core_push = chain_push & tail_core;
-
-  always @(posedge clk) begin
-    if (!rst_n || restart) begin
-      tail_col_reg <= {DIM_W{1'b0}};
-      tail_row_reg <= {DIM_W{1'b0}};
-    end else if (chain_push) begin
-      if (tail_eol) begin
-        tail_col_reg <= {DIM_W{1'b0}};
-        tail_row_reg <= tail_row_reg + 1'b1;
-      end else begin
-        tail_col_reg <= tail_col_reg + 1'b1;
-      end
-    end
-  end
-
-  assign out_s_valid = (mode_reg == MODE_BYPASS) ? in_m_valid : core_push;
-  assign out_s_data = (mode_reg == MODE_BYPASS) ? {head_last, head_col_last, in_m_data} :
-      {tail_core_last & tail_row_last, tail_core_last, tail_g, tail_data};
 
   // Follow the pass mode
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       mode_reg <= MODE_IDLE;
     end else if (pass_start) begin
-      mode_reg <= cfg_iterate ? MODE_FEED : cfg_bypass ? MODE_BYPASS : MODE_IDLE;
+      if (CHAINS == 1) begin
+        mode_reg <= cfg_iterate ? MODE_ITER : cfg_bypass ? MODE_BYPASS : MODE_IDLE;
+      end else begin
+        mode_reg <= (cfg_iterate || cfg_bypass) ? MODE_SETUP : MODE_IDLE;
+      end
     end else begin
       case (mode_reg)
-        MODE_FEED: begin
-          if (chain_pop && head_last) begin
-            mode_reg <= MODE_FLUSH;
+        MODE_SETUP: begin
+          if (setup_done) begin
+            mode_reg <= iterate_reg ? MODE_ITER : MODE_BYPASS;
           end
         end
-        MODE_FLUSH: begin
-          if (chain_end) begin
+        MODE_ITER: begin
+          if (!busy0 && !busy1) begin
             mode_reg <= MODE_IDLE;
           end
         end
         MODE_BYPASS: begin
-          if (bypass_pop && head_last) begin
+          if (bypass_pop && bypass_last) begin
             mode_reg <= MODE_IDLE;
           end
         end
@@ -322,196 +358,293 @@ module rtm_iter #(
     end
   end
 
-  // Latch the pass configuration
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      width_reg   <= {DIM_W{1'b0}};
-      height_reg  <= {DIM_W{1'b0}};
-      read_du_reg <= 1'b0;
-      read_g_reg  <= 1'b0;
-      lag_reg     <= {DELAY_ADDR_W{1'b0}};
-      core_lo_reg <= {DIM_W{1'b0}};
-      core_hi_reg <= {DIM_W{1'b0}};
-    end else if (pass_start) begin
-      width_reg   <= cfg_width;
-      height_reg  <= cfg_height;
-      read_du_reg <= (cfg_iterate && (cfg_kind != RTM_PASS_SOLVE0) && !cfg_du_zero) || cfg_prop;
-      read_g_reg  <= cfg_iterate || (cfg_prop && cfg_g_read) || cfg_grad;
-      lag_reg     <= cfg_lag[DELAY_ADDR_W-1:0];
-      core_lo_reg <= cfg_striped ? cfg_core_lo : {DIM_W{1'b0}};
-      core_hi_reg <= cfg_striped ? cfg_core_hi : cfg_width - 1'b1;
-    end
-  end
+  // Join the lanes. In a fused split pass each row takes chain 0's core and
+  // then chain 1's, the row flags coming from chain 1.
+  reg join_sel_reg;
 
-  // Register the chain enable. The input FIFO must still hold a pixel after
-  // this clock's pop and the output FIFO must have room for a push on the
-  // next clock, counting this clock's push. In steady state the input FIFO
-  // settles at two entries and the output FIFO at one, so four entries each
-  // give one pixel a clock without a bubble.
-  wire feed_next = (mode_reg == MODE_FEED) && !(chain_pop && head_last);
-  wire in_ok = !feed_next || (in_count > {{(IN_CNT_W - 1) {1'b0}}, chain_pop});
-  wire [OUT_CNT_W:0] out_fill = {1'b0, out_count} + {{OUT_CNT_W{1'b0}}, chain_push};
-  wire out_ok = (out_fill < OUT_DEPTH[OUT_CNT_W:0]);
-  wire advance_next = chain_mode && !chain_end && in_ok && out_ok && !restart;
+  wire take1 = join_reg & join_sel_reg;
+  wire c0_pop = c0_m_valid & c0_m_ready;
+  wire c1_pop = c1_m_valid & c1_m_ready;
 
   always @(posedge clk) begin
     if (!rst_n || restart) begin
-      advance_reg <= 1'b0;
-    end else begin
-      advance_reg <= advance_next;
-    end
-  end
-
-  // Start du LEAD steps behind its gradient record. The delay buffer hands
-  // stage k the record that entered k lags earlier, which is then exactly
-  // when the stage needs it.
-  reg [LEAD:0] lead_valid;
-  reg [LEAD:0] lead_eol;
-  reg [LEAD:0] lead_eof;
-  reg [31:0] lead_data[0:LEAD];
-  reg [63:0] head_g_reg;
-
-  integer step;
-
-  always @(posedge clk) begin
-    if (!rst_n || restart) begin
-      lead_valid <= {(LEAD + 1) {1'b0}};
-    end else if (advance_reg) begin
-      lead_valid <= {lead_valid[LEAD-1:0], chain_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance_reg) begin
-      lead_eol <= {lead_eol[LEAD-1:0], head_col_last};
-      lead_eof <= {lead_eof[LEAD-1:0], head_last};
-      lead_data[0] <= in_m_data[RTM_PIX_FLOW_W-1:0];
-      for (step = 1; step <= LEAD; step = step + 1) begin
-        lead_data[step] <= lead_data[step-1];
+      join_sel_reg <= 1'b0;
+    end else if (join_reg) begin
+      if (!join_sel_reg && c0_pop && c0_m_eol) begin
+        join_sel_reg <= 1'b1;
+      end else if (join_sel_reg && c1_pop && c1_m_eol) begin
+        join_sel_reg <= 1'b0;
       end
-      head_g_reg <= in_m_data[IN_W-1:RTM_PIX_FLOW_W];
     end
   end
 
-  assign chain_valid[0] = lead_valid[LEAD];
-  assign chain_eol[0] = lead_eol[LEAD];
-  assign chain_eof[0] = lead_eof[LEAD];
-  assign chain_data[31:0] = lead_data[LEAD];
+  wire lane1 = split_reg & ~join_reg;
 
-  // Delay gradient records one stage lag per slot
-  wire [64*STAGES-1:0] delay_slots;
+  assign m_rec_valid = bypass_mode ? bypass_valid : take1 ? c1_m_valid : c0_m_valid;
+  assign m_rec_data = bypass_mode ? bypass_data : take1 ? c1_m_data : c0_m_data;
+  assign m_rec_eol = bypass_mode ? bypass_col_last : join_reg ? (join_sel_reg & c1_m_eol) : c0_m_eol;
+  assign m_rec_eof = bypass_mode ? bypass_last : join_reg ? (join_sel_reg & c1_m_eof) : c0_m_eof;
+  assign bypass_ready = bypass_mode & m_rec_ready;
+  assign c0_m_ready = ~bypass_mode & ~take1 & m_rec_ready;
+  assign c1_m_ready = take1 ? m_rec_ready : (lane1 & m_rec1_ready);
 
-  rtm_iter_gdelay #(
-      .STAGES(STAGES),
-      .DEPTH (DELAY_DEPTH)
-  ) u_delay (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .restart(restart),
-      .en     (advance_reg),
-      .lag    (lag_reg),
-      .g_new  (head_g_reg),
-      .slots  (delay_slots)
-  );
+  assign m_rec1_valid = lane1 & c1_m_valid;
+  assign m_rec1_data = c1_m_data[RTM_PIX_FLOW_W-1:0];
+  assign m_rec1_eol = c1_m_eol;
+  assign m_rec1_eof = c1_m_eof;
 
-  // Chain the stages. The layout build places the stage as a hard block laid
-  // out at the layout size of its own, which takes no parameters.
-`ifdef RTM_ITER_STAGE_BLOCK
-`define RTM_ITER_STAGE_PARAMS
-`else
-`define RTM_ITER_STAGE_PARAMS #(.LINE_W(CHAIN_W), .DIM_W(DIM_W))
-`endif
-  genvar k;
   generate
-    for (k = 0; k < STAGES; k = k + 1) begin : g_stage
-      rtm_iter_stage `RTM_ITER_STAGE_PARAMS u_stage (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .restart   (restart),
-          .en_next   (advance_next),
-          .width     (width_reg),
-          .height    (height_reg),
-          .in_valid  (chain_valid[k]),
-          .in_eol    (chain_eol[k]),
-          .in_eof    (chain_eof[k]),
-          .in_data   (chain_data[32*k+:32]),
-          .g_in      (delay_slots[64*k+:64]),
-          .out_valid (chain_valid[k+1]),
-          .out_eol   (chain_eol[k+1]),
-          .out_eof   (chain_eof[k+1]),
-          .out_data  (chain_data[32*(k+1)+:32]),
-          .out_centre(chain_centre[32*k+:32]),
-          .out_g     (chain_g[64*k+:64])
+    if (CHAINS == 1) begin : g_one
+
+      // Start the chain with the pass, on the whole width
+      assign start0 = pass_start & cfg_iterate;
+      assign start1 = 1'b0;
+      assign setup_done = 1'b0;
+      assign start0_width = cfg_width;
+      assign start0_height = cfg_height;
+      assign start0_core_lo = cfg_core_lo;
+      assign start0_core_hi = cfg_core_hi;
+      assign busy1 = 1'b0;
+
+      // Take one pixel a transfer into the chain or the bypass queue
+      wire bypass_s_ready;
+      // verilator lint_off UNUSEDSIGNAL
+      wire [2:0] bypass_count;
+      // The second halves, the second chain and the split fields are not used
+      wire second_unused = ^{s_du_data[63:32], s_du_two, s_grad_data[127:64], s_grad_two,
+                             m_rec1_ready, c1_m_ready, start1, pixel1,
+                             core_lo_reg, core_hi_reg, cut_reg};
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign two = 1'b0;
+      assign take_col_last = (take_col_reg == width_reg - 1'b1);
+      assign room_ok = bypass_mode ? bypass_s_ready : c0_s_ready;
+      assign c0_s_valid = take & ~bypass_mode;
+      assign c0_s_data = pixel0;
+      assign push0 = {1'b0, c0_s_valid};
+      assign push1 = 2'b00;
+      assign room0 = {1'b0, c0_s_ready};
+      assign room1 = 2'b00;
+
+      rtm_fifo #(
+          .DATA_W(IN_W),
+          .DEPTH (IN_DEPTH)
+      ) u_bypass_fifo (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear  (clear),
+          .s_valid(take & bypass_mode),
+          .s_ready(bypass_s_ready),
+          .s_data (pixel0),
+          .m_valid(bypass_valid),
+          .m_ready(bypass_ready),
+          .m_data (bypass_data),
+          .count  (bypass_count)
       );
+
+      assign c1_m_valid = 1'b0;
+      assign c1_m_data = {RTM_REC_W{1'b0}};
+      assign c1_m_eol = 1'b0;
+      assign c1_m_eof = 1'b0;
+
+      assign acc_sum = c0_acc_sum;
+      assign acc_valid = c0_acc_valid;
+
+    end else begin : g_two
+
+      // Derive the column ranges over three clocks after the pass start.
+      // Chain 0 takes [0, e0) and chain 1 [b1, W), each with its core.
+      reg [3:0] setup_reg;
+      reg [DIM_W:0] cut_plus_reg;
+      reg [DIM_W:0] cut_minus_reg;
+      reg [DIM_W-1:0] cut_less_reg;
+      reg [DIM_W-1:0] last_reg;
+      reg [DIM_W-1:0] last_pair_reg;
+      reg [DIM_W-1:0] end0_reg;
+      reg [DIM_W-1:0] begin1_reg;
+      reg [DIM_W-1:0] core0_hi_reg;
+      reg [DIM_W-1:0] core1_from_reg;
+      reg [DIM_W-1:0] end0_less_reg;
+      reg [DIM_W-1:0] begin1_less_reg;
+      reg [DIM_W-1:0] width1_reg;
+      reg [DIM_W-1:0] core1_lo_reg;
+      reg [DIM_W-1:0] core1_hi_reg;
+
+      localparam [DIM_W:0] STAGES_W = STAGES[DIM_W:0];
+
+      always @(posedge clk) begin
+        if (!rst_n || restart) begin
+          setup_reg <= {3'd0, pass_start && (cfg_iterate || cfg_bypass)};
+        end else begin
+          setup_reg <= {setup_reg[2:0], 1'b0};
+        end
+      end
+
+      // Add and subtract the stage count at the cut
+      always @(posedge clk) begin
+        cut_plus_reg  <= {1'b0, cut_reg} + STAGES_W;
+        cut_minus_reg <= {1'b0, cut_reg} - STAGES_W;
+        cut_less_reg  <= cut_reg - 1'b1;
+        last_reg      <= width_reg - 1'b1;
+        last_pair_reg <= width_reg - {{(DIM_W - 2) {1'b0}}, 2'd2};
+      end
+
+      // Clamp the ranges to the frame and the cores to the ranges
+      always @(posedge clk) begin
+        end0_reg <= (!split_reg || cut_plus_reg >= {1'b0, width_reg}) ? width_reg :
+            cut_plus_reg[DIM_W-1:0];
+        begin1_reg <= (!split_reg || cut_minus_reg[DIM_W]) ? {DIM_W{1'b0}} :
+            cut_minus_reg[DIM_W-1:0];
+        core0_hi_reg <= (split_reg && core_hi_reg > cut_less_reg) ? cut_less_reg : core_hi_reg;
+        core1_from_reg <= (core_lo_reg > cut_reg) ? core_lo_reg : cut_reg;
+      end
+
+      // Move chain 1's range to its own columns
+      always @(posedge clk) begin
+        end0_less_reg   <= end0_reg - 1'b1;
+        begin1_less_reg <= (begin1_reg == {DIM_W{1'b0}}) ? {DIM_W{1'b0}} : begin1_reg - 1'b1;
+        width1_reg      <= width_reg - begin1_reg;
+        core1_lo_reg    <= core1_from_reg - begin1_reg;
+        core1_hi_reg    <= core_hi_reg - begin1_reg;
+      end
+
+      assign setup_done = setup_reg[3];
+      assign start0 = setup_reg[3] & iterate_reg;
+      assign start1 = setup_reg[3] & split_reg;
+      assign start0_width = end0_reg;
+      assign start0_height = height_reg;
+      assign start0_core_lo = core_lo_reg;
+      assign start0_core_hi = core0_hi_reg;
+
+      // Find the chains of both pixels. Chain 0 takes a prefix of the row and
+      // chain 1 a suffix, so only chain 1 can take the second pixel alone.
+      wire to0_first = (take_col_reg < end0_reg);
+      wire to0_second = (take_col_reg < end0_less_reg);
+      wire to1_first = split_reg && (take_col_reg >= begin1_reg);
+      wire to1_second = split_reg && (take_col_reg >= begin1_less_reg);
+
+      // Ask each queue for room for the pixels it may take, whether the
+      // transfer holds one or two, so that ready does not wait on the data
+      wire p0_room_one;
+      wire p0_room_two;
+      wire p1_room_one;
+      wire p1_room_two;
+      wire ok0 = !to0_first || (to0_second ? p0_room_two : p0_room_one);
+      wire ok1 = !to1_second || (to1_first ? p1_room_two : p1_room_one);
+
+      assign two = read_g_reg ? s_grad_two : s_du_two;
+      assign take_col_last = two ? (take_col_reg == last_pair_reg) : (take_col_reg == last_reg);
+      assign room_ok = ok0 & ok1;
+      assign push0 = {take & two & to0_second, take & to0_first};
+      assign push1 = {take & two & to1_first, take & (to1_first | (two & to1_second))};
+      assign room0 = {p0_room_two, p0_room_one};
+      assign room1 = {p1_room_two, p1_room_one};
+
+      // Queue chain 0's pixels, which feed the bypass in PROP and GRAD
+      wire p0_m_valid;
+      wire p0_m_ready;
+      wire [IN_W-1:0] p0_m_data;
+
+      rtm_iter_pair_fifo #(
+          .DATA_W(IN_W),
+          .DEPTH (PAIR_DEPTH)
+      ) u_pair0 (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (clear),
+          .s_first      (push0[0]),
+          .s_second     (push0[1]),
+          .s_first_data (pixel0),
+          .s_second_data(pixel1),
+          .s_room_one   (p0_room_one),
+          .s_room_two   (p0_room_two),
+          .m_valid      (p0_m_valid),
+          .m_ready      (p0_m_ready),
+          .m_data       (p0_m_data)
+      );
+
+      assign c0_s_valid = p0_m_valid & ~bypass_mode;
+      assign c0_s_data = p0_m_data;
+      assign p0_m_ready = bypass_mode ? bypass_ready : c0_s_ready;
+      assign bypass_valid = p0_m_valid & bypass_mode;
+      assign bypass_data = p0_m_data;
+
+      // Queue chain 1's pixels
+      wire p1_m_valid;
+      wire p1_m_ready;
+      wire [IN_W-1:0] p1_m_data;
+
+      rtm_iter_pair_fifo #(
+          .DATA_W(IN_W),
+          .DEPTH (PAIR_DEPTH)
+      ) u_pair1 (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (clear),
+          .s_first      (push1[0]),
+          .s_second     (push1[1]),
+          .s_first_data (to1_first ? pixel0 : pixel1),
+          .s_second_data(pixel1),
+          .s_room_one   (p1_room_one),
+          .s_room_two   (p1_room_two),
+          .m_valid      (p1_m_valid),
+          .m_ready      (p1_m_ready),
+          .m_data       (p1_m_data)
+      );
+
+      wire [RTM_ACC_W-1:0] c1_acc_sum;
+      wire c1_acc_valid;
+
+      rtm_iter_chain `RTM_ITER_CHAIN_PARAMS(OUT_DEPTH) u_chain1 (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear      (clear),
+          .restart    (restart),
+          .start      (start1),
+          .cfg_width  (width1_reg),
+          .cfg_height (height_reg),
+          .cfg_core_lo(core1_lo_reg),
+          .cfg_core_hi(core1_hi_reg),
+          .s_valid    (p1_m_valid),
+          .s_ready    (p1_m_ready),
+          .s_data     (p1_m_data),
+          .m_valid    (c1_m_valid),
+          .m_ready    (c1_m_ready),
+          .m_data     (c1_m_data),
+          .m_eol      (c1_m_eol),
+          .m_eof      (c1_m_eof),
+          .acc_sum    (c1_acc_sum),
+          .acc_valid  (c1_acc_valid),
+          .busy       (busy1)
+      );
+
+      // Add the two sums once both chains have finished, the upper half one
+      // clock behind the carry of the lower
+      wire [RTM_ACC_W-1:0] c1_part = split_reg ? c1_acc_sum : {RTM_ACC_W{1'b0}};
+      wire both_done = c0_acc_valid & (c1_acc_valid | ~split_reg);
+      reg [32:0] total_lo_reg;
+      reg [RTM_ACC_W-33:0] total_hi_reg;
+      reg [1:0] total_valid_reg;
+
+      always @(posedge clk) begin
+        total_lo_reg <= {1'b0, c0_acc_sum[31:0]} + {1'b0, c1_part[31:0]};
+        total_hi_reg <= c0_acc_sum[RTM_ACC_W-1:32] + c1_part[RTM_ACC_W-1:32] +
+            {{(RTM_ACC_W - 33) {1'b0}}, total_lo_reg[32]};
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || restart) begin
+          total_valid_reg <= 2'd0;
+        end else begin
+          total_valid_reg <= {total_valid_reg[0], both_done};
+        end
+      end
+
+      assign acc_sum = {total_hi_reg, total_lo_reg[31:0]};
+      assign acc_valid = total_valid_reg[1];
+
     end
   endgenerate
-`undef RTM_ITER_STAGE_PARAMS
-
-  // Accumulate the change of the core columns at the last stage. The sum
-  // settles four clocks after the last record, and a pass_start before then
-  // drops it.
-  reg acc1_valid_reg;
-  reg acc1_last_reg;
-  reg signed [RTM_DU_W:0] diff_u_reg;
-  reg signed [RTM_DU_W:0] diff_v_reg;
-  reg signed [RTM_DU_W:0] neg_u_reg;
-  reg signed [RTM_DU_W:0] neg_v_reg;
-  reg acc2_valid_reg;
-  reg acc2_last_reg;
-  reg [RTM_DU_W+1:0] pair_reg;
-  reg acc3_last_reg;
-  reg [31:0] acc_lo_reg;
-  reg acc_carry_reg;
-  reg [RTM_ACC_W-33:0] acc_hi_reg;
-  reg acc_valid_reg;
-
-  wire signed [15:0] tail_u = tail_data[15:0];
-  wire signed [15:0] tail_v = tail_data[31:16];
-  wire signed [15:0] centre_u = tail_centre[15:0];
-  wire signed [15:0] centre_v = tail_centre[31:16];
-  wire [RTM_DU_W:0] mag_u = diff_u_reg[RTM_DU_W] ? neg_u_reg : diff_u_reg;
-  wire [RTM_DU_W:0] mag_v = diff_v_reg[RTM_DU_W] ? neg_v_reg : diff_v_reg;
-  wire [32:0] lo_sum = {1'b0, acc_lo_reg} + {15'd0, pair_reg};
-
-  // Form both signs of each change
-  always @(posedge clk) begin
-    diff_u_reg <= tail_u - centre_u;
-    diff_v_reg <= tail_v - centre_v;
-    neg_u_reg  <= centre_u - tail_u;
-    neg_v_reg  <= centre_v - tail_v;
-    pair_reg   <= {1'b0, mag_u} + {1'b0, mag_v};
-  end
-
-  // Accumulate, the upper word one clock behind its carry
-  always @(posedge clk) begin
-    if (!rst_n || restart) begin
-      acc1_valid_reg <= 1'b0;
-      acc1_last_reg  <= 1'b0;
-      acc2_valid_reg <= 1'b0;
-      acc2_last_reg  <= 1'b0;
-      acc3_last_reg  <= 1'b0;
-      acc_lo_reg     <= 32'd0;
-      acc_carry_reg  <= 1'b0;
-      acc_hi_reg     <= {(RTM_ACC_W - 32) {1'b0}};
-      acc_valid_reg  <= 1'b0;
-    end else begin
-      acc1_valid_reg <= core_push;
-      acc1_last_reg  <= chain_end;
-      acc2_valid_reg <= acc1_valid_reg;
-      acc2_last_reg  <= acc1_last_reg;
-      acc3_last_reg  <= acc2_last_reg;
-      if (acc2_valid_reg) begin
-        acc_lo_reg <= lo_sum[31:0];
-      end
-      acc_carry_reg <= acc2_valid_reg & lo_sum[32];
-      acc_hi_reg    <= acc_hi_reg + {{(RTM_ACC_W - 33) {1'b0}}, acc_carry_reg};
-      if (acc3_last_reg) begin
-        acc_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  assign acc_sum   = {acc_hi_reg, acc_lo_reg};
-  assign acc_valid = acc_valid_reg;
+`undef RTM_ITER_CHAIN_PARAMS
 
 endmodule

@@ -86,7 +86,16 @@ module rtm_iter_tb_run #(
     while (!done) #1 clk = ~clk;
   end
 
+  // Chain 1's lane of a two-chain build stays idle here
+  // verilator lint_off UNUSEDSIGNAL
+  wire rec1_valid;
+  wire [31:0] rec1_data;
+  wire rec1_eol;
+  wire rec1_eof;
+  // verilator lint_on UNUSEDSIGNAL
+
   rtm_iter #(
+      .CHAINS (1),
       .STAGES (STAGES),
       .CHAIN_W(CHAIN_W)
   ) dut (
@@ -97,12 +106,14 @@ module rtm_iter_tb_run #(
       .pcfg        (pcfg),
       .s_du_valid  (s_du_valid),
       .s_du_ready  (s_du_ready),
-      .s_du_data   (s_du_data),
+      .s_du_data   ({32'd0, s_du_data}),
+      .s_du_two    (1'b0),
       .s_du_eol    (s_du_eol),
       .s_du_eof    (s_du_eof),
       .s_grad_valid(s_grad_valid),
       .s_grad_ready(s_grad_ready),
-      .s_grad_data (s_grad_data),
+      .s_grad_data ({64'd0, s_grad_data}),
+      .s_grad_two  (1'b0),
       .s_grad_eol  (s_grad_eol),
       .s_grad_eof  (s_grad_eof),
       .m_rec_valid (m_rec_valid),
@@ -110,6 +121,11 @@ module rtm_iter_tb_run #(
       .m_rec_data  (m_rec_data),
       .m_rec_eol   (m_rec_eol),
       .m_rec_eof   (m_rec_eof),
+      .m_rec1_valid(rec1_valid),
+      .m_rec1_ready(1'b1),
+      .m_rec1_data (rec1_data),
+      .m_rec1_eol  (rec1_eol),
+      .m_rec1_eof  (rec1_eof),
       .acc_sum     (acc_sum),
       .acc_valid   (acc_valid)
   );
@@ -251,16 +267,16 @@ module rtm_iter_tb_run #(
     if (tb_restart) begin
       tap_errors <= 0;
       for (int k = 1; k <= STAGES; k++) tap_idx[k] <= 0;
-    end else if (taps_on && dut.advance_reg) begin
+    end else if (taps_on && dut.u_chain0.advance_reg) begin
       for (int k = 1; k <= STAGES; k++) begin
-        if (dut.chain_valid[k]) begin
+        if (dut.u_chain0.chain_valid[k]) begin
           if (tap_idx[k] >= n_pix) begin
             found++;
             $display("  stage %0d emitted pixel %0d beyond the frame", k, tap_idx[k]);
-          end else if (dut.chain_data[32*k+:32] !== iter_expect(k, tap_idx[k])) begin
+          end else if (dut.u_chain0.chain_data[32*k+:32] !== iter_expect(k, tap_idx[k])) begin
             if (tap_errors + found < 8) begin
               $display("  stage %0d pixel (%0d, %0d): %08h expected %08h after %0d iterations", k,
-                       tap_idx[k] % width_now, tap_idx[k] / width_now, dut.chain_data[32*k+:32],
+                       tap_idx[k] % width_now, tap_idx[k] / width_now, dut.u_chain0.chain_data[32*k+:32],
                        iter_expect(k, tap_idx[k]), k);
             end
             found++;

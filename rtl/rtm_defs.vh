@@ -397,7 +397,9 @@ localparam integer RTM_SETUP_WIDTH_LSB = 203;
 localparam integer RTM_SETUP_TRI_BIT = 215;
 localparam integer RTM_SETUP_NLEVELS_LSB = 216;
 localparam integer RTM_SETUP_LEVEL_LSB = 219;
-localparam integer RTM_SETUP_KIND_LSB = 222;
+localparam integer RTM_SETUP_SPLIT_BIT = 222;
+localparam integer RTM_SETUP_CUT_LSB = 223;
+localparam integer RTM_SETUP_KIND_LSB = 235;
 localparam integer RTM_SETUP_W = `RTM_SETUP_W;
 
 // Each packed bus ends with its last field

@@ -13,6 +13,6 @@
 `define RTM_DESC_W 583
 `define RTM_CMPL_W 288
 `define RTM_PCFG_W 205
-`define RTM_SETUP_W 225
+`define RTM_SETUP_W 238
 
 `endif

@@ -1,4 +1,6 @@
 rtl/seq/rtm_seq_mul.v
+rtl/seq/rtm_seq_cut.v
+rtl/seq/rtm_seq_term.v
 rtl/seq/rtm_seq_window.v
 rtl/seq/rtm_seq_layout.v
 rtl/seq/rtm_seq_pass.v

@@ -5,6 +5,7 @@
 module rtm_seq #(
     parameter integer STAGES   = 32,
     parameter integer LINE_W   = 960,
+    parameter integer CHAINS   = 1,
     parameter integer CHAIN_W  = 960,
     parameter integer SPAD_EN  = 1,
     parameter integer SPAD_KIB = 512,
@@ -82,6 +83,23 @@ module rtm_seq #(
   /* verilator lint_on UNUSEDPARAM */
 
 
+  // Stripe line of the build: the pair's width limit with two chains
+  localparam integer PAIR_W = 2 * (((CHAIN_W - STAGES) / 8) * 8);
+  localparam integer STRIPE_W = (CHAINS == 2) ? PAIR_W : CHAIN_W;
+  localparam integer STRIPE_CORE = STRIPE_W - 2 * STAGES;
+  localparam STRIPES = (LINE_W > STRIPE_W);
+
+  // Refuse a build the column division or the stripes cannot serve
+  if (CHAINS != 1 && CHAINS != 2) begin : g_chains_error
+    $error("rtm_seq: CHAINS must be 1 or 2");
+  end
+  if (CHAINS == 2 && (PAIR_W < 16 || CHAIN_W < STAGES + 8)) begin : g_pair_error
+    $error("rtm_seq: two chains need CHAIN_W of at least STAGES + 8 and a pair of 16 columns");
+  end
+  if (STRIPES && (STRIPE_CORE <= 0 || STRIPE_CORE % 8 != 0 || STAGES % 8 != 0)) begin : g_stripe_error
+    $error("rtm_seq: a striping build needs a stripe core and STAGES in multiples of 8 columns");
+  end
+
   // Engine grant
   wire [1:0] offer;
   wire [1:0] yield_cmd;
@@ -140,7 +158,8 @@ module rtm_seq #(
       rtm_seq_ctx #(
           .STAGES  (STAGES),
           .LINE_W  (LINE_W),
-          .CHAIN_W (CHAIN_W),
+          .CHAINS  (CHAINS),
+          .STRIPE_W(STRIPE_W),
           .SPAD_EN (SPAD_EN),
           .SPAD_KIB(SPAD_KIB),
           .POST_EN (POST_EN),
@@ -225,6 +244,8 @@ module rtm_seq #(
   wire [11:0] window_core_width = setup[RTM_SETUP_CORE_W_LSB+:12];
   wire [11:0] window_core_lo = setup[RTM_SETUP_CORE_LO_LSB+:12];
   wire [11:0] window_core_hi = setup[RTM_SETUP_CORE_HI_LSB+:12];
+  wire split = setup[RTM_SETUP_SPLIT_BIT];
+  wire [11:0] cut = setup[RTM_SETUP_CUT_LSB+:12];
   wire [8:0] k0 = setup[RTM_SETUP_K0_LSB+:9];
   wire [7:0] k1 = setup[RTM_SETUP_K1_LSB+:8];
   wire [7:0] k2 = setup[RTM_SETUP_K2_LSB+:8];
@@ -282,6 +303,8 @@ module rtm_seq #(
       .core_width     (window_core_width),
       .core_lo        (window_core_lo),
       .core_hi        (window_core_hi),
+      .split          (split),
+      .cut            (cut),
       .k0             (k0),
       .k1             (k1),
       .k2             (k2),

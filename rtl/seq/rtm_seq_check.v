@@ -3,6 +3,8 @@
 module rtm_seq_check #(
     parameter integer STAGES  = 32,
     parameter integer LINE_W  = 960,
+    parameter integer CHAINS  = 1,
+    parameter integer STRIPE_W = 960,
     parameter integer POST_EN = 1,
     parameter integer TRI_EN  = 1
 ) (
@@ -44,6 +46,8 @@ module rtm_seq_check #(
 
   localparam integer CAP_MAX = 512 / STAGES;
   localparam integer WIDTH_MAX = 2 * LINE_W;
+  localparam PAIR_LIMIT = (CHAINS == 2) && (LINE_W <= STRIPE_W);
+  localparam [11:0] PAIR_MAX = STRIPE_W[11:0];
   localparam [2:0] MAX_LEVELS = RTM_MAX_LEVELS[2:0];
   localparam [11:0] MIN_DIM = RTM_MIN_LEVEL_DIM[11:0];
   localparam [17:0] PREFILTER_SUM = 18'd16384;
@@ -88,7 +92,8 @@ module rtm_seq_check #(
   // Register every check
   always @(posedge clk) begin
     if (evaluate) begin
-      bad_size_reg <= (width == 12'd0) || (height == 12'd0) || ({20'd0, width} > WIDTH_MAX);
+      bad_size_reg <= (width == 12'd0) || (height == 12'd0) || ({20'd0, width} > WIDTH_MAX) ||
+                      (PAIR_LIMIT && level_width[11:0] > PAIR_MAX);
       bad_levels_reg <= (nlevels == 3'd0) || (nlevels > MAX_LEVELS);
       bad_level_size_reg <= any_level_small;
       bad_align_reg <= (used_bases != 5'd0) || (used_strides != 5'd0) ||

@@ -30,6 +30,8 @@ module rtm_seq_ctrl (
     input wire [11:0] core_width,
     input wire [11:0] core_lo,
     input wire [11:0] core_hi,
+    input wire        split,
+    input wire [11:0] cut,
 
     // Solver settings of the job
     input wire [ 8:0] k0,
@@ -70,6 +72,8 @@ module rtm_seq_ctrl (
   wire [11:0] pass_width = (kind == RTM_PASS_PYR) ? width : stripe ? read_width : level_width;
   wire pass_du_zero = (kind == RTM_PASS_SOLVE0) || (kind == RTM_PASS_GRAD) || du_skip;
   wire g_from_memory = (kind != RTM_PASS_SOLVE0) && (kind != RTM_PASS_GRAD);
+  wire iterating = (kind == RTM_PASS_SOLVE0) || (kind == RTM_PASS_SOLVE) ||
+                   (kind == RTM_PASS_FINAL);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -105,6 +109,11 @@ module rtm_seq_ctrl (
         pcfg_reg[RTM_PCFG_SW_LSB+:12]      <= core_width;
         pcfg_reg[RTM_PCFG_CORE_LO_LSB+:12] <= core_lo;
         pcfg_reg[RTM_PCFG_CORE_HI_LSB+:12] <= core_hi;
+      end
+
+      if (iterating && split) begin
+        pcfg_reg[RTM_PCFG_SPLIT_BIT]    <= 1'b1;
+        pcfg_reg[RTM_PCFG_CUT_LSB+:12]  <= cut;
       end
     end
   end

@@ -5,7 +5,8 @@
 module rtm_seq_ctx #(
     parameter integer STAGES   = 32,
     parameter integer LINE_W   = 960,
-    parameter integer CHAIN_W  = 960,
+    parameter integer CHAINS   = 1,
+    parameter integer STRIPE_W = 960,
     parameter integer SPAD_EN  = 1,
     parameter integer SPAD_KIB = 512,
     parameter integer POST_EN  = 1,
@@ -155,6 +156,7 @@ module rtm_seq_ctx #(
   wire [4*32-1:0] du2_offset;
   wire [4*48-1:0] stop_limit;
   wire [4*32-1:0] iter_nominal;
+  wire [4*32-1:0] solve_nominal;
   wire [4*32-1:0] other_nominal;
   wire [4*32-1:0] stripe_nominal;
   wire [4*32-1:0] zero_below;
@@ -168,7 +170,8 @@ module rtm_seq_ctx #(
 
   rtm_seq_layout #(
       .STAGES  (STAGES),
-      .CHAIN_W (CHAIN_W),
+      .CHAINS  (CHAINS),
+      .STRIPE_W(STRIPE_W),
       .SPAD_EN (SPAD_EN),
       .SPAD_KIB(SPAD_KIB)
   ) u_layout (
@@ -191,6 +194,7 @@ module rtm_seq_ctx #(
       .du2_offset      (du2_offset),
       .stop_limit      (stop_limit),
       .iter_nominal    (iter_nominal),
+      .solve_nominal   (solve_nominal),
       .other_nominal   (other_nominal),
       .stripe_nominal  (stripe_nominal),
       .zero_below      (zero_below),
@@ -223,8 +227,8 @@ module rtm_seq_ctx #(
   wire stop_early;
 
   rtm_seq_stripe #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
+      .STAGES  (STAGES),
+      .STRIPE_W(STRIPE_W)
   ) u_stripe (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -246,6 +250,34 @@ module rtm_seq_ctx #(
       .split     (acc_split),
       .limit     (limit_here),
       .stop      (stop_early)
+  );
+
+  // Divide the pass between the chains, from the stripe window at a striped
+  // level. The window settles well before the next pass is set up.
+  wire [11:0] cut;
+  wire cut_split;
+  wire [11:0] near_width;
+  wire [11:0] far_width;
+  wire [11:0] far_column;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] cut_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire split = (CHAINS == 2) && cut_split;
+
+  rtm_seq_cut #(
+      .STAGES(STAGES)
+  ) u_cut (
+      .clk       (clk),
+      .width     (striped_here ? window_read_width : w_here),
+      .core_lo   (striped_here ? window_core_lo : 12'd0),
+      .core_hi   (striped_here ? window_core_hi : w_here - 12'd1),
+      .first     (striped_here ? window_read_start : 12'd0),
+      .cut       (cut),
+      .split     (cut_split),
+      .near_width(near_width),
+      .far_width (far_width),
+      .far_column(far_column),
+      .span      (cut_span)
   );
 
   // Pick the du planes of a striped level. Odd SOLVE passes write du(l) and
@@ -283,6 +315,10 @@ module rtm_seq_ctx #(
       .du_skip         (du_skip),
       .du_read_second  (du_read_second),
       .du_write_second (du_write_second),
+      .split           (split),
+      .near_width      (near_width),
+      .far_width       (far_width),
+      .far_column      (far_column),
       .in_base         (in_base_reg),
       .in_stride       (in_stride_reg),
       .pyr_base        (pyr_base_reg),
@@ -326,6 +362,7 @@ module rtm_seq_ctx #(
   // its own level down, and nothing at the coarsest level.
   wire [31:0] other_here = other_nominal[here*32+:32];
   wire [31:0] dl_nominal = stripe_pass ? stripe_nominal[here*32+:32] :
+                           (kind == RTM_PASS_SOLVE) ? solve_nominal[here*32+:32] :
                            is_iterating_kind ? iter_nominal[here*32+:32] : other_here;
   wire [31:0] dl_rest = (leaves_du || (kind == RTM_PASS_GRAD && !coarsest_here)) ?
                         other_here : 32'd0;
@@ -341,8 +378,10 @@ module rtm_seq_ctx #(
   wire [7:0] bad_code;
 
   rtm_seq_check #(
-      .STAGES (STAGES),
-      .LINE_W (LINE_W),
+      .STAGES  (STAGES),
+      .LINE_W  (LINE_W),
+      .CHAINS  (CHAINS),
+      .STRIPE_W(STRIPE_W),
       .POST_EN(POST_EN),
       .TRI_EN (TRI_EN)
   ) u_check (
@@ -605,6 +644,8 @@ module rtm_seq_ctx #(
   assign pass_setup[RTM_SETUP_CORE_W_LSB+:12] = window_core_width;
   assign pass_setup[RTM_SETUP_CORE_LO_LSB+:12] = window_core_lo;
   assign pass_setup[RTM_SETUP_CORE_HI_LSB+:12] = window_core_hi;
+  assign pass_setup[RTM_SETUP_SPLIT_BIT] = split;
+  assign pass_setup[RTM_SETUP_CUT_LSB+:12] = cut;
   assign pass_setup[RTM_SETUP_K0_LSB+:9] = k0_reg;
   assign pass_setup[RTM_SETUP_K1_LSB+:8] = k1_reg;
   assign pass_setup[RTM_SETUP_K2_LSB+:8] = k2_reg;

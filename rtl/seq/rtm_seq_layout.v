@@ -2,7 +2,8 @@
 
 module rtm_seq_layout #(
     parameter integer STAGES   = 32,
-    parameter integer CHAIN_W  = 960,
+    parameter integer CHAINS   = 1,
+    parameter integer STRIPE_W = 960,
     parameter integer SPAD_EN  = 1,
     parameter integer SPAD_KIB = 512
 ) (
@@ -29,6 +30,7 @@ module rtm_seq_layout #(
     output wire [4*32-1:0] du2_offset,
     output wire [4*48-1:0] stop_limit,
     output wire [4*32-1:0] iter_nominal,
+    output wire [4*32-1:0] solve_nominal,
     output wire [4*32-1:0] other_nominal,
     output wire [4*32-1:0] stripe_nominal,
     output wire [4*32-1:0] zero_below,
@@ -55,9 +57,9 @@ module rtm_seq_layout #(
   localparam [31:0] PASS_FIXED = 32'd1024;
   localparam [11:0] FILL_EXTRA = 12'd17;
   localparam integer ROW_SHIFT = 6;
-  localparam [11:0] CHAIN_LINE = CHAIN_W[11:0];
+  localparam [11:0] STRIPE_LINE = STRIPE_W[11:0];
   localparam [31:0] SPAD_BYTES = SPAD_KIB * 1024;
-  localparam CORE_RAW = CHAIN_W - 2 * STAGES;
+  localparam CORE_RAW = STRIPE_W - 2 * STAGES;
   localparam [11:0] CORE_STEP = (CORE_RAW > 0) ? CORE_RAW[11:0] : 12'd1;
 
   // Steps of one level, then of the scratchpad placement
@@ -83,6 +85,11 @@ module rtm_seq_layout #(
   localparam [4:0] ST_IMAGE = 5'd19;
   localparam [4:0] ST_COPY = 5'd20;
   localparam [4:0] ST_RESERVE = 5'd21;
+  localparam [4:0] ST_TERM = 5'd22;
+  localparam [4:0] ST_TERM_WAIT = 5'd23;
+  localparam [4:0] ST_PAIR = 5'd24;
+  localparam [4:0] ST_PAIR_WAIT = 5'd25;
+  localparam [4:0] ST_PAIR_NOM = 5'd26;
 
   reg  [ 4:0] state_reg;
   reg         issue_reg;
@@ -100,6 +107,7 @@ module rtm_seq_layout #(
   reg  [31:0] du2_offset_reg    [0:LEVELS-1];
   reg  [47:0] stop_limit_reg    [0:LEVELS-1];
   reg  [31:0] iter_nominal_reg  [0:LEVELS-1];
+  reg  [31:0] solve_nominal_reg [0:LEVELS-1];
   reg  [31:0] other_nominal_reg [0:LEVELS-1];
   reg  [31:0] stripe_nominal_reg[0:LEVELS-1];
   reg  [31:0] zero_below_reg    [0:LEVELS-1];
@@ -110,6 +118,7 @@ module rtm_seq_layout #(
   reg  [15:0] stripe_sum_reg;
   reg  [ 9:0] stripe_count_reg;
   reg  [31:0] stripe_pix_reg;
+  reg  [31:0] term_sum_reg;
 
   // Plane sizes of levels 3 and 4, then their scratchpad places
   reg  [31:0] grad_bytes_reg    [       0:1];
@@ -235,16 +244,16 @@ module rtm_seq_layout #(
   // Window of the stripe being walked
   wire        window_last;
   wire [11:0] window_read_width;
+  wire [11:0] window_core_lo;
+  wire [11:0] window_core_hi;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [11:0] window_read_start;
   wire [11:0] window_core_width;
-  wire [11:0] window_core_lo;
-  wire [11:0] window_core_hi;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rtm_seq_window #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
+      .STAGES  (STAGES),
+      .STRIPE_W(STRIPE_W)
   ) u_window (
       .width     (width_reg[index_reg]),
       .core_start(stripe_start_reg),
@@ -256,12 +265,45 @@ module rtm_seq_layout #(
       .core_hi   (window_core_hi)
   );
 
+  // Pure SOLVE length of a level or stripe divided between two chains
+  wire term_start = (state_reg == ST_TERM) || (state_reg == ST_PAIR);
+  wire term_busy;
+  wire [31:0] term;
+  wire [11:0] term_width = (state_reg == ST_PAIR) ? window_read_width : width_reg[index_reg];
+  wire [11:0] term_lo = (state_reg == ST_PAIR) ? window_core_lo : 12'd0;
+  wire [11:0] term_hi = (state_reg == ST_PAIR) ? window_core_hi : width_reg[index_reg] - 12'd1;
+
+  generate
+    if (CHAINS == 2) begin : g_term
+      rtm_seq_term #(
+          .STAGES(STAGES)
+      ) u_term (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .start  (term_start),
+          .width  (term_width),
+          .core_lo(term_lo),
+          .core_hi(term_hi),
+          .height (height_reg[index_reg]),
+          .busy   (term_busy),
+          .term   (term)
+      );
+    end else begin : g_no_term
+      assign term_busy = 1'b0;
+      assign term = 32'd0;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_term = &{1'b0, term_start, term_width, term_lo, term_hi};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // Per-row term of the nominal lengths
   wire [31:0] row_cost = {20'd0, height_reg[index_reg]} << ROW_SHIFT;
 
   // Step through the levels, one multiply or add at a time
   wire mul_ready = ~issue_reg & ~mul_busy;
-  wire level_wide = (width_reg[index_reg] > CHAIN_LINE);
+  wire level_wide = (width_reg[index_reg] > STRIPE_LINE);
+  wire two_chains = (CHAINS == 2);
   wire last_level = (index_reg == LEVELS[1:0] - 2'd1);
 
   always @(posedge clk) begin
@@ -291,9 +333,13 @@ module rtm_seq_layout #(
           end
         end
         ST_NOM: state_reg <= ST_SUM;
-        ST_SUM, ST_SNOM: begin
+        ST_SUM, ST_SNOM, ST_TERM_WAIT, ST_PAIR_NOM: begin
           if (state_reg == ST_SUM && level_wide) begin
-            state_reg <= ST_STRIPE;
+            state_reg <= two_chains ? ST_PAIR : ST_STRIPE;
+          end else if (state_reg == ST_SUM && two_chains) begin
+            state_reg <= ST_TERM;
+          end else if (state_reg == ST_TERM_WAIT && term_busy) begin
+            state_reg <= ST_TERM_WAIT;
           end else if (last_level) begin
             state_reg <= ST_SPAD_A;
           end else begin
@@ -318,6 +364,15 @@ module rtm_seq_layout #(
         ST_SFILL: begin
           if (mul_ready) begin
             state_reg <= ST_SNOM;
+          end
+        end
+
+        // Sum the two-chain lengths of the stripes, one stripe at a time
+        ST_TERM: state_reg <= ST_TERM_WAIT;
+        ST_PAIR: state_reg <= ST_PAIR_WAIT;
+        ST_PAIR_WAIT: begin
+          if (!term_busy) begin
+            state_reg <= window_last ? ST_PAIR_NOM : ST_PAIR;
           end
         end
         default: state_reg <= ST_IDLE;
@@ -391,7 +446,9 @@ module rtm_seq_layout #(
         iter_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
         next_zero_reg               <= zero_below_reg[index_reg] + other_nominal_reg[index_reg];
         striped_reg[index_reg]      <= level_wide;
+        solve_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
         stripe_start_reg            <= 12'd0;
+        term_sum_reg                <= 32'd0;
         stripe_sum_reg              <= 16'd0;
         stripe_count_reg            <= 10'd0;
       end
@@ -414,6 +471,23 @@ module rtm_seq_layout #(
       end
       ST_SNOM: begin
         stripe_nominal_reg[index_reg] <= stripe_pix_reg + fill_reg + PASS_FIXED;
+      end
+
+      // Keep the two-chain length of an undivided level or of its stripes
+      ST_TERM_WAIT: begin
+        if (!term_busy) begin
+          solve_nominal_reg[index_reg] <= term + PASS_FIXED;
+        end
+      end
+      ST_PAIR_WAIT: begin
+        if (!term_busy) begin
+          term_sum_reg     <= term_sum_reg + term;
+          stripe_start_reg <= stripe_start_reg + CORE_STEP;
+        end
+      end
+      ST_PAIR_NOM: begin
+        stripe_nominal_reg[index_reg] <= term_sum_reg + PASS_FIXED;
+        solve_nominal_reg[index_reg]  <= term_sum_reg + PASS_FIXED;
       end
 
       // Place level 4 G, level 4 du, level 3 G and level 3 du back to back
@@ -491,6 +565,7 @@ module rtm_seq_layout #(
       assign stripe_nominal[level*32+:32] = stripe_nominal_reg[level];
       assign stop_limit[level*48+:48]     = stop_limit_reg[level];
       assign iter_nominal[level*32+:32]   = iter_nominal_reg[level];
+      assign solve_nominal[level*32+:32]  = solve_nominal_reg[level];
       assign other_nominal[level*32+:32]  = other_nominal_reg[level];
       assign zero_below[level*32+:32]     = zero_below_reg[level];
       assign reserve_run[level*32+:32]    = reserve_run_reg[level];

@@ -31,6 +31,12 @@ module rtm_seq_pass #(
     input wire        du_read_second,
     input wire        du_write_second,
 
+    // Core columns of each chain in a divided pass, chain 1's from its level column
+    input wire        split,
+    input wire [11:0] near_width,
+    input wire [11:0] far_width,
+    input wire [11:0] far_column,
+
     // Job buffers
     input wire [31:0] in_base,
     input wire [31:0] in_stride,
@@ -142,6 +148,8 @@ module rtm_seq_pass #(
   wire [11:0] du_write_pixels = stripe ? core_width : w_here;
   wire [11:0] read_column = stripe ? read_start : 12'd0;
   wire [11:0] write_column = stripe ? core_start : 12'd0;
+  wire divided = is_solve & split;
+  wire [11:0] near_pixels = divided ? near_width : du_write_pixels;
 
   // Map a channel of the current pass to its buffer
   reg use_channel;
@@ -221,13 +229,15 @@ module rtm_seq_pass #(
         stride_value    = {16'd0, grad_stride[here*16+:16]};
       end
       default: begin
-        if (is_pyr) begin
+        if (is_pyr && channel_reg <= RTM_CH_WR3) begin
           use_channel     = (pyr_level <= nlevels);
           base_value      = pyr_base;
           offset_value    = pyr_offset[pyr_slot*32+:32];
           row_bytes_value = {3'd0, level_width[pyr_slot*12+:12], 1'b0};
           rows_value      = level_height[pyr_slot*12+:12];
           stride_value    = {16'd0, luma_stride[pyr_slot*16+:16]};
+        end else if (is_pyr) begin
+          use_channel = 1'b0;
         end else if (channel_reg == RTM_CH_WR0) begin
           use_channel     = warps;
           base_value      = plane_base;
@@ -236,15 +246,20 @@ module rtm_seq_pass #(
           row_bytes_value = {1'd0, w_here, 3'b0};
           rows_value      = h_here;
           stride_value    = {16'd0, grad_stride[here*16+:16]};
-        end else if (channel_reg == RTM_CH_WR1) begin
-          use_channel     = is_solve0 | is_solve | (writes_flow & ~output_level);
+        end else if (channel_reg == RTM_CH_WR1 || channel_reg == RTM_CH_WR4) begin
+          use_channel     = (channel_reg == RTM_CH_WR4) ? divided :
+                            is_solve0 | is_solve | (writes_flow & ~output_level);
           base_value      = du_write_second ? work_base : plane_base;
           offset_value    = du_write_second ? du2_here_offset : du_here_offset;
           column_value    = {18'd0, write_column, 2'b0};
           target_value    = spad_here & ~du_write_second;
-          row_bytes_value = {2'd0, du_write_pixels, 2'b0};
+          row_bytes_value = {2'd0, near_pixels, 2'b0};
           rows_value      = h_here;
           stride_value    = {16'd0, lflow_stride[here*16+:16]};
+          if (channel_reg == RTM_CH_WR4) begin
+            column_value    = {18'd0, far_column, 2'b0};
+            row_bytes_value = {2'd0, far_width, 2'b0};
+          end
         end else if (channel_reg == RTM_CH_WR2) begin
           use_channel     = writes_flow & output_level;
           base_value      = flow_base;

@@ -20,7 +20,7 @@ module rtm_seq_sched_sva #(
     input wire [1:0] busy,
     input wire [1:0] abort_cmd,
     input wire [7:0] desc_count,
-    input wire [9:0] ch_busy,
+    input wire [10:0] ch_busy,
     input wire       dma_drained,
     input wire [1:0] spad_fit,
     input wire [2:0] kind_0,
@@ -52,7 +52,7 @@ module rtm_seq_sched_sva #(
   assign queued[0] = desc_count[3:0];
   assign queued[1] = desc_count[7:4];
 
-  wire outstanding = !dma_drained || (ch_busy != 10'd0);
+  wire outstanding = !dma_drained || (ch_busy != 11'd0);
 
   // Follow both contexts from their own steps
   reg [1:0] holding_reg;

@@ -2,7 +2,7 @@
 
 module rtm_seq_stripe #(
     parameter integer STAGES  = 32,
-    parameter integer CHAIN_W = 960
+    parameter integer STRIPE_W = 960
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,7 +37,7 @@ module rtm_seq_stripe #(
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CORE_RAW = CHAIN_W - 2 * STAGES;
+  localparam CORE_RAW = STRIPE_W - 2 * STAGES;
   localparam [11:0] CORE_STEP = (CORE_RAW > 0) ? CORE_RAW[11:0] : 12'd1;
   localparam integer ACC_SUM_W = RTM_ACC_W + 8;
   localparam integer SCALED_W = ACC_SUM_W + 5;
@@ -65,8 +65,8 @@ module rtm_seq_stripe #(
   reg [11:0] window_core_hi_reg;
 
   rtm_seq_window #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
+      .STAGES  (STAGES),
+      .STRIPE_W(STRIPE_W)
   ) u_window (
       .width     (width),
       .core_start(stripe_start_reg),

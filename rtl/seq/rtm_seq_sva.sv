@@ -4,7 +4,9 @@
 
 module rtm_seq_sva #(
     parameter integer STAGES   = 32,
+    parameter integer CHAINS   = 1,
     parameter integer CHAIN_W  = 960,
+    parameter integer STRIPE_W = 960,
     parameter integer SPAD_EN  = 1,
     parameter integer SPAD_KIB = 512
 ) (
@@ -24,7 +26,7 @@ module rtm_seq_sva #(
     input wire [ 11:0] ch_cmd_rows,
     input wire [ 31:0] ch_cmd_stride,
     input wire         ch_cmd_target,
-    input wire [  9:0] ch_busy,
+    input wire [ 10:0] ch_busy,
     input wire [ 11:0] level_width,
     input wire [`RTM_PCFG_W-1:0] pcfg,
     input wire         pass_start,
@@ -63,11 +65,11 @@ module rtm_seq_sva #(
 
   // Program only idle channels, so passes never overlap
   a_channel_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> ch_cmd_channel < 4'd10);
+  assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> ch_cmd_channel < 4'd11);
   a_channel_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> !ch_busy[ch_cmd_channel]);
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> ch_busy == 10'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> ch_busy == 11'd0);
   a_cmd_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ch_cmd_valid |-> busy[run_ctx]);
 
@@ -102,15 +104,41 @@ module rtm_seq_sva #(
       pass_start && striped |-> 13'(window_start) + 13'(window_width) <= 13'(level_width));
   a_stripe_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_start && striped |-> window_width <= 12'(CHAIN_W) && core_width != 12'd0);
+      pass_start && striped |-> window_width <= 12'(STRIPE_W) && core_width != 12'd0);
   a_stripe_core :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_start && striped |->
       core_lo + core_width - 12'd1 == core_hi && core_hi < window_width);
   a_stripe_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_start && striped && (CHAIN_W % 8 == 0) && (STAGES % 8 == 0) |->
-      window_start[2:0] == 3'd0 && (window_start + core_lo) % 12'(CHAIN_W - 2 * STAGES) == 0);
+      pass_start && striped && (STRIPE_W % 8 == 0) && (STAGES % 8 == 0) |->
+      window_start[2:0] == 3'd0 && (window_start + core_lo) % 12'(STRIPE_W - 2 * STAGES) == 0);
+
+  // Divide only iterating passes of a two-chain build, at a beat of the
+  // level, with both cores non-empty and both column ranges inside a chain
+  wire        split = pcfg[RTM_PCFG_SPLIT_BIT];
+  wire [11:0] cut = pcfg[RTM_PCFG_CUT_LSB+:12];
+  wire [ 2:0] pass_kind = pcfg[RTM_PCFG_KIND_LSB+:3];
+  wire [11:0] own_lo = striped ? core_lo : 12'd0;
+  wire [11:0] own_hi = striped ? core_hi : window_width - 12'd1;
+  wire [12:0] near_end = 13'(cut) + 13'(STAGES);
+  wire [12:0] far_begin = (cut > 12'(STAGES)) ? 13'(cut) - 13'(STAGES) : 13'd0;
+
+  a_split_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && split |-> CHAINS == 2 && window_width > 12'd8 &&
+      pass_kind inside {RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL});
+  a_split_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && split |-> cut[2:0] == 3'd0 && (window_start + cut) % 12'd8 == 12'd0 &&
+      cut > own_lo && cut <= own_hi);
+  a_split_ranges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && split |->
+      (near_end > 13'(window_width) || near_end <= 13'(CHAIN_W)) &&
+      13'(window_width) - far_begin <= 13'(CHAIN_W));
+  a_split_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start && !split |-> cut == 12'd0);
 
   // Change pcfg only when loading a new pass, never with pass_start
   a_pcfg_load :
@@ -143,7 +171,7 @@ module rtm_seq_sva #(
       run_ctx
   ) |-> $past(
       ch_busy
-  ) == 10'd0 && !$past(
+  ) == 11'd0 && !$past(
       ch_cmd_valid
   ) && (!$past(
       busy[$past(run_ctx)]
@@ -185,7 +213,9 @@ endmodule
 
 bind rtm_seq rtm_seq_sva #(
     .STAGES  (STAGES),
+    .CHAINS  (CHAINS),
     .CHAIN_W (CHAIN_W),
+    .STRIPE_W(STRIPE_W),
     .SPAD_EN (SPAD_EN),
     .SPAD_KIB(SPAD_KIB)
 ) u_seq_sva (

@@ -2,7 +2,7 @@
 
 module rtm_seq_window #(
     parameter integer STAGES  = 32,
-    parameter integer CHAIN_W = 960
+    parameter integer STRIPE_W = 960
 ) (
     input  wire [11:0] width,
     input  wire [11:0] core_start,
@@ -16,7 +16,7 @@ module rtm_seq_window #(
 
   // Core columns a stripe owns. A build that never stripes gets a core of
   // one column, so that the arithmetic below stays well defined.
-  localparam integer CORE_RAW = CHAIN_W - 2 * STAGES;
+  localparam integer CORE_RAW = STRIPE_W - 2 * STAGES;
   localparam integer CORE = (CORE_RAW > 0) ? CORE_RAW : 1;
   localparam [12:0] CORE_W13 = CORE[12:0];
   localparam [12:0] HALO_W13 = STAGES[12:0];

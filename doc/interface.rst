@@ -57,10 +57,14 @@ Build parameters
      - 960
      - level-1 line length of every unit. The input can be at most
        ``2 * LINE_W`` pixels wide
+   * - ``CHAINS``
+     - 2
+     - solver chains, 1 or 2. Two chains divide each iterating pass between
+       them (section Column division)
    * - ``CHAIN_W``
-     - 960
-     - line length of the chain, at most ``LINE_W``. Wider levels are solved
-       in column stripes
+     - 512
+     - line length of one chain, at most ``LINE_W``. Levels wider than the
+       stripe line are solved in column stripes
    * - ``SPAD_EN``
      - 1
      - scratchpad for the gradients and flow of levels 3 and 4
@@ -75,10 +79,22 @@ Build parameters
      - three-frame mode
 
 The build used by ``make pnr`` has 8 stages and 240-pixel lines
-(``CHAIN_W = LINE_W = 240``), so it takes inputs up to 480 x 270. A striped
-build must have ``CHAIN_W`` and ``STAGES`` as multiples of 8 and ``CHAIN_W``
-greater than ``2 * STAGES``. You can read the parameters of a build from the
-BUILD registers.
+(``CHAIN_W = LINE_W = 240``), so it takes inputs up to 480 x 270. You can read
+the parameters of a build from the BUILD registers.
+
+With two chains the pair takes levels up to
+``PAIR_W = 2 * floor8(CHAIN_W - STAGES)`` columns wide, where floor8 rounds
+down to a multiple of 8. That is 960 in the default build. The stripe line of
+a build is ``PAIR_W`` with two chains and ``CHAIN_W`` with one, and a build
+stripes when ``LINE_W`` is greater than its stripe line. Elaboration refuses a
+build in which:
+
+* ``CHAINS`` is neither 1 nor 2,
+* two chains have a ``PAIR_W`` below 16 or a ``CHAIN_W`` below
+  ``STAGES + 8``,
+* a striping build has a stripe core (the stripe line minus ``2 * STAGES``)
+  that is not a positive multiple of 8, or a ``STAGES`` that is not a
+  multiple of 8.
 
 Ports
 -----
@@ -1321,8 +1337,9 @@ example after a reset of the block alone.
 Column stripes
 ~~~~~~~~~~~~~~
 
-A level wider than ``CHAIN_W`` is solved in column stripes. With
-``C = CHAIN_W - 2 * STAGES``, stripe s owns the core columns from ``s * C`` to
+A level wider than the stripe line (``CHAIN_W`` with one chain, ``PAIR_W``
+with two) is solved in column stripes. With ``C`` the stripe line minus
+``2 * STAGES``, stripe s owns the core columns from ``s * C`` to
 ``min((s + 1) * C, W) - 1`` and reads the columns from ``max(0, s * C - STAGES)``
 to ``min(W, (s + 1) * C + STAGES) - 1``. Stripes run from left to right over
 all rows, and only core columns are written. The core columns come out
@@ -1337,6 +1354,65 @@ passes write the second du plane, each reading the plane the previous pass
 wrote. PROP reads the plane written last and writes F(l) over du(l). A cap of 0
 gives a ZERO pass, as at an unstriped level. The default and ``make pnr``
 builds never stripe.
+
+Column division
+~~~~~~~~~~~~~~~
+
+In a two-chain build every SOLVE0, SOLVE and FINAL pass is divided between
+the chains at a cut c. W is the read width of the pass (the level width, or
+the stripe's read width), columns are counted from the pass's first read
+column (``SX0``, 0 when not striped), and S is ``STAGES``. The cut is W/2
+rounded up to a multiple of 8 columns, so it falls on a 32-byte beat of flow.
+Stripe starts are multiples of 8 of the level, so a stripe's cut is one too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Columns fed
+     - Core columns written
+   * - 0
+     - 0 to ``min(W, c + S) - 1``
+     - ``CORE_LO`` to ``min(CORE_HI, c - 1)``
+   * - 1
+     - ``max(0, c - S)`` to W - 1
+     - ``max(CORE_LO, c)`` to ``CORE_HI``
+
+``CORE_LO`` and ``CORE_HI`` are those of the stripe, and 0 and W - 1 when the
+level is not striped. The 2S columns around the cut go to both chains, and
+each chain replicates the ends of its own range as borders. The core columns
+come out bit-identical to one chain over the whole row. The early-stop sum
+adds the core columns of both chains once.
+
+A pass is divided only when W is greater than 8 and both chains keep at
+least one core column. Levels of 8 columns or fewer, and a narrow last stripe
+whose core lies left of its cut, run on chain 0 alone as in a one-chain
+build. PROP, ZERO, GRAD and PYR are never divided. The pass configuration
+carries the division in its split bit and cut field, and the cut field is 0
+when the pass is not divided.
+
+The record lanes of the solver and the write channels of a divided pass are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Records
+     - Writes
+   * - SOLVE
+     - chain 0's core records on the record lane, chain 1's core du on the
+       second lane, each with its own row and frame ends
+     - WR1 writes chain 0's core columns from level column
+       ``SX0 + CORE_LO``, and WR4 writes chain 1's core columns from level
+       column ``SX0 + max(CORE_LO, c)``
+   * - SOLVE0, FINAL
+     - both chains' core records joined on the record lane, each row's
+       chain 0 part before its chain 1 part, in raster order
+     - as with one chain
+
+At a striped level the two du planes alternate as with one chain, and each
+stripe's write is divided at its own cut. The pass ends when every channel,
+WR4 included, has returned its last write response.
 
 Deadline
 ~~~~~~~~
@@ -1402,11 +1478,16 @@ height H.
 
    * - Pass
      - Nominal length, cycles
-   * - SOLVE0, SOLVE, FINAL
+   * - SOLVE0, FINAL, and SOLVE with one chain
      - ``W * H + 64 * H + STAGES * (W + 17) + 1024``
-   * - SOLVE at a striped level
+   * - SOLVE at a striped level with one chain
      - ``1024`` plus, for each stripe of read width Ws,
        ``Ws * H + 64 * H + STAGES * (Ws + 17)``
+   * - SOLVE with two chains
+     - ``max(Wm * H + 64 * H, ceil(10 * Bd * H / 7)) + STAGES * (Wm + 17) + 1024``
+   * - SOLVE at a striped level with two chains
+     - ``1024`` plus, for each stripe, the same sum without the 1024, with Wm
+       and Bd taken for the stripe
    * - PROP, ZERO, GRAD
      - ``W * H + 64 * H + 1024``
    * - PYR
@@ -1419,6 +1500,14 @@ every pass, and a striped pass has it once for each stripe. The fill F
 of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage, with a
 stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline fill.
 The other passes but PYR have a fill of 1,024 cycles.
+
+A divided SOLVE pass runs at up to two pixels a clock, so its length is set
+by the wider of the two column ranges or by its reads. Wm is the wider range,
+``max(min(W, c + S), W - max(0, c - S))``, or the read width W (or Ws) when
+the pass or stripe is not divided. ``Bd = ceil(W / 8) + ceil(W / 4)`` is the
+read beats of a row of du and G. The read term takes 0.70 read beats a clock,
+the rate that the required memory model sustains with reads and writes served
+independently.
 
 The per-row term covers narrow levels. Every row of every plane is read as
 bursts of its own, and with 16 read bursts in flight at 200 cycles of latency
@@ -1865,7 +1954,8 @@ completes with outcome error and the code in ``CQ_STATUS.ERR_CODE`` and
      - The job fails when
    * - 0x01
      - ``SIZE``
-     - W0 or H0 is 0, W0 is greater than ``2 * LINE_W``, or, when
+     - W0 or H0 is 0, W0 is greater than ``2 * LINE_W``, W(1) is greater
+       than ``PAIR_W`` in a two-chain build that does not stripe, or, when
        ``LEVELS`` is 1 to 4, W(l) or H(l) is below 4 for any level l from 1 to
        ``LEVELS``
    * - 0x02

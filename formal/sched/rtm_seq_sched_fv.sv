@@ -104,7 +104,7 @@ module rtm_seq_sched_fv #(
   end
 
   wire dma_err_valid = dma_err && outstanding_reg;
-  wire [9:0] ch_busy = {9'd0, outstanding_reg};
+  wire [10:0] ch_busy = {10'd0, outstanding_reg};
 
   rtm_seq_sched u_sched (
       .clk        (clk),

@@ -3,7 +3,7 @@
 module rtm_seq_pass_fv #(
     parameter integer POST_EN   = 1,
     parameter integer STAGES    = 2,
-    parameter integer CHAIN_W   = 8,
+    parameter integer STRIPE_W  = 8,
     parameter integer SPAD_KIB  = 32,
     parameter integer MAX_WIDTH = 40,
     parameter integer MAX_ROWS  = 12
@@ -12,7 +12,7 @@ module rtm_seq_pass_fv #(
     input wire rst_n,
     input wire start,
     input wire cancel,
-    input wire [374:0] picks
+    input wire [375:0] picks
 );
 
   `include "rtm_defs.vh"
@@ -25,7 +25,7 @@ module rtm_seq_pass_fv #(
   end
 
   // Pick one job and one pass for the whole run
-  reg [374:0] picks_reg;
+  reg [375:0] picks_reg;
   always @(posedge clk) picks_reg <= picks;
   always @(*) begin
     if (past_valid_reg) assume (picks == picks_reg);
@@ -57,6 +57,7 @@ module rtm_seq_pass_fv #(
   wire copy_a = picks[372];
   wire copy_b = picks[373];
   wire copy_a_du = picks[374];
+  wire divide = picks[375];
 
   // Layout as the memory layout section gives it
   wire [4*12-1:0] level_width;
@@ -148,14 +149,13 @@ module rtm_seq_pass_fv #(
   wire [11:0] read_start;
   wire [11:0] read_width;
   wire [11:0] core_width;
-  // The core bounds go to the solver chain, not to the commands
   wire window_last;
   wire [11:0] core_lo;
   wire [11:0] core_hi;
 
   rtm_seq_window #(
-      .STAGES (STAGES),
-      .CHAIN_W(CHAIN_W)
+      .STAGES  (STAGES),
+      .STRIPE_W(STRIPE_W)
   ) u_window (
       .width     (w_here),
       .core_start(core_start),
@@ -168,8 +168,17 @@ module rtm_seq_pass_fv #(
   );
 
   always @(*) begin
-    if (stripe) assume (w_here > CHAIN_W && core_start < w_here && core_start % (CHAIN_W - 2 * STAGES) == 0);
+    if (stripe) assume (w_here > STRIPE_W && core_start < w_here && core_start % (STRIPE_W - 2 * STAGES) == 0);
   end
+
+  // Divide a SOLVE pass at half its read width, rounded up to eight columns,
+  // when both chains keep a core column
+  wire [11:0] pass_width = stripe ? read_width : w_here;
+  wire [11:0] own_lo = stripe ? core_lo : 12'd0;
+  wire [11:0] own_hi = stripe ? core_hi : w_here - 12'd1;
+  wire [11:0] cut = ((pass_width + 12'd1) / 12'd2 + 12'd7) / 12'd8 * 12'd8;
+  wire split = divide && (kind == RTM_PASS_SOLVE) && (pass_width > 12'd8) && (cut > own_lo) &&
+               (cut <= own_hi);
 
   rtm_seq_pass #(
       .POST_EN(POST_EN)
@@ -195,6 +204,10 @@ module rtm_seq_pass_fv #(
       .du_skip         (du_skip),
       .du_read_second  (du_read_second),
       .du_write_second (du_write_second),
+      .split           (split),
+      .near_width      (cut - own_lo),
+      .far_width       (own_hi + 12'd1 - cut),
+      .far_column      ((stripe ? read_start : 12'd0) + cut),
       .in_base         (in_base),
       .in_stride       (in_stride),
       .pyr_base        (pyr_base),
@@ -233,7 +246,7 @@ module rtm_seq_pass_fv #(
   always @(*) begin
     if (past_valid_reg && rst_n) begin
       if (ch_cmd_valid) a_inside : assert (contained);
-      if (u_pass.walk_reg) a_walk : assert (u_pass.channel_reg <= RTM_CH_WR3);
+      if (u_pass.walk_reg) a_walk : assert (u_pass.channel_reg <= RTM_CH_WR4);
     end
   end
 
@@ -242,6 +255,7 @@ module rtm_seq_pass_fv #(
     if (past_valid_reg && rst_n) begin
       c_stripe : cover (ch_cmd_valid && stripe && core_start != 12'd0 && ch_cmd_channel == RTM_CH_RD4);
       c_spad : cover (ch_cmd_valid && ch_cmd_target && ch_cmd_channel == RTM_CH_WR0);
+      c_divided : cover (ch_cmd_valid && split && stripe && ch_cmd_channel == RTM_CH_WR4);
       c_pyr : cover (ch_cmd_valid && kind == RTM_PASS_PYR && ch_cmd_channel == RTM_CH_WR3);
       c_copy : cover (ch_cmd_valid && kind == RTM_PASS_COPY && copy_restore && ch_cmd_target &&
                       ch_cmd_channel == RTM_COPY_FLOW_WR);

@@ -187,7 +187,7 @@ module rtm_seq_plane_check #(
           plane_stride = {16'd0, fs[above]};
           plane_rows   = h[above];
         end
-        RTM_CH_RD4, RTM_CH_WR1: begin
+        RTM_CH_RD4, RTM_CH_WR1, RTM_CH_WR4: begin
           plane_known  = 1'b1;
           plane_base   = du_plane(level);
           plane_spad   = spad_fit && level >= 3'd3;

@@ -3,6 +3,7 @@
 module tb_seq #(
     parameter int STAGES   = 32,
     parameter int LINE_W   = 960,
+    parameter int CHAINS   = 1,
     parameter int CHAIN_W  = LINE_W,
     parameter int SPAD_EN  = 1,
     parameter int SPAD_KIB = 512,
@@ -17,7 +18,7 @@ module tb_seq #(
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int JOB_TIMEOUT = 200000;
-  localparam int NCH = 10;
+  localparam int NCH = 11;
   localparam int MEASURE_SLACK = 4;
 
   // Pass kinds
@@ -29,9 +30,12 @@ module tb_seq #(
   localparam int K_ZERO = 5;
   localparam int K_GRAD = 6;
 
-  // Stripe core width and whether this build can stripe at all
-  localparam int CORE = CHAIN_W - 2 * STAGES;
-  localparam bit STRIPED_BUILD = (CHAIN_W < LINE_W);
+  // Stripe line, stripe core width and whether this build can stripe at all.
+  // With two chains the line is the pair's width limit.
+  localparam int PAIR_W = 2 * ((CHAIN_W - STAGES) / 8 * 8);
+  localparam int STRIPE_W = (CHAINS == 2) ? PAIR_W : CHAIN_W;
+  localparam int CORE = STRIPE_W - 2 * STAGES;
+  localparam bit STRIPED_BUILD = (STRIPE_W < LINE_W);
 
   typedef struct {
     bit [31:0] tag;
@@ -72,7 +76,7 @@ module tb_seq #(
   typedef struct {
     int         kind;
     int         level;
-    bit [191:0] pcfg;
+    bit [RTM_PCFG_W-1:0] pcfg;
     bit         rd0_pyr;
     bit         g_mem;
     longint     t_start;
@@ -144,7 +148,7 @@ module tb_seq #(
   wire [11:0] ch_cmd_rows;
   wire [31:0] ch_cmd_stride;
   wire ch_cmd_target;
-  logic [9:0] ch_busy;
+  logic [10:0] ch_busy;
   wire dma_abort;
   wire dma_clear;
   wire dma_count_clear;
@@ -156,7 +160,7 @@ module tb_seq #(
   logic [31:0] dma_rd_bytes;
   logic [31:0] dma_wr_bytes;
   wire [15:0] dma_attr;
-  wire [191:0] pcfg;
+  wire [RTM_PCFG_W-1:0] pcfg;
   wire pass_start;
   wire dp_clear;
   wire route_rd0_pyr;
@@ -168,6 +172,7 @@ module tb_seq #(
   rtm_seq #(
       .STAGES  (STAGES),
       .LINE_W  (LINE_W),
+      .CHAINS  (CHAINS),
       .CHAIN_W (CHAIN_W),
       .SPAD_EN (SPAD_EN),
       .SPAD_KIB(SPAD_KIB),
@@ -263,6 +268,13 @@ module tb_seq #(
   int seen_stripe_abort;
   int seen_stripe_axi;
   int seen_desc_error;
+  int seen_split_solve;
+  int seen_split_joined;
+  int seen_unsplit_iter;
+  int seen_unsplit_stripe;
+  int seen_split_stripe;
+  int seen_nominal;
+  int seen_pair_limit;
   longint cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -398,7 +410,7 @@ module tb_seq #(
   // ------------------------------------------------------------------
 
   function automatic bit striped(input job_t job, input int level);
-    return level >= 1 && level_w(job, level) > CHAIN_W;
+    return level >= 1 && level_w(job, level) > STRIPE_W;
   endfunction
 
   function automatic int stripe_count(input job_t job, input int level);
@@ -415,6 +427,64 @@ module tb_seq #(
     hi = (lo + CORE < w) ? lo + CORE : w;
     read_lo = (lo - STAGES > 0) ? lo - STAGES : 0;
     read_hi = (hi + STAGES < w) ? hi + STAGES : w;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Column division between two chains
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    bit split;
+    int cut;      // from the first read column
+    int width;    // read width
+    int first;    // first read column of the level
+    int core_lo;  // pass-local core columns
+    int core_hi;
+  } division_t;
+
+  // Window of a pass and its cut at half the read width, rounded up to whole
+  // beats of eight columns. Both chains must keep a core column.
+  function automatic division_t division(input job_t job, input int kind, input int level,
+                                         input int s);
+    division_t d;
+    int lo, hi, read_lo, read_hi;
+    int near_hi, far_lo;
+    d.first = 0;
+    d.width = int'(level_w(job, level));
+    d.core_lo = 0;
+    d.core_hi = d.width - 1;
+    if (kind == K_SOLVE && striped(job, level)) begin
+      stripe_window(job, level, s, lo, hi, read_lo, read_hi);
+      d.first = read_lo;
+      d.width = read_hi - read_lo;
+      d.core_lo = lo - read_lo;
+      d.core_hi = hi - 1 - read_lo;
+    end
+    d.cut = ((d.width + 1) / 2 + 7) / 8 * 8;
+    near_hi = (d.core_hi < d.cut - 1) ? d.core_hi : d.cut - 1;
+    far_lo = (d.core_lo > d.cut) ? d.core_lo : d.cut;
+    d.split = (CHAINS == 2) && (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) && d.width > 8 &&
+        d.core_lo <= near_hi && far_lo <= d.core_hi;
+    return d;
+  endfunction
+
+  // Wider of the two column ranges the chains are fed, or the read width
+  function automatic int wider_range(input division_t d);
+    int near_end, far_begin;
+    if (!d.split) return d.width;
+    near_end = (d.cut + STAGES < d.width) ? d.cut + STAGES : d.width;
+    far_begin = (d.cut - STAGES > 0) ? d.cut - STAGES : 0;
+    return (near_end > d.width - far_begin) ? near_end : d.width - far_begin;
+  endfunction
+
+  // Two-chain length of one pure SOLVE window, without the fixed 1024
+  function automatic longint pair_term(input division_t d, input longint h);
+    longint wm, beats, rows, reads;
+    wm = wider_range(d);
+    beats = (d.width + 7) / 8 + (d.width + 3) / 4;
+    rows = wm * h + 64 * h;
+    reads = (10 * beats * h + 6) / 7;
+    return ((rows > reads) ? rows : reads) + STAGES * (wm + 17);
   endfunction
 
   // ------------------------------------------------------------------
@@ -519,7 +589,16 @@ module tb_seq #(
     if (warps) begin
       cmds.push_back(place_cmd(6, grad_place(job, level), 0, 8 * w, h));
     end
-    if (kind == K_SOLVE0 || kind == K_SOLVE || (writes_flow && !out_level)) begin
+    if (kind == K_SOLVE && division(job, kind, level, s).split) begin
+      // Chain 0's core columns on WR1 and chain 1's on WR4
+      division_t d = division(job, kind, level, s);
+      int near_hi = (d.core_hi < d.cut - 1) ? d.core_hi : d.cut - 1;
+      int far_lo = (d.core_lo > d.cut) ? d.core_lo : d.cut;
+      cmds.push_back(place_cmd(7, du_write, 4 * (d.first + d.core_lo),
+                               4 * (near_hi - d.core_lo + 1), h));
+      cmds.push_back(place_cmd(10, du_write, 4 * (d.first + far_lo), 4 * (d.core_hi - far_lo + 1),
+                               h));
+    end else if (kind == K_SOLVE0 || kind == K_SOLVE || (writes_flow && !out_level)) begin
       cmds.push_back(place_cmd(7, du_write, 4 * lo, 4 * (hi - lo), h));
     end
     if (writes_flow && out_level) begin
@@ -528,10 +607,11 @@ module tb_seq #(
     end
   endfunction
 
-  function automatic bit [191:0] expected_pcfg(input job_t job, input int kind, input int level,
-                                               input int s, input int n);
-    bit [191:0] p;
+  function automatic bit [RTM_PCFG_W-1:0] expected_pcfg(input job_t job, input int kind,
+                                                        input int level, input int s, input int n);
+    bit [RTM_PCFG_W-1:0] p;
     bit stripe;
+    division_t d;
     int lo, hi, read_lo, read_hi;
     stripe = (kind == K_SOLVE) && striped(job, level);
     p = '0;
@@ -562,6 +642,11 @@ module tb_seq #(
       p[179:168] = 12'(lo - read_lo);
       p[191:180] = 12'(hi - 1 - read_lo);
     end
+    d = division(job, kind, level, s);
+    if (d.split) begin
+      p[192] = 1'b1;
+      p[204:193] = 12'(d.cut);
+    end
     return p;
   endfunction
 
@@ -574,6 +659,7 @@ module tb_seq #(
     bit align;
     longint w1;
     if (job.width == 0 || job.height == 0 || job.width > 2 * LINE_W) return RTM_ERR_SIZE;
+    if (CHAINS == 2 && !STRIPED_BUILD && level_w(job, 1) > PAIR_W) return RTM_ERR_SIZE;
     if (job.levels == 0 || job.levels > 4) return RTM_ERR_LEVELS;
     too_small = 1'b0;
     for (int l = 1; l <= job.levels; l++) begin
@@ -1017,8 +1103,8 @@ module tb_seq #(
   endfunction
 
   // Channels whose last busy cycle is this one
-  function automatic bit [9:0] ch_busy_falls();
-    bit [9:0] f;
+  function automatic bit [10:0] ch_busy_falls();
+    bit [10:0] f;
     for (int c = 0; c < NCH; c++) f[c] = ch_busy[c] && !stub_aborting && busy_left[c] == 1;
     return f;
   endfunction
@@ -1058,6 +1144,12 @@ module tb_seq #(
     longint w, h;
     w = level_w(job, level);
     h = level_h(job, level);
+    if (kind == K_SOLVE && CHAINS == 2) begin
+      longint total = 1024;
+      int count = striped(job, level) ? stripe_count(job, level) : 1;
+      for (int s = 0; s < count; s++) total += pair_term(division(job, kind, level, s), h);
+      return total;
+    end
     if (kind == K_SOLVE && striped(job, level)) begin
       longint total = 1024;
       for (int s = 0; s < stripe_count(job, level); s++) begin
@@ -1393,6 +1485,14 @@ module tb_seq #(
             ));
       check(p.rd0_pyr == (p.kind == K_PYR) && p.g_mem == (p.kind != K_SOLVE0 && p.kind != K_GRAD),
             $sformatf("pass %0d routes", i));
+      if (CHAINS == 2 && p.kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) begin
+        bit split = division(job, p.kind, p.level, s).split;
+        if (split && p.kind == K_SOLVE) seen_split_solve++;
+        if (split && p.kind != K_SOLVE) seen_split_joined++;
+        if (!split) seen_unsplit_iter++;
+        if (split && p.kind == K_SOLVE && striped(job, p.level)) seen_split_stripe++;
+        if (!split && p.kind == K_SOLVE && striped(job, p.level)) seen_unsplit_stripe++;
+      end
       foreach (got[g]) if (got[g].target) seen_spad_cmd++;
       if (!p.completed) continue;
       expected_cmds(job, p.kind, p.level, s, n, expected);
@@ -1801,6 +1901,33 @@ module tb_seq #(
     check(!err_valid && !halted, "err_clear releases the engine");
   endtask
 
+  // Level 1 exactly as wide as the pair takes, then one column wider. A
+  // build that cannot stripe refuses the wider job with the size error.
+  task automatic test_pair_limit();
+    job_t job;
+    int limit;
+    $display("test: level 1 at the pair's width limit %0d and one past it", PAIR_W);
+    limit = (PAIR_W < LINE_W) ? PAIR_W : LINE_W;
+    for (int past = 0; past < 2; past++) begin
+      for (int n = 0; n < 2; n++) begin
+        job = base_job();
+        job.width = 2 * (limit + past) - n;
+        job.height = 24 + int'($urandom % 40);
+        job.levels = 1 + int'($urandom % 4);
+        for (int l = 0; l < 4; l++) job.caps[l] = 1 + int'($urandom % 3);
+        job.in_stride = 32'(roundup32(2 * job.width));
+        job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
+        job.conf_stride = 32'(roundup32(level_w(job, 1)));
+        check(past == 1 || expected_check(job) == 0, "a job at the limit passes the checks");
+        check(past == 0 || STRIPED_BUILD || expected_check(job) == RTM_ERR_SIZE,
+              "a job past the limit is refused by size");
+        run_job(job, FAULT_NONE, 0);
+        if (expected_check(job) != 0) clear_error();
+        seen_pair_limit++;
+      end
+    end
+  endtask
+
   task automatic test_flow_jobs(input int count);
     $display("test: flow jobs with previous pyramids declared valid");
     for (int n = 0; n < count; n++) run_job(base_job(), FAULT_NONE, 0);
@@ -2079,7 +2206,7 @@ module tb_seq #(
     cores = (LINE_W - 1) / CORE;
     w1 = CORE * (1 + int'($urandom % cores)) + 1 + int'($urandom % (STAGES - 1));
     if (w1 > LINE_W) w1 = LINE_W;
-    if (w1 <= CHAIN_W) w1 = CHAIN_W + 1;
+    if (w1 <= STRIPE_W) w1 = STRIPE_W + 1;
     job.width = 2 * w1 - 1;
     job.height = 64 + int'($urandom % 96);
     job.in_stride = 32'(roundup32(2 * job.width));
@@ -2186,7 +2313,7 @@ module tb_seq #(
     // Refused before GRAD below an unstriped level. A cap of 0 above keeps
     // the check before GRAD clear of the one before it.
     job = striped_job(2);
-    job.width = 2 * CHAIN_W + 1 + 2 * int'($urandom % (CORE / 2));
+    job.width = 2 * STRIPE_W + 1 + 2 * int'($urandom % (CORE / 2));
     job.in_stride = 32'(roundup32(2 * job.width));
     job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
     job.conf_stride = 32'(roundup32(level_w(job, 1)));
@@ -3548,6 +3675,22 @@ module tb_seq #(
     return 1'b0;
   endfunction
 
+  // Compare the nominal length of every deadline check with the reference
+  initial
+    forever begin
+      @(posedge clk);
+    if (rst_n && !two_ctx_case && dut.g_ctx[0].u_ctx.dl_pick) begin
+      check(longint'(dut.g_ctx[0].u_ctx.dl_nominal) ==
+                nominal(current_job, int'(dut.g_ctx[0].u_ctx.kind), int'(dut.g_ctx[0].u_ctx.level)),
+            $sformatf("nominal length of kind %0d level %0d is %0d, expected %0d",
+                      dut.g_ctx[0].u_ctx.kind, dut.g_ctx[0].u_ctx.level,
+                      dut.g_ctx[0].u_ctx.dl_nominal,
+                      nominal(current_job, int'(dut.g_ctx[0].u_ctx.kind),
+                              int'(dut.g_ctx[0].u_ctx.level))));
+      seen_nominal++;
+    end
+    end
+
   // Trace sequencer states on request
   bit trace;
   int last_state;
@@ -3565,8 +3708,8 @@ module tb_seq #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display(
-        "tb_seq: started, STAGES %0d LINE_W %0d CHAIN_W %0d SPAD_EN %0d SPAD_KIB %0d POST_EN %0d TRI_EN %0d",
-        STAGES, LINE_W, CHAIN_W, SPAD_EN, SPAD_KIB, POST_EN, TRI_EN);
+        "tb_seq: started, STAGES %0d LINE_W %0d CHAINS %0d CHAIN_W %0d SPAD_EN %0d SPAD_KIB %0d POST_EN %0d TRI_EN %0d",
+        STAGES, LINE_W, CHAINS, CHAIN_W, SPAD_EN, SPAD_KIB, POST_EN, TRI_EN);
     desc_valid = 1'b0;
     desc_data = '0;
     cmpl_ready = 1'b0;
@@ -3596,14 +3739,15 @@ module tb_seq #(
     if (case_on("axi")) test_axi_error(6);
     if (case_on("deadline")) test_deadline(32);
     if (case_on("spad")) test_scratchpad();
+    if (CHAINS == 2 && case_on("pair_limit")) test_pair_limit();
     if (STRIPED_BUILD) begin
       if (case_on("stripes")) test_stripes();
       if (case_on("stripe_early")) test_stripe_early();
       if (case_on("stripe_deadline")) test_stripe_deadline();
       if (case_on("stripe_faults")) test_stripe_faults();
     end else begin
-      $display("test: stripe cases skipped, CHAIN_W %0d is not below LINE_W %0d in this build",
-               CHAIN_W, LINE_W);
+      $display("test: stripe cases skipped, stripe line %0d is not below LINE_W %0d in this build",
+               STRIPE_W, LINE_W);
     end
     if (case_on("x_equal")) test_x_equal();
     if (case_on("x_preempt")) test_x_preempt(12);
@@ -3651,6 +3795,19 @@ module tb_seq #(
         seen_stripe_early_first, seen_stripe_cap_one, seen_stripe_zero);
     $display("scenarios: stripe deadline before GRAD %0d between passes %0d abort %0d axi %0d",
              seen_stripe_dl_grad, seen_stripe_dl_between, seen_stripe_abort, seen_stripe_axi);
+    $display(
+        "scenarios: divided SOLVE %0d divided SOLVE0 or FINAL %0d undivided %0d divided stripes %0d undivided stripes %0d pair limit %0d nominal checks %0d",
+        seen_split_solve, seen_split_joined, seen_unsplit_iter, seen_split_stripe,
+        seen_unsplit_stripe, seen_pair_limit, seen_nominal);
+    if (CHAINS == 2 && case_on("flow")) begin
+      check(seen_split_solve > 0 && seen_split_joined > 0 && seen_unsplit_iter > 0,
+            "divided SOLVE, SOLVE0 and FINAL passes and undivided narrow levels");
+    end
+    if (CHAINS == 2 && STRIPED_BUILD && case_on("stripes")) begin
+      check(seen_split_stripe > 0 && seen_unsplit_stripe > 0,
+            "divided stripes and undivided narrow stripes");
+    end
+    if (case_on("deadline")) check(seen_nominal > 0, "nominal lengths were compared");
     if (cases == "") begin
       check(
           seen_seq_start > 0 && seen_early > 0 && seen_deadline > 0 &&

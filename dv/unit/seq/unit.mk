@@ -10,7 +10,7 @@ SEQ_CASES ?=
 SEQ_TIMEOUT ?= 900
 
 SEQ_DIR := $(BUILD)/unit-seq
-SEQ_BUILDS ?= default no_post_tri pnr striped
+SEQ_BUILDS ?= default no_post_tri pnr striped two two_striped
 SEQ_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GSPAD_KIB=512 \
   -GPOST_EN=1 -GTRI_EN=1
 SEQ_PARAMS_no_post_tri := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GSPAD_KIB=512 \
@@ -18,6 +18,11 @@ SEQ_PARAMS_no_post_tri := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GS
 SEQ_PARAMS_pnr := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=240 -GSPAD_EN=1 -GSPAD_KIB=32 \
   -GPOST_EN=1 -GTRI_EN=1
 SEQ_PARAMS_striped := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=40 -GSPAD_EN=1 -GSPAD_KIB=32 \
+  -GPOST_EN=1 -GTRI_EN=1
+SEQ_PARAMS_two := -GSTAGES=32 -GLINE_W=960 -GCHAINS=2 -GCHAIN_W=512 -GSPAD_EN=1 -GSPAD_KIB=512 \
+  -GPOST_EN=1 -GTRI_EN=1
+# CHAIN_W - STAGES is not a multiple of 8 here, so the pair takes 96 columns
+SEQ_PARAMS_two_striped := -GSTAGES=8 -GLINE_W=240 -GCHAINS=2 -GCHAIN_W=60 -GSPAD_EN=1 -GSPAD_KIB=32 \
   -GPOST_EN=1 -GTRI_EN=1
 SEQ_SRCS := dv/unit/seq/waivers.vlt \
   $(shell cat rtl/seq/files.f rtl/seq/sva.f 2>/dev/null) dv/unit/seq/tb_seq.sv

@@ -40,17 +40,18 @@ UNIT_TESTS := $(sort $(UNIT_TESTS))
 
 RTL_UNITS := csr seq dma spad pyr warp grad iter prop post
 
-# Top-level testbench, built for the default build, for one without the
-# three-frame option (where the MODE descriptor error can occur) and for one
-# without the scratchpad
+# Top-level testbench, built for the default build of two chains, for one
+# without the three-frame option (where the MODE descriptor error can occur)
+# and for one without the scratchpad. The one-chain build is in
+# dv/tests/top/chains.mk.
 TOP_DIR := $(BUILD)/top
 TOP_TESTS := regs queue validate one_level_one_pass one_level_three_passes \
   reset_mid_pass abort axi_error stray rewrite_between_pushes four_levels \
   seq_start pyramid_record three_frame deadline_reset early_stop_first_pass
 TOP_VARIANTS := default no_tri no_spad
-TOP_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
-TOP_PARAMS_no_tri := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=0
-TOP_PARAMS_no_spad := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=0 -GPOST_EN=1 -GTRI_EN=1
+TOP_PARAMS_default := -GCHAINS=2 -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=512 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
+TOP_PARAMS_no_tri := -GCHAINS=2 -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=512 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=0
+TOP_PARAMS_no_spad := -GCHAINS=2 -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=512 -GSPAD_EN=0 -GPOST_EN=1 -GTRI_EN=1
 TOP_TESTS_default = $(TOP_TESTS)
 TOP_TESTS_no_tri := validate
 TOP_TESTS_no_spad := four_levels
@@ -102,6 +103,7 @@ help:
 	@echo "  test            every unit test and test-top"
 	@echo "  test-top        top-level tests, one simulation each: $(TOP_RUNS)"
 	@echo "  target-default  full-size default job, latency and traffic (not part of test)"
+	@echo "  target-default-one-chain  the same on the one-chain build"
 	@echo "  target-three-frame, target-deadline, target-deadline-slow, target-stripe-spad"
 	@echo "                  the other full-size runs (not part of test)"
 	@echo "  coverage        line and branch coverage of rtl/ and the cover points, over test and test-top"

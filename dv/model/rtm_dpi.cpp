@@ -341,6 +341,12 @@ void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int spad_ki
   state().ctx = 0;
 }
 
+// Two chains change the stripe width and the size check, never the results
+void rtm_dpi_build_chains(int chains) {
+  state().build.chains = chains;
+  for (auto& engine : state().engines) engine.reset(new rtm::Engine(state().build));
+}
+
 void rtm_dpi_context(int ctx) { state().ctx = ctx & 1; }
 
 void rtm_dpi_engine_reset() {
@@ -526,7 +532,7 @@ int rtm_dpi_job_check(const unsigned int* desc, const unsigned int* cmpl, int ve
   stop.level = seen.dl_level;
   stop.pass = seen.dl_pass;
   const bool ambiguous = stop.hit && stop.pass == 0 && stop.level >= 1 && stop.level <= 4 &&
-                         rtm::level_width(cfg.width, stop.level) > st.build.chain_w;
+                         rtm::level_width(cfg.width, stop.level) > st.build.stripe_w();
   return check_done_job(cfg, seen, stop, ambiguous ? 2 : 1, verbose);
 }
 

@@ -193,7 +193,7 @@ class Job {
   PassResult& solve_striped(int l, int number) {
     PassResult& pass = begin(kPassSolve, l);
     const int w = width_[l], h = height_[l];
-    const int core = build_.chain_w - 2 * build_.stages;
+    const int core = build_.stripe_w() - 2 * build_.stages;
     const Place source = current_du_place(l);
     const bool to_second = number % 2 == 0;
     const Place target = to_second ? du2_place(l) : du_place(l);
@@ -296,6 +296,7 @@ class Job {
 
 int validate_job(const Build& build, const JobCfg& cfg) {
   if (cfg.width <= 0 || cfg.height <= 0 || cfg.width > 2 * build.line_w) return kErrSize;
+  if (build.chains == 2 && !build.can_stripe() && level_width(cfg.width, 1) > build.pair_w()) return kErrSize;
   if (cfg.levels < 1 || cfg.levels > 4) return kErrLevels;
   for (int l = 1; l <= cfg.levels; l++) {
     if (level_width(cfg.width, l) < 4 || level_height(cfg.height, l) < 4) return kErrSize;
@@ -359,9 +360,9 @@ JobResult Engine::run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint
   Job job(build_, cfg, &result);
   if (!seq_start) {
     for (int l = 1; l <= cfg.levels; l++) {
-      if (job.width(l) > build_.chain_w && build_.chain_w <= 2 * build_.stages) {
+      if (job.width(l) > build_.stripe_w() && !build_.can_stripe()) {
         throw std::runtime_error("level " + std::to_string(l) + " needs stripes, which a chain line of " +
-                                 std::to_string(build_.chain_w) + " and " + std::to_string(build_.stages) +
+                                 std::to_string(build_.stripe_w()) + " and " + std::to_string(build_.stages) +
                                  " stages cannot form");
       }
     }
@@ -387,7 +388,7 @@ JobResult Engine::run_job(const JobCfg& cfg, const MemRead& mem, const StopPoint
     bool refused = false;
     for (int l = cfg.levels; l >= 1 && !refused; l--) {
       const int cap = cfg.caps[l - 1];
-      const bool striped = job.width(l) > build_.chain_w;
+      const bool striped = job.width(l) > build_.stripe_w();
       int count = 0;
       int launches = 0;
       auto refuse_here = [&]() {

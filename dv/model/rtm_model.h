@@ -2,6 +2,7 @@
 #ifndef RTM_MODEL_H
 #define RTM_MODEL_H
 
+#include <algorithm>
 #include <cstdint>
 #include <functional>
 #include <string>
@@ -18,6 +19,13 @@ struct Build {
   int spad_kib = 512;
   bool post_en = true;
   bool tri_en = true;
+  int chains = 1;
+
+  // Widest level of the two chains together, and the read width above which
+  // a level is solved in column stripes
+  int pair_w() const { return 2 * (std::max(0, chain_w - stages) / 8 * 8); }
+  int stripe_w() const { return chains == 2 ? pair_w() : chain_w; }
+  bool can_stripe() const { return stripe_w() > 2 * stages; }
 };
 
 // One descriptor queue entry: descriptor registers and job configuration
@@ -181,6 +189,7 @@ uint8_t confidence(uint32_t du, uint64_t g, uint32_t gain);
 // must follow every block reset and every abort while idle.
 extern "C" {
 void rtm_dpi_build(int stages, int line_w, int chain_w, int spad_en, int spad_kib, int post_en, int tri_en);
+void rtm_dpi_build_chains(int chains);
 void rtm_dpi_engine_reset();
 // Select the context whose previous-pyramid record and write log the job
 // calls below use. The memory is shared.

@@ -51,7 +51,7 @@ class rtm_axi_mem;
 
   // Requests of one context while the other has bursts outstanding fail
   bit          check_one_context = 1;
-  rtm_axi_observer observer;
+  rtm_axi_observer observers[$];
 
   // Error injection: beat addresses answered with SLVERR
   bit          err_rd_addr[bit [31:0]];
@@ -215,6 +215,11 @@ class rtm_axi_mem;
     return count;
   endfunction
 
+  // WR4 carries the second chain's du in a two-chain build only
+  function bit [3:0] last_write_channel();
+    return rtm_build::chains == 2 ? RTM_CH_WR4 : RTM_CH_WR3;
+  endfunction
+
   // Check an address request against the interface rules
   function void check_request(string kind, bit [4:0] id, bit [31:0] addr, bit [7:0] len,
                               bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
@@ -229,7 +234,7 @@ class rtm_axi_mem;
     if (addr[4:0] != 0) rtm_report::fail($sformatf("%s: address not 32-byte aligned", what));
     if ((addr & 32'hFFF) + bytes > 4096) rtm_report::fail($sformatf("%s: crosses 4 KiB", what));
     if (lock || qos != 0) rtm_report::fail($sformatf("%s: AxLOCK or AxQOS not zero", what));
-    if (write ? (channel < RTM_CH_WR0 || channel > RTM_CH_WR3) : (channel > RTM_CH_RD5))
+    if (write ? (channel < RTM_CH_WR0 || channel > last_write_channel()) : (channel > RTM_CH_RD5))
       rtm_report::fail($sformatf("%s: ID is not a channel of this direction", what));
     if (check_one_context && ctx_outstanding(1 - ctx) > 0)
       rtm_report::fail($sformatf("%s: context %0d requests while context %0d has %0d bursts outstanding",
@@ -362,7 +367,7 @@ class rtm_axi_mem;
       burst.err_resp = err_resp;
       rd_q[vif.arid].push_back(burst);
       ar_count++;
-      if (observer != null) observer.on_request(0, vif.arid, vif.araddr, int'(vif.arlen) + 1);
+      foreach (observers[i]) observers[i].on_request(0, vif.arid, vif.araddr, int'(vif.arlen) + 1);
     end
 
     // Retire the read beat taken at this edge
@@ -373,7 +378,7 @@ class rtm_axi_mem;
       end else begin
         rd_bytes += RTM_BEAT_BYTES;
         ctx_rd_bytes[r_id[RTM_AXI_ID_CTX_BIT]] += RTM_BEAT_BYTES;
-        if (observer != null) observer.on_response(0, r_id);
+        foreach (observers[i]) observers[i].on_response(0, r_id);
         if (vif.rresp != 2'b00) err_responses++;
         if (rd_q[r_id][0].beat == rd_q[r_id][0].len) void'(rd_q[r_id].pop_front());
         else rd_q[r_id][0].beat++;
@@ -399,7 +404,7 @@ class rtm_axi_mem;
       end
       aw_q.push_back(burst);
       aw_count++;
-      if (observer != null) observer.on_request(1, vif.awid, vif.awaddr, int'(vif.awlen) + 1);
+      foreach (observers[i]) observers[i].on_request(1, vif.awid, vif.awaddr, int'(vif.awlen) + 1);
     end
 
     // Store write data in AW order
@@ -415,7 +420,7 @@ class rtm_axi_mem;
         if (!strobe_is_prefix(vif.wstrb))
           rtm_report::fail($sformatf("WSTRB 0x%08h at 0x%08h is not a run from lane 0",
                                      vif.wstrb, addr));
-        if (observer != null) observer.on_write_beat(aw_q[0].id, addr, vif.wstrb);
+        foreach (observers[i]) observers[i].on_write_beat(aw_q[0].id, addr, vif.wstrb);
         rtm_dpi_mem_write_beat_ctx(addr, vif.wdata, vif.wstrb, int'(aw_q[0].id[RTM_AXI_ID_CTX_BIT]));
         wr_bytes += $countones(vif.wstrb);
         ctx_wr_bytes[aw_q[0].id[RTM_AXI_ID_CTX_BIT]] += $countones(vif.wstrb);
@@ -439,7 +444,7 @@ class rtm_axi_mem;
         stray_sent++;
       end else begin
         if (b_q[b_id][0].resp != 2'b00) err_responses++;
-        if (observer != null) observer.on_response(1, b_id);
+        foreach (observers[i]) observers[i].on_response(1, b_id);
         void'(b_q[b_id].pop_front());
         last_b_cycle = now;
       end

@@ -1,5 +1,12 @@
 // Cover points of the top-level test plan
 
+// Division of a level between the two chains
+localparam int RTM_LAYOUT_ALONE = 0;
+localparam int RTM_LAYOUT_EVEN = 1;
+localparam int RTM_LAYOUT_UNEVEN = 2;
+localparam int RTM_LAYOUT_STRIPED = 3;
+localparam int RTM_LAYOUT_STRIPE_ALONE = 4;
+
 `ifdef RTM_COVERAGE
 covergroup rtm_cg_pass with function sample(int kind, int level);
   cp_kind: coverpoint kind {
@@ -45,7 +52,7 @@ covergroup rtm_cg_error with function sample(int code, int channel, bit axi);
     bins descriptor = {0};
     bins axi = {1};
   }
-  cp_channel: coverpoint channel iff (axi) {bins channel[] = {[0:9]};}
+  cp_channel: coverpoint channel iff (axi) {bins channel[] = {[0:10]};}
 endgroup
 
 covergroup rtm_cg_deadline with function sample(int kind, int level);
@@ -115,6 +122,33 @@ covergroup rtm_cg_ctx_abort with function sample(bit global_abort, bit preempted
   cp_global: coverpoint global_abort {bins one_context = {0}; bins both = {1};}
   cp_preempted: coverpoint preempted {bins running = {0}; bins preempted = {1};}
 endgroup
+
+// Iterating passes of a two-chain build: how the level is divided, the
+// joined passes, and fused final passes whose chains lag by a part row
+covergroup rtm_cg_pair with function sample(int kind, int layout, bit lag_part_row);
+  cp_layout: coverpoint layout {
+    bins first_chain_alone = {RTM_LAYOUT_ALONE};
+    bins even_cut = {RTM_LAYOUT_EVEN};
+    bins uneven_cut = {RTM_LAYOUT_UNEVEN};
+    bins striped_split = {RTM_LAYOUT_STRIPED};
+    bins stripe_alone = {RTM_LAYOUT_STRIPE_ALONE};
+  }
+  cp_joined: coverpoint kind iff (layout == RTM_LAYOUT_EVEN || layout == RTM_LAYOUT_UNEVEN) {
+    bins first_solve = {RTM_PASS_SOLVE0};
+    bins final_pass = {RTM_PASS_FINAL};
+  }
+  cp_final_lag: coverpoint lag_part_row iff (kind == RTM_PASS_FINAL) {bins unequal_part_row = {1};}
+endgroup
+
+// WR4 bursts at the port by level
+covergroup rtm_cg_wr4 with function sample(int level, bit striped);
+  cp_level: coverpoint level {
+    bins level1 = {1};
+    bins level2 = {2};
+    bins coarse = {[3:4]};
+  }
+  cp_striped: coverpoint striped {bins striped = {1};}
+endgroup
 `endif
 
 class rtm_coverage;
@@ -128,13 +162,64 @@ class rtm_coverage;
   rtm_cg_preempt  preempt_cg = new();
   rtm_cg_copy     copy_cg = new();
   rtm_cg_ctx_abort ctx_abort_cg = new();
+  rtm_cg_pair     pair_cg;
+  rtm_cg_wr4      wr4_cg;
 `endif
+
+  // Create the two-chain groups in two-chain builds alone, so that the
+  // one-chain builds add no unhit bins
+  function new();
+`ifdef RTM_COVERAGE
+    if (rtm_build::chains == 2) begin
+      pair_cg = new();
+      wr4_cg = new();
+    end
+`endif
+  endfunction
+
+  // Division of a level of an iterating pass between the chains
+  static function int pair_layout(int width);
+    rtm_stripe_t stripes[$];
+    bit any_split = 0, any_alone = 0;
+    rtm_level_stripes(width, stripes);
+    foreach (stripes[i]) begin
+      rtm_split_t part = rtm_split_range(stripes[i].width, stripes[i].core_lo, stripes[i].core_hi);
+      if (part.split) any_split = 1;
+      else any_alone = 1;
+    end
+    if (stripes.size() > 1) return any_alone ? RTM_LAYOUT_STRIPE_ALONE : RTM_LAYOUT_STRIPED;
+    if (!any_split) return RTM_LAYOUT_ALONE;
+    return 2 * rtm_split_range(width, 0, width - 1).cut == width ? RTM_LAYOUT_EVEN :
+        RTM_LAYOUT_UNEVEN;
+  endfunction
+
+  // The chains of an unstriped split level take ranges of unequal width,
+  // and one of them lags its input by a part row
+  static function bit lag_part_row(int width);
+    rtm_split_t part = rtm_split_range(width, 0, width - 1);
+    int range0 = part.feed0_end;
+    int range1 = width - part.feed1_start;
+    if (!part.split || range0 == range1) return 0;
+    return rtm_chain_delta(range0) != 0 || rtm_chain_delta(range1) != 0;
+  endfunction
+
+  function void sample_wr4(int level, bit striped);
+`ifdef RTM_COVERAGE
+    if (wr4_cg != null) wr4_cg.sample(level, striped);
+`endif
+  endfunction
 
   // Sample a done record through its rebuilt pass list
   function void sample_plan(rtm_plan plan, bit [31:0] status);
 `ifdef RTM_COVERAGE
     foreach (plan.passes[i])
       if (plan.passes[i].kind != RTM_PASS_PYR) pass_cg.sample(plan.passes[i].kind, plan.passes[i].level);
+    if (pair_cg != null)
+      foreach (plan.passes[i])
+        if (plan.passes[i].kind inside {RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL}) begin
+          int width = rtm_level_width(plan.job.width, plan.passes[i].level);
+          pair_cg.sample(plan.passes[i].kind, pair_layout(width), lag_part_row(width));
+        end
     if (plan.deadline) deadline_cg.sample(plan.refused.kind, plan.refused.level);
     for (int l = 1; l <= 4; l++) if (status[RTM_CQS_EARLY_LSB+l-1]) early_cg.sample(l);
 `endif

@@ -105,7 +105,7 @@ class rtm_ctx_monitor extends rtm_axi_observer;
     end
     if (!in_pass) return;
     if (sys.pass_start === 1'b1) pass_starts++;
-    if (sys.ch_busy !== 10'd0) begin
+    if (sys.ch_busy !== '0) begin
       pass_busy = 1;
       return;
     end

@@ -12,11 +12,16 @@ class rtm_env;
   rtm_scoreboard     sbs[2];
   rtm_scoreboard     sb;
   rtm_ctx_monitor    ctx_mon;
+  rtm_chain_monitor  chain_mon;
 
   // SCHED.MODE as last written
   bit [1:0]          sched_mode = RTM_SCHED_EQUAL;
 
-  // Build parameters of the design under test
+  // Build parameters of the design under test. stripe_w is the read width
+  // above which a level is striped, pair_w the widest level of two chains.
+  int                chains;
+  int                pair_w;
+  int                stripe_w;
   int                stages;
   int                line_w;
   int                chain_w;
@@ -34,7 +39,7 @@ class rtm_env;
 
   function new(virtual rtm_sys_if sys_bus, virtual rtm_apb_if apb_bus, virtual rtm_axi_if axi_bus,
                int build_stages, int build_line_w, int build_chain_w, bit build_spad,
-               int build_spad_kib, bit build_post, bit build_tri);
+               int build_spad_kib, bit build_post, bit build_tri, int build_chains = 1);
     sys = sys_bus;
     apb_vif = apb_bus;
     axi_vif = axi_bus;
@@ -45,6 +50,10 @@ class rtm_env;
     spad_kib = build_spad_kib;
     post_en = build_post;
     tri_en = build_tri;
+    chains = build_chains;
+    rtm_build::set(build_chains, build_stages, build_chain_w);
+    pair_w = rtm_build::pair_w();
+    stripe_w = rtm_build::stripe_w();
     apb = new(apb_vif);
     mem = new(axi_vif);
     foreach (sbs[c]) begin
@@ -63,11 +72,28 @@ class rtm_env;
     ctx_mon.stages = build_stages;
     ctx_mon.line_w = build_line_w;
     ctx_mon.tri_en = build_tri;
-    mem.observer = ctx_mon;
+    mem.observers.push_back(ctx_mon);
+    chain_mon = new(sbs[0], sbs[1], sbs[0].cov);
+    mem.observers.push_back(chain_mon);
     void'($value$plusargs("CASES=%s", cases_dir));
     rtm_dpi_build(stages, line_w, chain_w, int'(spad_en), spad_kib, int'(post_en), int'(tri_en));
+    rtm_dpi_build_chains(chains);
     rtm_dpi_mem_clear();
   endfunction
+
+  // Check BUILD_STAGES against the parameters of the testbench. It is read
+  // after the test, because some tests read in the first cycle after reset.
+  task check_build();
+    bit [31:0] data;
+    apb.read(RTM_REG_BUILD_STAGES, data);
+    rtm_report::check(int'(data[15:8]) == chains && int'(data[7:0]) == stages &&
+                      int'(data[31:16]) == chain_w,
+                      $sformatf("BUILD_STAGES 0x%08h: CHAINS %0d, STAGES %0d, CHAIN_W %0d as built",
+                                data, chains, stages, chain_w));
+    if (chains == 2)
+      rtm_report::note($sformatf("two chains: pair width %0d, levels wider than %0d are striped%s",
+                                 pair_w, stripe_w, rtm_build::can_stripe() ? "" : " (this build cannot stripe)"));
+  endtask
 
   task start();
     apb.idle();

@@ -75,20 +75,40 @@ class rtm_plan;
   endfunction
 
   function bit striped(int level);
-    return chain_w > 0 && level >= 1 && rtm_level_width(job.width, level) > chain_w;
+    return chain_w > 0 && level >= 1 && rtm_build::striped(rtm_level_width(job.width, level));
   endfunction
 
   // Read widths of the stripes of a level
   function void stripe_widths(int level, ref int widths[$]);
-    int width = rtm_level_width(job.width, level);
-    int core = chain_w - 2 * stages;
+    rtm_stripe_t stripes[$];
+    rtm_level_stripes(rtm_level_width(job.width, level), stripes);
     widths.delete();
-    for (int low = 0; low < width; low += core) begin
-      int high = low + core < width ? low + core : width;
-      int read_low = low - stages > 0 ? low - stages : 0;
-      int read_high = high + stages < width ? high + stages : width;
-      widths.push_back(read_high - read_low);
+    foreach (stripes[i]) widths.push_back(stripes[i].width);
+  endfunction
+
+  // Wider of the two column ranges of a stripe, its read width when it is not split
+  static function int wider_range(rtm_stripe_t stripe);
+    rtm_split_t part = rtm_split_range(stripe.width, stripe.core_lo, stripe.core_hi);
+    if (!part.split) return stripe.width;
+    return part.feed0_end > stripe.width - part.feed1_start ? part.feed0_end :
+        stripe.width - part.feed1_start;
+  endfunction
+
+  // Pure SOLVE of a two-chain build: the larger of rows times the wider range
+  // and the du and G read beats at 0.7 beats a clock, plus the chain fill
+  function longint pair_solve_nominal(int level);
+    rtm_stripe_t stripes[$];
+    longint height = rtm_level_height(job.height, level);
+    longint total = 1024;
+    rtm_level_stripes(rtm_level_width(job.width, level), stripes);
+    foreach (stripes[i]) begin
+      longint wide = wider_range(stripes[i]);
+      longint beats = (stripes[i].width + 7) / 8 + (stripes[i].width + 3) / 4;
+      longint rows = wide * height + row_cost(height);
+      longint reads = (10 * beats * height + 6) / 7;
+      total += (rows > reads ? rows : reads) + longint'(stages) * (wide + 17);
     end
+    return total;
   endfunction
 
   // Nominal length from the table of the interface specification (section Deadline)
@@ -98,6 +118,7 @@ class rtm_plan;
     case (kind)
       RTM_PASS_PYR: return pyr_nominal(job.width, job.height);
       RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL: begin
+        if (kind == RTM_PASS_SOLVE && rtm_build::chains == 2) return pair_solve_nominal(level);
         if (kind == RTM_PASS_SOLVE && striped(level)) begin
           int widths[$];
           longint total = 1024;
@@ -122,10 +143,19 @@ class rtm_plan;
     return (longint'(width0) * height0 + 3) / 4 + row_cost(height0) + 2048;
   endfunction
 
-  // A pass moves at most one pixel a clock through the chain, PYR at most four
+  // A pass moves at most one pixel a clock through a chain, PYR at most four
   function longint least(int kind, int level);
     longint height = rtm_level_height(job.height, level);
     if (kind == RTM_PASS_PYR) return (longint'(job.width) * job.height + 3) / 4;
+
+    // Each chain takes at most one pixel of its range a clock
+    if (kind == RTM_PASS_SOLVE && rtm_build::chains == 2) begin
+      rtm_stripe_t stripes[$];
+      longint total = 0;
+      rtm_level_stripes(rtm_level_width(job.width, level), stripes);
+      foreach (stripes[i]) total += longint'(wider_range(stripes[i])) * height;
+      return total;
+    end
     if (kind == RTM_PASS_SOLVE && striped(level)) begin
       int widths[$];
       longint total = 0;
@@ -306,6 +336,8 @@ function automatic int rtm_expected_error(rtm_job job, int stages, int line_w, b
   int unsigned width1 = rtm_level_width(job.width, 1);
   bit [31:0] aligned;
   if (job.width == 0 || job.height == 0 || job.width > 2 * line_w) return RTM_ERR_SIZE;
+  if (rtm_build::chains == 2 && !rtm_build::can_stripe() && rtm_build::striped(width1))
+    return RTM_ERR_SIZE;
   if (job.levels >= 1 && job.levels <= 4)
     for (int l = 1; l <= job.levels; l++)
       if (rtm_level_width(job.width, l) < 4 || rtm_level_height(job.height, l) < 4)

@@ -585,6 +585,8 @@ class rtm_scoreboard;
     // With memory that sustains the pass rates
     if (memory_nominal) begin
       longint level1_pass = plan.nominal(RTM_PASS_SOLVE, 1);
+      if (!plan.striped(1) && plan.nominal(RTM_PASS_SOLVE0, 1) > level1_pass)
+        level1_pass = plan.nominal(RTM_PASS_SOLVE0, 1);
       rtm_report::check(budget < job_nominal || !status[RTM_CQS_DEADLINE],
                         $sformatf("%s: no DEADLINE with the budget at or above the nominal job length", what));
       rtm_report::check(cycles <= budget + level1_pass,
@@ -669,7 +671,7 @@ class rtm_scoreboard;
       bit striped;
       rtm_dpi_spill_info(k, boundary, kind, level, next_level, segments, bytes);
       last_spills.push_back('{boundary, kind, level, next_level, segments, bytes, written, kept});
-      striped = chain_w > 0 && level >= 1 && rtm_level_width(entry.job.width, level) > chain_w;
+      striped = chain_w > 0 && level >= 1 && rtm_build::striped(rtm_level_width(entry.job.width, level));
       spilled += written;
       restored += bytes;
       if (kept) begin

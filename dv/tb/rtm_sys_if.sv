@@ -15,11 +15,11 @@ interface rtm_sys_if (
   logic [ 575:0] cmpl_data;
 
   // Pass launches and ends between sequencer and DMA: the datapath start
-  // pulse, the channel command strobe, the busy bits of the ten channels,
+  // pulse, the channel command strobe, the busy bits of the eleven channels,
   // the copy flag and the context of the running pass
   logic          pass_start;
   logic          ch_cmd_valid;
-  logic [   9:0] ch_busy;
+  logic [  10:0] ch_busy;
   logic          dma_copy;
   logic          run_ctx;
 

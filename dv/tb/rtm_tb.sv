@@ -1,6 +1,7 @@
 // Rotuma-OFA top-level testbench
 
 module rtm_tb #(
+    parameter integer CHAINS  = 1,
     parameter integer STAGES  = 32,
     parameter integer LINE_W  = 960,
     parameter integer CHAIN_W = 960,
@@ -28,6 +29,7 @@ module rtm_tb #(
   rtm_top
 `ifndef RTM_NETLIST
   #(
+      .CHAINS (CHAINS),
       .STAGES (STAGES),
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
@@ -102,7 +104,7 @@ module rtm_tb #(
   assign sys.cmpl_data = 576'(u_dut.u_seq.m_cmpl_data);
   assign sys.pass_start = u_dut.u_seq.pass_start;
   assign sys.ch_cmd_valid = u_dut.u_seq.ch_cmd_valid;
-  assign sys.ch_busy = 10'(u_dut.u_seq.ch_busy);
+  assign sys.ch_busy = 11'(u_dut.u_seq.ch_busy);
   assign sys.dma_copy = u_dut.u_seq.dma_copy;
   assign sys.run_ctx = u_dut.u_seq.run_ctx;
   assign sys.preempted = 2'(u_dut.u_seq.preempted);
@@ -113,7 +115,7 @@ module rtm_tb #(
   assign sys.cmpl_data = 576'(u_dut.cmpl_data);
   assign sys.pass_start = u_dut.pass_start;
   assign sys.ch_cmd_valid = u_dut.ch_cmd_valid;
-  assign sys.ch_busy = 10'(u_dut.ch_busy);
+  assign sys.ch_busy = 11'(u_dut.ch_busy);
   assign sys.dma_copy = u_dut.dma_copy;
   assign sys.run_ctx = u_dut.seq_run_ctx;
   assign sys.preempted = 2'(u_dut.seq_preempted);
@@ -164,11 +166,11 @@ module rtm_tb #(
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", timeout));
     void'($urandom(seed));
-    $display("rtm_tb: test %s, seed %0d, build STAGES=%0d LINE_W=%0d CHAIN_W=%0d SPAD_EN=%0d SPAD_KIB=%0d POST_EN=%0d TRI_EN=%0d",
-             test_name, seed, STAGES, LINE_W, CHAIN_W, SPAD_EN, SPAD_KIB, POST_EN, TRI_EN);
+    $display("rtm_tb: test %s, seed %0d, build CHAINS=%0d STAGES=%0d LINE_W=%0d CHAIN_W=%0d SPAD_EN=%0d SPAD_KIB=%0d POST_EN=%0d TRI_EN=%0d",
+             test_name, seed, CHAINS, STAGES, LINE_W, CHAIN_W, SPAD_EN, SPAD_KIB, POST_EN, TRI_EN);
 
     env = new(sys, apb, axi, STAGES, LINE_W, CHAIN_W, SPAD_EN != 0, SPAD_KIB, POST_EN != 0,
-              TRI_EN != 0);
+              TRI_EN != 0, CHAINS);
     test = create_test(test_name, env);
     if (test == null) begin
       rtm_report::fail($sformatf("unknown test '%s' (+TEST=name)", test_name));
@@ -179,6 +181,7 @@ module rtm_tb #(
     env.start();
     env.reset_block(10);
     test.run();
+    env.check_build();
     foreach (env.sbs[c]) env.sbs[c].final_checks();
     env.ctx_mon.final_checks();
 

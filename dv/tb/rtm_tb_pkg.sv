@@ -14,6 +14,7 @@ package rtm_tb_pkg;
     input int post_en,
     input int tri_en
   );
+  import "DPI-C" function void rtm_dpi_build_chains(input int chains);
   import "DPI-C" function void rtm_dpi_engine_reset();
   import "DPI-C" function void rtm_dpi_context(input int ctx);
   import "DPI-C" function void rtm_dpi_mem_clear();
@@ -104,6 +105,7 @@ package rtm_tb_pkg;
 
   `include "rtm_report.svh"
   `include "rtm_layout.svh"
+  `include "rtm_build.svh"
   `include "rtm_apb_agent.svh"
   `include "rtm_axi_mem.svh"
   `include "rtm_job.svh"
@@ -113,6 +115,7 @@ package rtm_tb_pkg;
   `include "rtm_coverage.svh"
   `include "rtm_scoreboard.svh"
   `include "rtm_ctx_monitor.svh"
+  `include "rtm_chain_monitor.svh"
   `include "rtm_env.svh"
 
 endpackage

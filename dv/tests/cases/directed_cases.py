@@ -23,6 +23,16 @@ SWEEP_SIZES = [
 
 # Sizes around the fit of levels 3 and 4 in a 32 KiB scratchpad
 SPAD_SIZES = [(480, 280), (480, 281), (200, 150)]
+
+# Two-chain builds: level-1 column ranges of unequal width that lag by part of
+# a row, the full-width deadline sweep, the pair's limit of 16 columns and one
+# past it, and stripes divided between the chains
+CHAIN_SIZES = [
+    (200, 96), (330, 96), (600, 100), (1000, 100),
+    (1920, 96),
+    (32, 40), (31, 40), (33, 40),
+    (400, 40), (328, 40),
+]
 FLAT_SIZE = (128, 96)
 CONST_SIZE = (64, 48)
 ZOOM_SIZE = (128, 96)
@@ -96,7 +106,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     count = 0
     for frame in range(FRAMES):
-        for width, height in TEXTURE_SIZES + SWEEP_SIZES + SPAD_SIZES:
+        for width, height in TEXTURE_SIZES + SWEEP_SIZES + SPAD_SIZES + CHAIN_SIZES:
             write(args.out, "dtex", width, height, frame, shifted(width, height, frame, args.seed))
             count += 1
         write(args.out, "flat", *FLAT_SIZE, frame, flat_patches(*FLAT_SIZE, frame, args.seed))

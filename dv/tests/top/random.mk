@@ -6,7 +6,7 @@ RANDOM_SEEDS ?= 1 2 3
 RANDOM_OTHER_SEEDS ?= 1 2
 
 TOP_VARIANTS += no_post
-TOP_PARAMS_no_post := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=0 -GTRI_EN=1
+TOP_PARAMS_no_post := -GCHAINS=2 -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=512 -GSPAD_EN=1 -GPOST_EN=0 -GTRI_EN=1
 
 RANDOM_TESTS := $(addprefix random_,$(RANDOM_SEEDS))
 RANDOM_SMALL_TESTS := $(addprefix random_small_,$(RANDOM_OTHER_SEEDS))
@@ -15,7 +15,7 @@ TOP_TESTS_no_tri += $(RANDOM_SMALL_TESTS)
 TOP_TESTS_no_spad += $(RANDOM_SMALL_TESTS)
 TOP_TESTS_no_post += $(RANDOM_SMALL_TESTS)
 
-RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) \
+RANDOM_RUNS := $(addprefix default/,$(RANDOM_TESTS)) $(addprefix one_chain/,$(RANDOM_TESTS)) \
   $(foreach v,no_tri no_spad no_post,$(addprefix $(v)/,$(RANDOM_SMALL_TESTS)))
 
 # Pictures with translation, zoom and rotation for every size the random jobs draw

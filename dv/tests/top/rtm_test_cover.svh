@@ -12,7 +12,8 @@ class rtm_test_cover_axi_errors extends rtm_test_record_base;
   endfunction
 
   // A job that moves data on every channel: three-frame mode for RD2, two
-  // levels for RD3, and a FINAL pass at level 1 for RD4, RD5, WR2 and WR3
+  // levels for RD3, and a FINAL pass at level 1 for RD4, RD5, WR2 and WR3.
+  // A two-chain build also gets an error on WR4.
   function rtm_job every_channel_job(string label);
     rtm_job job;
     if (env.tri_en) begin
@@ -29,6 +30,9 @@ class rtm_test_cover_axi_errors extends rtm_test_record_base;
     rtm_job job = every_channel_job($sformatf("error on channel %0d", channel));
     int code = channel <= RTM_CH_RD5 ? RTM_ERR_AXI_READ : RTM_ERR_AXI_WRITE;
     bit [31:0] status;
+
+    // WR4 writes only in a split SOLVE, which a cap of 3 puts between SOLVE0 and FINAL
+    if (channel == RTM_CH_WR4) job.caps = '{8'd3, 8'd3, 8'd1, 8'd1};
 
     phase($sformatf("response %0d on burst %0d of channel %0d", resp, skip + 1, channel));
     env.mem.arm_error(channel, skip, resp);
@@ -63,7 +67,7 @@ class rtm_test_cover_axi_errors extends rtm_test_record_base;
     rtm_job after;
 
     busy_memory();
-    for (int channel = 0; channel <= RTM_CH_WR3; channel++) begin
+    for (int channel = 0; channel <= env.mem.last_write_channel(); channel++) begin
       if (channel == RTM_CH_RD2 && !env.tri_en) continue;
       if (channel == RTM_CH_WR3 && !env.post_en) continue;
       error_on(channel, $urandom_range(0, 3), $urandom_range(0, 1) ? 2'b10 : 2'b11);

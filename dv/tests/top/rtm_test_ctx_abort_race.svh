@@ -46,7 +46,7 @@ class rtm_test_ctx_abort_race extends rtm_test_ctx_base;
     forever begin
       @(posedge env.sys.clk);
       if (env.sys.pass_start === 1'b1) same_pass = 0;
-      if (env.sys.ch_busy !== 10'd0) busy = 1;
+      if (env.sys.ch_busy !== '0) busy = 1;
       else if (busy) begin
         ended = cycle() - 1;
         return;

@@ -15,13 +15,13 @@ class rtm_test_ctx_boundaries extends rtm_test_ctx;
   endfunction
 
   function bit striped_build();
-    return rtm_level_width(Width, 1) > env.chain_w;
+    return rtm_level_width(Width, 1) > env.stripe_w;
   endfunction
 
   // Name of a boundary for the summary: the pass before it and the image
   function string boundary_name(rtm_scoreboard::spill_t spill);
     string text = rtm_plan::kind_name(spill.kind);
-    if (env.chain_w > 0 && spill.level >= 1 && rtm_level_width(Width, spill.level) > env.chain_w)
+    if (env.stripe_w > 0 && spill.level >= 1 && rtm_level_width(Width, spill.level) > env.stripe_w)
       text = {text, " striped"};
     case (spill.segments)
       0: text = {text, ", no image"};

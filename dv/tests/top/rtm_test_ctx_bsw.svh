@@ -162,7 +162,7 @@ class rtm_test_ctx_bsw extends rtm_test_ctx_base;
         if (launch_index >= 0 && launch_index < port_log.size() && port_log[launch_index].cycle == launched)
           port_log[launch_index].value = LaunchDatapath;
       end
-      if (env.sys.ch_busy !== 10'd0) begin
+      if (env.sys.ch_busy !== '0) begin
         was_busy = 1;
         continue;
       end

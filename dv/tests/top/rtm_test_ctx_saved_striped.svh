@@ -44,7 +44,7 @@ class rtm_test_ctx_saved_striped extends rtm_test_ctx_saved;
     string seen = "";
     rtm_report::check(striped_level(job, Level) && has_image(job),
                       $sformatf("%s: level %0d of width %0d is striped on the %0d-pixel chain and held in the scratchpad",
-                                job.describe(), Level, rtm_level_width(job.width, Level), env.chain_w));
+                                job.describe(), Level, rtm_level_width(job.width, Level), env.stripe_w));
     if (!striped_level(job, Level) || !has_image(job)) return 0;
     foreach (kinds[i]) begin
       expected = {expected, $sformatf(" %s%0d", rtm_plan::kind_name(kinds[i]), levels[i])};

@@ -181,11 +181,11 @@ class rtm_test_directed extends rtm_test_record_base;
   endfunction
 
   function int stripe_core();
-    return env.chain_w - 2 * env.stages;
+    return env.stripe_w - 2 * env.stages;
   endfunction
 
   function bit striped_level(rtm_job job, int level);
-    return rtm_level_width(job.width, level) > env.chain_w;
+    return rtm_level_width(job.width, level) > env.stripe_w;
   endfunction
 
   function longint striped_solve_nominal(int width, int height);
@@ -203,22 +203,23 @@ class rtm_test_directed extends rtm_test_record_base;
 
   // Longest nominal pass at level 1, the slack of the deadline bound
   function longint longest_level1_pass(rtm_job job);
-    int width = rtm_level_width(job.width, 1);
-    int height = rtm_level_height(job.height, 1);
-    if (width > env.chain_w) return striped_solve_nominal(width, height);
-    return iterate_nominal(width, height);
+    rtm_plan plan = new(env.stages, job, env.chain_w);
+    longint later = plan.nominal(RTM_PASS_SOLVE, 1);
+    longint first = plan.striped(1) ? 0 : plan.nominal(RTM_PASS_SOLVE0, 1);
+    return later > first ? later : first;
   endfunction
 
   // Nominal length of every pass a level runs to its cap, without early stop
   function longint level_nominal(rtm_job job, int level);
-    int width = rtm_level_width(job.width, level);
-    int height = rtm_level_height(job.height, level);
+    rtm_plan plan = new(env.stages, job, env.chain_w);
     int cap = job.caps[level-1];
-    if (cap == 0) return copy_nominal(width, height);
-    if (width > env.chain_w)
-      return 2 * copy_nominal(width, height) + cap * striped_solve_nominal(width, height);
-    if (cap == 1) return iterate_nominal(width, height) + copy_nominal(width, height);
-    return cap * iterate_nominal(width, height);
+    if (cap == 0) return plan.nominal(RTM_PASS_ZERO, level);
+    if (plan.striped(level))
+      return plan.nominal(RTM_PASS_GRAD, level) + cap * plan.nominal(RTM_PASS_SOLVE, level) +
+          plan.nominal(RTM_PASS_PROP, level);
+    if (cap == 1) return plan.nominal(RTM_PASS_SOLVE0, level) + plan.nominal(RTM_PASS_PROP, level);
+    return plan.nominal(RTM_PASS_SOLVE0, level) + (cap - 2) * plan.nominal(RTM_PASS_SOLVE, level) +
+        plan.nominal(RTM_PASS_FINAL, level);
   endfunction
 
   function longint pyr_nominal(rtm_job job);

@@ -27,13 +27,20 @@ class rtm_test_pass_lengths extends rtm_test_directed;
   endfunction
 
   function bit striped_build();
-    return env.chain_w <= 64;
+    return env.stripe_w <= 96;
   endfunction
 
-  // Sizes of the sweep, each with its levels and mode. The striped build runs
+  // Sizes of the sweep, each with its levels and mode. The striped builds run
   // narrow striped sizes, and the others the smallest legal sizes.
   function void shapes(ref shape_t list[$]);
     list.delete();
+    if (striped_build() && env.chains == 2) begin
+      list.push_back('{400, 40, 2, 0});
+      list.push_back('{328, 40, 2, 1});
+      list.push_back('{400, 40, 1, 1});
+      list.push_back('{328, 40, 2, 0});
+      return;
+    end
     if (striped_build()) begin
       list.push_back('{81, 7, 1, 0});
       list.push_back('{97, 13, 2, 1});
@@ -66,6 +73,13 @@ class rtm_test_pass_lengths extends rtm_test_directed;
     list.push_back('{13, 200, 2, 0});
     list.push_back('{13, 200, 2, 1});
     list.push_back('{61, 120, 2, 1});
+
+    // Split levels whose chains take ranges of unequal width
+    if (env.chains == 2) begin
+      list.push_back('{200, 96, 2, 0});
+      list.push_back('{330, 96, 2, 1});
+      list.push_back('{600, 100, 2, 0});
+    end
   endfunction
 
   // Caps that give SOLVE0, SOLVE and FINAL at one level, SOLVE0 and PROP at

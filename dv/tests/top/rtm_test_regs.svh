@@ -36,7 +36,7 @@ class rtm_test_regs extends rtm_test;
 
   // Register map with reset values and implemented bits
   function void build_map();
-    bit [31:0] build_stages = {16'(env.chain_w), 8'd0, 8'(env.stages)};
+    bit [31:0] build_stages = {16'(env.chain_w), 8'(env.chains), 8'(env.stages)};
     bit [31:0] build_lines = {16'(2 * env.line_w), 16'(env.line_w)};
     bit [31:0] build_options = {29'd0, env.tri_en, env.post_en, env.spad_en};
     bit [31:0] irq_mask = (32'd1 << RTM_IRQ_W) - 1;

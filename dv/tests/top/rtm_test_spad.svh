@@ -107,9 +107,9 @@ class rtm_test_stripe_spad extends rtm_test_spad_base;
     rtm_job job;
 
     busy_memory();
-    rtm_report::check(env.spad_en && rtm_level_width(344, 3) > env.chain_w,
+    rtm_report::check(env.spad_en && rtm_level_width(344, 3) > env.stripe_w,
                       $sformatf("build with the scratchpad and a striped level 3 (%0d > %0d)",
-                                rtm_level_width(344, 3), env.chain_w));
+                                rtm_level_width(344, 3), env.stripe_w));
 
     phase("four levels, level 3 striped with a cap of 4");
     job = case_job("striped level 3", "dtex", 344, 56, 4, 1);

@@ -8,9 +8,9 @@ class rtm_test_stripe_base extends rtm_test_directed;
   // Stop a test that would run on a build where these sizes do not stripe
   function void require_stripes(int width, int levels);
     for (int l = 1; l <= levels; l++)
-      rtm_report::check(rtm_level_width(width, l) > env.chain_w,
+      rtm_report::check(rtm_level_width(width, l) > env.stripe_w,
                         $sformatf("level %0d of width %0d is striped on a %0d-pixel chain", l,
-                                  rtm_level_width(width, l), env.chain_w));
+                                  rtm_level_width(width, l), env.stripe_w));
   endfunction
 
   function rtm_job stripe_job(string label, int width, int height, int levels, bit [7:0] caps[4],

@@ -37,5 +37,34 @@ class rtm_test_target extends rtm_test;
       rtm_report::check(traffic < TrafficLimit, "traffic of the default job under 60 MB");
     else
       rtm_report::note("target: traffic limit applies to builds with the scratchpad, reported only");
+    check_passes(job);
   endtask
+
+  // Every pass seen at the port against its nominal length, and the rate of
+  // the SOLVE passes at levels 1 and 2 from their launch to their last write
+  // response. The launch is known only to a window, so each figure is a range.
+  function void check_passes(rtm_job job);
+    rtm_plan plan = env.sb.last_plan;
+    if (plan == null || plan.job.tag != job.tag) begin
+      rtm_report::fail("target: no pass times of the default job");
+      return;
+    end
+    foreach (plan.passes[i]) begin
+      rtm_pass_t pass = plan.passes[i];
+      longint pixels = longint'(rtm_level_width(job.width, pass.level)) *
+          rtm_level_height(job.height, pass.level);
+      string what = $sformatf("target: pass %0d, %s%0d", i, rtm_plan::kind_name(pass.kind),
+                              pass.level);
+      if (pass.last_response < 0 || pass.spad_beats != 0) continue;
+      rtm_report::note($sformatf("%s: length %0d to %0d, nominal %0d", what, plan.length_low(i),
+                                 plan.length_high(i), pass.nominal));
+      rtm_report::check(plan.length_high(i) <= pass.nominal,
+                        $sformatf("%s: length up to %0d within the nominal %0d", what,
+                                  plan.length_high(i), pass.nominal));
+      if (pass.kind == RTM_PASS_SOLVE && pass.level <= 2)
+        rtm_report::note($sformatf("%s: rate %0.3f to %0.3f pixels a clock", what,
+                                   real'(pixels) / real'(plan.length_high(i)),
+                                   real'(pixels) / real'(plan.length_low(i))));
+    end
+  endfunction
 endclass

@@ -118,10 +118,10 @@ class rtm_test_target_stripe_spad extends rtm_test_full_size;
     int reads, writes;
 
     required_memory();
-    rtm_report::check(env.spad_en && rtm_level_width(1920, 3) > env.chain_w &&
-                      rtm_level_width(1920, 4) <= env.chain_w,
+    rtm_report::check(env.spad_en && rtm_level_width(1920, 3) > env.stripe_w &&
+                      rtm_level_width(1920, 4) <= env.stripe_w,
                       $sformatf("levels 1 to 3 striped on a %0d-pixel chain with the scratchpad",
-                                env.chain_w));
+                                env.stripe_w));
     phase("1920x1080, four levels, caps 1, 2, 8, 8");
     job = tex_job("striped full size", 1920, 1080, 4, 1);
     job.caps = '{8'd1, 8'd2, 8'd8, 8'd8};

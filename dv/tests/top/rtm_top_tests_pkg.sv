@@ -49,6 +49,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_bsw.svh"
   `include "rtm_test_ctx_abort_batch.svh"
   `include "rtm_test_ctx_abort_race.svh"
+  `include "rtm_test_chains.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -291,6 +292,30 @@ package rtm_top_tests_pkg;
       end
       "ctx_abort_race": begin
         rtm_test_ctx_abort_race test = new(env);
+        return test;
+      end
+      "pair_final_lag": begin
+        rtm_test_pair_final_lag test = new(env);
+        return test;
+      end
+      "pair_reset_abort": begin
+        rtm_test_pair_reset_abort test = new(env);
+        return test;
+      end
+      "pair_deadline": begin
+        rtm_test_pair_deadline test = new(env);
+        return test;
+      end
+      "pair_limit": begin
+        rtm_test_pair_limit test = new(env);
+        return test;
+      end
+      "chain_stripe_vs_unstriped": begin
+        rtm_test_chain_stripe_vs_unstriped test = new(env);
+        return test;
+      end
+      "chain_stripe_levels": begin
+        rtm_test_chain_stripe_levels test = new(env);
         return test;
       end
       default: return null;

@@ -37,9 +37,9 @@ Tests
    * - ``test-top``
      - the class-based top-level testbench: one simulation a test, the
        scoreboard comparing every AXI write and every completion field with
-       the model through DPI-C, on the default, no-three-frame,
-       no-scratchpad, no-post, striped and layout (``SPAD_KIB=32``) builds
-       (below)
+       the model through DPI-C, on the default (two chains), one-chain,
+       no-three-frame, no-scratchpad, no-post, striped, pair-limit, striped
+       two-chain and layout (``SPAD_KIB=32``) builds (below)
    * - ``coefficients``, ``accuracy``
      - the default coefficients against their derivation, and the
        fixed-point model against the double model on 256 x 192 sequences
@@ -142,9 +142,115 @@ and 4 fit in the scratchpad and jobs one row taller that fall back to the
 work buffer, and checks the AXI requests to those planes and every write.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
-``target-three-frame``, ``target-deadline``, ``target-deadline-slow`` and
-``target-stripe-spad`` and ``target-two-camera`` (section Two contexts).
-Their figures are in the README.
+``target-default-one-chain``, ``target-three-frame``, ``target-deadline``,
+``target-deadline-slow``, ``target-stripe-spad`` and ``target-two-camera``
+(section Two contexts). Their figures are in the README.
+
+Two solver chains
+~~~~~~~~~~~~~~~~~
+
+The default build has two chains of 512 pixels (``CHAINS = 2``), and so have
+the builds without three-frame mode, without the scratchpad and without the
+post option. Every test of those builds therefore runs on two chains. The
+testbench takes ``CHAINS`` from its build parameters and checks it, with
+``STAGES`` and ``CHAIN_W``, against ``BUILD_STAGES`` at the end of every
+test. The model runs the same passes with the same results as on one chain.
+Only two things depend on the pair, both through its width
+``PAIR_W = 2 * floor8(CHAIN_W - STAGES)``: a level wider than ``PAIR_W`` is
+striped with stripes of ``PAIR_W`` read columns, and a build whose pair
+leaves no core columns for a stripe (``PAIR_W <= 2 * STAGES``) refuses a job
+whose level 1 is wider than ``PAIR_W`` with the size error.
+
+The testbench divides every level as the sequencer does. The cut is W/2
+rounded up to a multiple of 8 columns, counted from the first read column of
+the level or stripe, and a level or stripe is split when it is wider than 8
+columns and both chains own core columns. The AXI memory accepts writes with
+ID 10 (WR4, the context in bit 4) in a two-chain build and fails them in a
+one-chain build. A monitor checks every WR4 byte, which must lie in the du
+plane or the second du plane of a level of the running job, in a core
+column that the second chain owns. The scoreboard compares every written
+byte with the model as in any other build, so the flow of two chains must be
+bit-identical to that of one. The pass times use the nominal length of a
+pure SOLVE pass on two chains from the interface specification (section
+Deadline), and as the least length of such a pass the rows times the wider
+of the two column ranges, summed over the stripes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Parameters
+     - Tests
+   * - default
+     - ``CHAINS = 2``, ``STAGES = 32``, ``CHAIN_W = 512``
+     - every test of the default build, ``pair_final_lag``,
+       ``pair_reset_abort`` and ``pair_deadline``
+   * - ``one_chain``
+     - ``CHAINS = 1``, ``CHAIN_W = 960``, the earlier default
+     - ``random_<seed>``, the corner-case tests (``zero_gradient``,
+       ``flow_off_image``, ``level_135_rows``, ``tri_*``,
+       ``spad_regions``) and ``target-default-one-chain``
+   * - ``pair_limit``
+     - ``STAGES = 8``, ``LINE_W = 32``, ``CHAIN_W = 20``: a pair of 16
+       columns that cannot stripe
+     - ``pair_limit``
+   * - ``chain_striped``
+     - ``STAGES = 8``, ``CHAIN_W = 60``: ``CHAIN_W - STAGES`` is not a
+       multiple of 8, the pair takes 96 columns and a stripe has 80 core
+       columns
+     - ``chain_stripe_vs_unstriped``, ``chain_stripe_levels`` and
+       ``pass_lengths``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``pair_final_lag``
+     - joined SOLVE0 and FINAL passes, with and without a split SOLVE
+       between them, at level-1 widths of 100, 165, 300 and 500 columns and
+       48 to 50 rows. At each width the two column ranges differ and a
+       chain lags its input by part of a row (delta = 17 STAGES mod W_c not
+       zero), the case of design review R23
+   * - ``pair_reset_abort``
+     - abort and reset of the block while both chains work, once in a split
+       SOLVE (after its first WR4 burst) and once in the joined FINAL of
+       level 1 (after its first WR2 burst), each followed by a job that must
+       run to its caps
+   * - ``pair_deadline``
+     - a job of 1,920 x 96 pixels with caps of 4 at two levels, so that
+       level 1 is read at full width, with the required memory model: once
+       without a budget and then at budgets of one to five sixths of its
+       nominal length. The scoreboard applies the deadline rule at every
+       check and the bound of one level-1 pass, and the test needs refusals
+       at both levels (design review R25)
+   * - ``pass_lengths``
+     - on the build without the scratchpad, which now has two chains, the
+       sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
+       split levels have ranges of unequal width. On the striped two-chain
+       build it runs 400 x 40 and 328 x 40 pictures of one and two levels
+   * - ``pair_limit``
+     - level-1 widths of 16 columns (32 x 40 and 31 x 40, two and three
+       levels) run to their caps, and 17 columns (33 x 40) and the widest
+       input (64 x 40) are refused with the size error (design review R24)
+   * - ``chain_stripe_vs_unstriped``
+     - the flow and confidence of the striped two-chain build against the
+       model of an unstriped one-chain build, byte for byte: 400 x 40 with
+       every stripe split, 328 x 40 whose last stripes have no core column
+       for chain 0's half and run on chain 0 alone, and early stop on the
+       first pass (design review R24)
+   * - ``chain_stripe_levels``
+     - striped levels run to their caps: a cap of zero at a striped level,
+       three-frame mode, and the largest cap
+   * - ``target_default``
+     - at full size, besides latency and traffic, every pass seen at the
+       port against its nominal length, and the rate of every SOLVE pass at
+       levels 1 and 2 in pixels a clock, given as a range because the launch
+       is known only to a window (design review R26)
+
+The preemption of a two-chain job at every kind of boundary, against the job
+run alone, is ``ctx_preempt_boundaries`` on the default build, and a WR4
+error response is one of the channels of ``cover_axi_errors``.
 
 Two contexts
 ~~~~~~~~~~~~
@@ -558,7 +664,8 @@ top-level test builds are the coverage builds: they are compiled with
 ``--coverage-line``, and the top-level builds also with ``--coverage-user``
 and the covergroups. Every full run of ``make test`` and ``make test-top``
 writes its own data file, which includes the runs of every shipped build
-(default, no three-frame mode, no scratchpad, no post option and striped)
+(default, one chain, no three-frame mode, no scratchpad, no post option,
+striped, pair limit and striped two-chain)
 and the top-level runs that fail for a listed known issue. A run of selected
 cases (``<UNIT>_CASES``) and the mutant runs write no data. The mutant
 copies are built with the same coverage options as the unit tests, so that
@@ -594,8 +701,9 @@ directed tests below hit the rest.
      - What it hits
    * - ``cover_axi_errors``
      - default
-     - an error response on every AXI channel (RD0 to RD5, WR0 to WR3), each
-       checked through the held error, the halt, the interrupt and the clear
+     - an error response on every AXI channel (RD0 to RD5, WR0 to WR4), each
+       checked through the held error, the halt, the interrupt and the clear.
+       The WR4 job has caps of 3, so that a split SOLVE runs
    * - ``cover_deadline_final``
      - no scratchpad
      - refusal of SOLVE0, SOLVE and FINAL at every level (caps of 3)
@@ -774,6 +882,24 @@ over both:
        nothing because every plane is saved. ``ctx_traffic_*`` and
        ``ctx_saved_level_start`` hit the part and ``ctx_saved_level2`` the
        SPILL of nothing
+
+Two cover points are planned for two chains. Their covergroups exist only in
+two-chain builds, so the one-chain builds add no unhit bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - division of an iterating pass's level
+     - chain 0 alone (8 columns or fewer, or a core of one chain empty),
+       a cut at exactly W/2, a cut above W/2, a striped level with every
+       stripe split, and a striped level with a stripe on chain 0 alone.
+       SOLVE0 and FINAL at a split level (the joiner), and a FINAL whose
+       chains take ranges of unequal width and lag by part of a row
+   * - WR4 at the port
+     - level 1, level 2, levels 3 and 4 (in memory, so in the build without
+       the scratchpad), and a striped level
 
 Code that no shipped build elaborates (a generate branch of an unused
 parameter value) has no point in any data file and is not counted.

@@ -1626,6 +1626,48 @@ void test_dpi_stripes(const std::string& dir) {
              " mismatches");
 }
 
+// Two chains: the pair's width decides stripes and the size check, and the
+// output equals one chain over the whole line
+void test_two_chains() {
+  rtm::Build pair = small_build(8, true);
+  pair.chains = 2;
+  pair.chain_w = 60;
+  rtm::Build limit = pair;
+  limit.chain_w = 20;
+  report("pair widths", pair.pair_w() == 96 && pair.stripe_w() == 96 && pair.can_stripe() &&
+                            limit.pair_w() == 16 && !limit.can_stripe(),
+         std::to_string(pair.pair_w()) + " and " + std::to_string(limit.pair_w()));
+
+  // A level of 17 columns is past a pair of 16 that cannot stripe
+  Fixture narrow(32, 40, 2, false, 1.0, 0.5);
+  rtm::JobCfg cfg = narrow.cfg;
+  const int at_limit = rtm::validate_job(limit, cfg);
+  cfg.width = 33;
+  cfg.in_stride = 96;
+  const int past = rtm::validate_job(limit, cfg);
+  rtm::Build one = limit;
+  one.chains = 1;
+  report("size check at the pair's limit", at_limit == 0 && past == 0x01 && rtm::validate_job(one, cfg) == 0,
+         std::to_string(at_limit) + " at 16 columns, " + std::to_string(past) + " at 17");
+
+  // Levels of 200 and 100 columns in stripes of 80 core columns
+  Fixture wide(400, 40, 2, false, 1.5, -1.0);
+  wide.cfg.caps[0] = 3;
+  wide.cfg.caps[1] = 2;
+  rtm::Build whole = small_build(8, true);
+  whole.chain_w = 960;
+  whole.line_w = 960;
+  pair.line_w = 960;
+  rtm::Engine engine_whole(whole), engine_pair(pair);
+  const rtm::JobResult a = engine_whole.run_job(wide.cfg, wide.reader(), {});
+  const rtm::JobResult b = engine_pair.run_job(wide.cfg, wide.reader(), {});
+  bool same = !a.passes.empty() && !b.passes.empty() && a.passes.back().writes.size() == 2 &&
+              b.passes.back().writes.size() == 2;
+  for (size_t i = 0; same && i < 2; i++) same = a.passes.back().writes[i].data == b.passes.back().writes[i].data;
+  report("two-chain stripes give the one-chain output", same && kinds_text(b) == "PYR G2 S2 S2 P2 G1 S1 S1 S1 P1 ",
+         kinds_text(b));
+}
+
 // The job check keeps the pyramid record across jobs and drops it on errors
 void test_dpi_sequence(const std::string& dir) {
   rtm_dpi_build(4, 960, 960, 0, 512, 1, 0);
@@ -1784,6 +1826,7 @@ int main(int argc, char** argv) {
   test_output_planes();
   test_translation();
   test_stripes();
+  test_two_chains();
   test_spad_fit();
   test_check_stops();
   test_descriptor_fields();

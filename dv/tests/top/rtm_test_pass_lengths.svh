@@ -77,7 +77,7 @@ class rtm_test_pass_lengths extends rtm_test_directed;
     // Split levels whose chains take ranges of unequal width
     if (env.chains == 2) begin
       list.push_back('{200, 96, 2, 0});
-      list.push_back('{330, 96, 2, 1});
+      list.push_back('{330, 96, 3, 1});
       list.push_back('{600, 100, 2, 0});
     end
   endfunction

@@ -255,7 +255,7 @@ module rtm_seq_pass_fv #(
     if (past_valid_reg && rst_n) begin
       c_stripe : cover (ch_cmd_valid && stripe && core_start != 12'd0 && ch_cmd_channel == RTM_CH_RD4);
       c_spad : cover (ch_cmd_valid && ch_cmd_target && ch_cmd_channel == RTM_CH_WR0);
-      c_divided : cover (ch_cmd_valid && split && stripe && ch_cmd_channel == RTM_CH_WR4);
+      c_divided : cover (ch_cmd_valid && split && ch_cmd_channel == RTM_CH_WR4);
       c_pyr : cover (ch_cmd_valid && kind == RTM_PASS_PYR && ch_cmd_channel == RTM_CH_WR3);
       c_copy : cover (ch_cmd_valid && kind == RTM_PASS_COPY && copy_restore && ch_cmd_target &&
                       ch_cmd_channel == RTM_COPY_FLOW_WR);

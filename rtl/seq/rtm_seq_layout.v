@@ -280,6 +280,7 @@ module rtm_seq_layout #(
       ) u_term (
           .clk    (clk),
           .rst_n  (rst_n),
+          .cancel (start),
           .start  (term_start),
           .width  (term_width),
           .core_lo(term_lo),

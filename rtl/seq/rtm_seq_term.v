@@ -6,6 +6,7 @@ module rtm_seq_term #(
     input wire clk,
     input wire rst_n,
 
+    input  wire        cancel,
     input  wire        start,
     input  wire [11:0] width,
     input  wire [11:0] core_lo,
@@ -166,6 +167,12 @@ module rtm_seq_term #(
         ST_SUM: state_reg <= ST_IDLE;
         default: state_reg <= ST_IDLE;
       endcase
+
+      // Drop a window left over from a layout cut short by a new job
+      if (cancel) begin
+        state_reg <= ST_IDLE;
+        issue_reg <= 1'b0;
+      end
     end
   end
 

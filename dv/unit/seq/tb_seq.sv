@@ -36,6 +36,8 @@ module tb_seq #(
   localparam int STRIPE_W = (CHAINS == 2) ? PAIR_W : CHAIN_W;
   localparam int CORE = STRIPE_W - 2 * STAGES;
   localparam bit STRIPED_BUILD = (STRIPE_W < LINE_W);
+  // Level 3, whose planes can sit in the scratchpad, is at most LINE_W / 4 wide
+  localparam bit SPAD_STRIPES = ((LINE_W + 3) / 4 > STRIPE_W);
 
   typedef struct {
     bit [31:0] tag;
@@ -3049,14 +3051,15 @@ module tb_seq #(
   endtask
 
   // A job for repeated preemptions: four levels, or in the striped build
-  // often a striped level 3 in the scratchpad
+  // often a striped level 3 in the scratchpad, or a striped level 1 where
+  // level 3 cannot stripe
   function automatic job_t repeat_job(input bit wide);
     job_t job;
     do begin
       job = wide ? base_job(2 * LINE_W - 20, 60) : base_job();
       job.levels = 4;
     end while (expected_check(job) != 0 || (SPAD_EN != 0 && !spad_fits(job)) ||
-               (wide && !striped(job, 3)));
+               (wide && !striped(job, SPAD_STRIPES ? 3 : 1)));
     job.caps = '{2, 3, 3 + int'($urandom % 3), 3 + int'($urandom % 3)};
     job.thresh = 0;
     job.budget = 0;
@@ -3095,7 +3098,7 @@ module tb_seq #(
             "SPILLs of du alone %0d, with a saved flow plane %0d, preemptions with no SPILL %0d",
             seen_x_spill_du, seen_x_spill_kept_flow, seen_x_no_spill));
     end
-    if (SPAD_EN != 0 && STRIPED_BUILD) begin
+    if (SPAD_EN != 0 && SPAD_STRIPES) begin
       check(seen_x_no_spill_striped > 0, $sformatf(
             "preemptions with no SPILL at a striped level %0d", seen_x_no_spill_striped));
     end

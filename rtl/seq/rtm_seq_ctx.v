@@ -253,7 +253,8 @@ module rtm_seq_ctx #(
   );
 
   // Divide the pass between the chains, from the stripe window at a striped
-  // level. The window settles well before the next pass is set up.
+  // level. The division settles on the fourth clock after a level or stripe
+  // change, which is the earliest a pass can be set up, so keep it no deeper.
   wire [11:0] cut;
   wire cut_split;
   wire [11:0] near_width;

@@ -85,16 +85,18 @@ the parameters of a build from the BUILD registers.
 With two chains the pair takes levels up to
 ``PAIR_W = 2 * floor8(CHAIN_W - STAGES)`` columns wide, where floor8 rounds
 down to a multiple of 8. That is 960 in the default build. The stripe line of
-a build is ``PAIR_W`` with two chains and ``CHAIN_W`` with one, and a build
-stripes when ``LINE_W`` is greater than its stripe line. Elaboration refuses a
-build in which:
+a build is ``PAIR_W`` with two chains and ``CHAIN_W`` with one. A build
+stripes when ``LINE_W`` is greater than its stripe line and its stripe core
+(the stripe line minus ``2 * STAGES``) is a positive multiple of 8, with
+``STAGES`` a multiple of 8. A two-chain build whose stripe core does not meet
+this rule does not stripe, and it takes levels up to ``PAIR_W`` wide only.
+Elaboration refuses a build in which:
 
 * ``CHAINS`` is neither 1 nor 2,
 * two chains have a ``PAIR_W`` below 16 or a ``CHAIN_W`` below
   ``STAGES + 8``,
-* a striping build has a stripe core (the stripe line minus ``2 * STAGES``)
-  that is not a positive multiple of 8, or a ``STAGES`` that is not a
-  multiple of 8.
+* one chain is shorter than ``LINE_W`` and its stripe core or ``STAGES`` is
+  not a positive multiple of 8.
 
 Ports
 -----

@@ -87,7 +87,7 @@ module rtm_seq #(
   localparam integer PAIR_W = 2 * (((CHAIN_W - STAGES) / 8) * 8);
   localparam integer STRIPE_W = (CHAINS == 2) ? PAIR_W : CHAIN_W;
   localparam integer STRIPE_CORE = STRIPE_W - 2 * STAGES;
-  localparam STRIPES = (LINE_W > STRIPE_W);
+  localparam STRIPE_FITS = (STRIPE_CORE > 0) && (STRIPE_CORE % 8 == 0) && (STAGES % 8 == 0);
 
   // Refuse a build the column division or the stripes cannot serve
   if (CHAINS != 1 && CHAINS != 2) begin : g_chains_error
@@ -96,7 +96,9 @@ module rtm_seq #(
   if (CHAINS == 2 && (PAIR_W < 16 || CHAIN_W < STAGES + 8)) begin : g_pair_error
     $error("rtm_seq: two chains need CHAIN_W of at least STAGES + 8 and a pair of 16 columns");
   end
-  if (STRIPES && (STRIPE_CORE <= 0 || STRIPE_CORE % 8 != 0 || STAGES % 8 != 0)) begin : g_stripe_error
+  // A two-chain build whose stripes would not fit takes levels up to the
+  // pair's width only, and the descriptor check refuses wider ones
+  if (CHAINS == 1 && LINE_W > STRIPE_W && !STRIPE_FITS) begin : g_stripe_error
     $error("rtm_seq: a striping build needs a stripe core and STAGES in multiples of 8 columns");
   end
 

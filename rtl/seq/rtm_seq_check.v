@@ -46,7 +46,9 @@ module rtm_seq_check #(
 
   localparam integer CAP_MAX = 512 / STAGES;
   localparam integer WIDTH_MAX = 2 * LINE_W;
-  localparam PAIR_LIMIT = (CHAINS == 2) && (LINE_W <= STRIPE_W);
+  localparam integer STRIPE_CORE = STRIPE_W - 2 * STAGES;
+  localparam STRIPE_FITS = (STRIPE_CORE > 0) && (STRIPE_CORE % 8 == 0) && (STAGES % 8 == 0);
+  localparam PAIR_LIMIT = (CHAINS == 2) && !((LINE_W > STRIPE_W) && STRIPE_FITS);
   localparam [11:0] PAIR_MAX = STRIPE_W[11:0];
   localparam [2:0] MAX_LEVELS = RTM_MAX_LEVELS[2:0];
   localparam [11:0] MIN_DIM = RTM_MIN_LEVEL_DIM[11:0];

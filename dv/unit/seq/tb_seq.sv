@@ -35,7 +35,9 @@ module tb_seq #(
   localparam int PAIR_W = 2 * ((CHAIN_W - STAGES) / 8 * 8);
   localparam int STRIPE_W = (CHAINS == 2) ? PAIR_W : CHAIN_W;
   localparam int CORE = STRIPE_W - 2 * STAGES;
-  localparam bit STRIPED_BUILD = (STRIPE_W < LINE_W);
+  localparam int STRIPE_CORE = STRIPE_W - 2 * STAGES;
+  localparam bit STRIPE_FITS = STRIPE_CORE > 0 && STRIPE_CORE % 8 == 0 && STAGES % 8 == 0;
+  localparam bit STRIPED_BUILD = (STRIPE_W < LINE_W) && (CHAINS == 1 || STRIPE_FITS);
   // Level 3, whose planes can sit in the scratchpad, is at most LINE_W / 4 wide
   localparam bit SPAD_STRIPES = ((LINE_W + 3) / 4 > STRIPE_W);
 

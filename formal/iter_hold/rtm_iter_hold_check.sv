@@ -23,6 +23,11 @@ module rtm_iter_hold_check #(
     input wire [DELAY_W-1:0] delay_held
 );
 
+  // Restart the chain with every clear, as rtm_iter does
+  always @(*) begin
+    if (clear) assume (restart);
+  end
+
   // Sample the state one clock back. A stall is a clock with the enable low,
   // with neither reset, clear, restart nor start.
   wire               live = rst_n && !clear && !restart && !start;

@@ -219,8 +219,10 @@ module rtm_iter_chain #(
             mode_reg <= MODE_IDLE;
           end
         end
+        // Leave idle and the spare state only on a start or restart, so that
+        // a stall holds every state
         default: begin
-          mode_reg <= MODE_IDLE;
+          mode_reg <= mode_reg;
         end
       endcase
     end

@@ -316,6 +316,176 @@ the records are the same as with fewer stages, only later. The extra cycles
 are part of the pipeline fill of a pass, and the nominal pass lengths of the
 interface specification do not change.
 
+Solver chains
+-------------
+
+``rtm_iter`` holds one or two ``rtm_iter_chain`` instances, set by the build
+parameter ``CHAINS``. A chain is the whole one-chain solver of earlier builds:
+a four-entry input FIFO, the lead registers, the gradient delay buffer,
+``STAGES`` stages, the tail counters that keep the core columns, the enable
+logic, an output FIFO and the change accumulator of its core. Each chain
+registers its own enable from its own FIFO counts, so no path runs from one
+chain's state to the other's enable. The layout build can place the chain as a
+hard block. With ``RTM_ITER_CHAIN_BLOCK`` defined, ``rtm_iter`` instantiates it
+without parameters, and you then lay out one block that serves as both chains
+(its default output FIFO holds a whole core row).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of rtm_iter_chain
+     - Direction
+     - Meaning
+   * - ``restart``
+     - in
+     - clear the counters, the enable, the stages and the sum
+   * - ``start``, ``cfg_width``, ``cfg_height``, ``cfg_core_lo``, ``cfg_core_hi``
+     - in
+     - start a frame of ``cfg_width`` columns, core columns in the chain's own
+       column numbers
+   * - ``s_valid``, ``s_ready``, ``s_data[95:0]``
+     - in
+     - one pixel a transfer, G in bits 95:32 and du in bits 31:0
+   * - ``m_valid``, ``m_ready``, ``m_data[95:0]``, ``m_eol``, ``m_eof``
+     - out
+     - core records, ``m_eol`` on the last core column of a row
+   * - ``acc_sum[47:0]``, ``acc_valid``
+     - out
+     - change sum of the chain's core columns
+   * - ``busy``
+     - out
+     - high from ``start`` until the last record has left the stages
+
+In a one-chain build the chain starts with ``pass_start`` on the whole pass
+width, the input FIFO takes one pixel a transfer, and PROP and GRAD records
+pass through a four-entry bypass FIFO. Records leave one clock earlier in a
+bypass pass than in earlier builds and otherwise at the same clocks.
+
+In a two-chain build ``rtm_iter`` derives the column ranges of decision D2 in
+three register stages after ``pass_start`` and starts the chains in the fourth
+clock. Chain 0 is fed columns [0, e0) and chain 1 columns [b1, W), with
+e0 = min(W, cut + S) and b1 = max(0, cut - S). A pass that is not split uses
+chain 0 alone with e0 = W.
+
+Divider
+~~~~~~~
+
+The divider takes one transfer of one or two pixels a clock from ``s_du`` and
+``s_grad`` and counts its columns, so that a pair ends exactly on the row end.
+It writes every pixel into the pair FIFO of each chain whose range holds the
+column, so a pixel in [b1, e0) goes into both. The pair FIFO of a chain takes
+two pixels a clock in two banks of one-pixel FIFOs, consecutive pixels
+alternating between the banks, and hands them to the chain one a clock.
+Because chain 0 takes a prefix of each row and chain 1 a suffix, only chain 1
+can take the second pixel of a transfer alone.
+
+The divider takes a transfer only when every FIFO that may receive a pixel of
+it has room for all of them. It asks for room for two pixels wherever the
+second column is in range, whether or not the transfer holds two, so that
+``s_du_ready`` and ``s_grad_ready`` never depend on the two flags. In PROP and
+GRAD the pixels go into chain 0's pair FIFO, whose output then feeds
+``m_rec`` directly at one record a clock.
+
+Joiner and lanes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - ``m_rec``
+     - ``m_rec1``
+   * - not split, iterating
+     - chain 0
+     - idle
+   * - split SOLVE
+     - chain 0's core records, flags of chain 0's core
+     - chain 1's core du, flags of chain 1's core
+   * - split SOLVE0 and FINAL
+     - joiner: chain 0's core of a row, then chain 1's
+     - idle
+   * - PROP, GRAD
+     - bypass, flags counted over the pass width
+     - idle
+
+The joiner starts each row on chain 0 and switches to chain 1 after the
+record that carries chain 0's ``m_eol``. It switches back after chain 1's
+``m_eol``, and ``m_rec_eol`` and ``m_rec_eof`` are those of chain 1, so the
+records leave in raster order with the flags of one chain. The change sum of
+a split pass is the sum of both chains' sums, added in two clocks (low word,
+then high word and carry) after both chains have raised ``acc_valid``, which
+gives exactly the one-chain sum because every core column belongs to one
+chain.
+
+FIFO depths
+~~~~~~~~~~~
+
+A chain pops one pixel on every enable of a frame, and it emits the record of
+pixel k of its range after it has popped pixel k + D_c, where
+D_c = S (W_c + 1 + L) + A. W_c is the width of the chain's range (W_0 = e0,
+W_1 = W - b1), L = 20 is the latency of a stage in enables and A = 13 the lead
+of du behind its gradient record.
+The output therefore runs S rows plus q_c rows and delta_c columns behind the
+input, where q_c and delta_c are the quotient and remainder of
+S (1 + L) + A - 1 by W_c. Since cut is W/2 rounded up to a multiple of 8,
+W_0 >= W_1.
+
+Only a fused pass can deadlock, because the two lanes of a split SOLVE pass
+drain independently. Suppose the joiner waits for the last core record of
+row y of chain 1 while chain 0 has stopped on a full output FIFO. Chain 1
+needs its pixel (S + 1 + q_1 + y, delta_1), which lies at level column
+b1 + delta_1 of that row, and before it the divider must have written every
+earlier pixel of chain 0. If chain 0's output FIFO holds Q_0 >= C_0 records,
+C_0 being its core columns a row, chain 0 can run through the whole of row
+y + 1 and the leading non-core columns of row y + 2. Counting the pixels
+chain 0 must then hold in its input, with F_0 the depth of its pair FIFO and
+its four-entry FIFO, no deadlock occurs when
+q_1 (W_0 - W_1) + b1 <= W_0 + F_0 + (Q_0 - C_0) + core_lo. Because b1 < W_0,
+it is enough that F_0 >= q_1 (W_0 - W_1). With a small
+output FIFO (Q_0 < C_0) the condition becomes
+q_1 (W_0 - W_1) + b_1 <= F_0 + Q_0 + core_lo, which fails for wide levels,
+because b1 is close to W/2 - S. That is the deadlock of a whole core row
+missing from chain 0's output. The other order, the joiner waiting for chain
+0 while chain 1's output is full, needs no depth. Up to the pixel that chain 0
+needs, the divider writes at most S - 1 + S (1 + L) + A pixels of chain 1
+beyond the last one chain 1 has emitted, and chain 1 holds that many in its
+own stages.
+
+``rtm_iter`` computes the skew q_1 (W_0 - W_1) at elaboration for every width
+from 9 to ``PAIR_W`` and sizes the FIFOs as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Depth
+     - Default build (S = 32, CHAIN_W = 512)
+     - Layout size (S = 8, CHAIN_W = 128)
+   * - pair FIFO, each chain
+     - larger of 2 ceil(CHAIN_W / 4) and the largest skew + 16, even
+     - 256 (skew 150 at W = 81)
+     - 176 (skew 160 at W = 17)
+   * - chain 0 output
+     - floor8(CHAIN_W - S) + 4
+     - 484
+     - 124
+   * - chain 1 output, chain input
+     - 4
+     - 4
+     - 4
+
+The half-line depth of the pair FIFOs is what a split SOLVE pass needs to run
+at W / max(e0, W - b1) pixels a clock. While the divider passes the columns
+of one chain only, the other chain lives on its FIFO, so each FIFO must hold
+about the columns the other chain takes alone, W/2 - S or fewer. Every FIFO
+over 4,096 bits (a pair FIFO deeper than 84 pixels, and chain 0's output FIFO)
+sits behind ``rtm_ram_1r1w`` through the RAM form of ``rtm_fifo``.
+
+The bound checker ``rtm_iter_sva`` checks the two flags, the split fields of
+``pcfg``, the pixel count each chain receives per row, the room of every FIFO
+write and the joiner's row order. The two-chain rates above are a design
+target, and no make target measures them yet.
+
 Sequencer
 ---------
 

@@ -38,19 +38,25 @@ module rtm_iter_equiv_fv #(
   end
 
   // Drive the chain as rtm_iter does: a clear always restarts it, and it
-  // starts with a restart or after one, on a range within its lines
+  // starts with a restart or after one that no start has followed yet, on a
+  // range within its lines
   reg restarted_reg;
+  reg fresh_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       restarted_reg <= 1'b0;
-    end else if (restart) begin
-      restarted_reg <= 1'b1;
+      fresh_reg     <= 1'b0;
+    end else begin
+      if (restart) begin
+        restarted_reg <= 1'b1;
+      end
+      fresh_reg <= (restart || fresh_reg) && !start;
     end
   end
 
   always @(*) begin
     if (clear) assume (restart);
-    if (start) assume ((restart || restarted_reg) && cfg_width <= CHAIN_W);
+    if (start) assume ((restart || fresh_reg) && cfg_width <= CHAIN_W);
   end
 
   wire gold_s_ready;
@@ -127,9 +133,9 @@ module rtm_iter_equiv_fv #(
       .busy       (gate_busy)
   );
 
-  // Note the first start since reset. Before it, the range and the head
-  // counters may differ between the copies, because the mutants drop their
-  // reset.
+  // Note the first start since reset. Before it the range, and before the
+  // first restart the head counters, may differ between the copies, because
+  // the mutants drop their reset.
   reg primed_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -143,8 +149,8 @@ module rtm_iter_equiv_fv #(
 
   // Tie the registers that the mutants touch
   wire tie_loose = `RTM_TIE(width_reg) && `RTM_TIE(height_reg) && `RTM_TIE(lag_reg) &&
-      `RTM_TIE(core_lo_reg) &&
-      `RTM_TIE(core_hi_reg) && `RTM_TIE(head_col_reg) && `RTM_TIE(head_row_reg);
+      `RTM_TIE(core_lo_reg) && `RTM_TIE(core_hi_reg);
+  wire tie_head = `RTM_TIE(head_col_reg) && `RTM_TIE(head_row_reg);
 
   // Tie the chain control and the accumulator
   wire tie_control = `RTM_TIE(mode_reg) && `RTM_TIE(advance_reg) && `RTM_TIE(tail_col_reg) &&
@@ -271,7 +277,9 @@ module rtm_iter_equiv_fv #(
 
   // Start both copies in the same state
   always @(*) begin
-    if (!past_valid_reg) assume (tie_rest && tie_loose && gold.u_delay.rd_addr_reg < DELAY_DEPTH);
+    if (!past_valid_reg) begin
+      assume (tie_rest && tie_loose && tie_head && gold.u_delay.rd_addr_reg < DELAY_DEPTH);
+    end
   end
 
   // Check the tie, which is the induction invariant. The tie of the rest
@@ -281,6 +289,10 @@ module rtm_iter_equiv_fv #(
     a_tie_rest : assert (tie_rest);
     if (past_valid_reg) begin
       a_tie_loose : assert (!primed_reg || tie_loose);
+      a_tie_head : assert (!restarted_reg || tie_head);
+      a_primed : assert (!primed_reg || restarted_reg);
+      a_fresh : assert (!fresh_reg || (restarted_reg && gold.mode_reg == 2'd0 &&
+                        !gold.advance_reg && gold.u_delay.rd_addr_reg == 0));
       a_rest : assert (primed_reg || rest);
       a_delay_walk : assert (delay_walk);
     end

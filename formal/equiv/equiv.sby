@@ -19,7 +19,7 @@ grad_bug grad
 prove_tasks: mode prove
 prove_tasks: depth 1
 cover_tasks: mode cover
-cover_tasks: depth 24
+cover_tasks: depth 64
 grad_cover: mode cover
 grad_cover: depth 50
 grad_bug: mode bmc

@@ -70,36 +70,57 @@ module rtm_iter #(
   localparam integer CORE_MAX = ((CHAIN_W - STAGES) / 8) * 8;
   localparam integer PAIR_W = 2 * CORE_MAX;
   localparam integer CHAIN_LAG = STAGES * (1 + STAGE_LAT) + LEAD;
+  localparam integer HALF_LINE = 2 * ((CHAIN_W + 3) / 4);
 
-  // Find the largest skew q1 (e0 - w1) of a fused pass over every width the
-  // pair takes, with w1 = W - b1 the width of chain 1's range and q1 the
-  // whole rows of w1 in CHAIN_LAG - 1. Chain 0's input must hold it, see the
-  // microarchitecture chapter.
-  function integer split_skew(input integer pair_w);
+  // Find the pixels a chain's input must hold so that the joiner of a fused
+  // pass cannot deadlock, over every width the pair takes. Chain 0 must hold
+  // what the divider writes while the joiner waits for chain 1, and chain 1
+  // what it writes while the joiner waits for chain 0. The microarchitecture
+  // chapter derives both.
+  function integer join_need(input integer chain);
     integer width;
     integer cut;
-    integer end0;
+    integer width0;
     integer begin1;
     integer width1;
-    integer skew;
+    integer rows;
+    integer rest;
+    integer need;
     begin
-      split_skew = 0;
-      for (width = 9; width <= pair_w; width = width + 1) begin
+      join_need = 0;
+      for (width = 9; width <= PAIR_W; width = width + 1) begin
         cut = ((width + 1) / 2 + 7) / 8 * 8;
-        end0 = (cut + STAGES < width) ? cut + STAGES : width;
+        width0 = (cut + STAGES < width) ? cut + STAGES : width;
         begin1 = (cut > STAGES) ? cut - STAGES : 0;
         width1 = width - begin1;
-        skew = ((CHAIN_LAG - 1) / width1) * (end0 - width1);
-        if (skew > split_skew) begin
-          split_skew = skew;
+        if (chain == 0) begin
+          rows = (CHAIN_LAG - 1) / width1;
+          rest = (CHAIN_LAG - 1) % width1;
+          need = rows * (width0 - width1) - rest - 1 - width0 - OUT_DEPTH +
+              ((begin1 + rest + 1 < width0) ? begin1 + rest + 1 : width0);
+        end else begin
+          rows = (cut - 1 + CHAIN_LAG) / width0;
+          rest = (cut - 1 + CHAIN_LAG) % width0;
+          need = rows * width1 - (cut - begin1) - OUT_DEPTH - CHAIN_LAG +
+              ((rest + 1 > begin1) ? rest + 1 - begin1 : 0);
+        end
+        if (need > join_need) begin
+          join_need = need;
         end
       end
     end
   endfunction
 
-  localparam integer HALF_LINE = 2 * ((CHAIN_W + 3) / 4);
-  localparam integer SKEW_DEPTH = 2 * ((split_skew(PAIR_W) + 16 + 1) / 2);
-  localparam integer PAIR_DEPTH = (HALF_LINE > SKEW_DEPTH) ? HALF_LINE : SKEW_DEPTH;
+  function integer pair_depth(input integer need);
+    integer depth;
+    begin
+      depth = (need + 16 > HALF_LINE) ? need + 16 : HALF_LINE;
+      pair_depth = 2 * ((depth + 1) / 2);
+    end
+  endfunction
+
+  localparam integer PAIR0_DEPTH = pair_depth(join_need(0));
+  localparam integer PAIR1_DEPTH = pair_depth(join_need(1));
   localparam integer ROW_DEPTH = CORE_MAX + OUT_DEPTH;
 
   // Refuse a build the pair cannot take
@@ -547,7 +568,7 @@ module rtm_iter #(
 
       rtm_iter_pair_fifo #(
           .DATA_W(IN_W),
-          .DEPTH (PAIR_DEPTH)
+          .DEPTH (PAIR0_DEPTH)
       ) u_pair0 (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -576,7 +597,7 @@ module rtm_iter #(
 
       rtm_iter_pair_fifo #(
           .DATA_W(IN_W),
-          .DEPTH (PAIR_DEPTH)
+          .DEPTH (PAIR1_DEPTH)
       ) u_pair1 (
           .clk          (clk),
           .rst_n        (rst_n),

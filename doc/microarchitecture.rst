@@ -428,30 +428,40 @@ of du behind its gradient record.
 The output therefore runs S rows plus q_c rows and delta_c columns behind the
 input, where q_c and delta_c are the quotient and remainder of
 S (1 + L) + A - 1 by W_c. Since cut is W/2 rounded up to a multiple of 8,
-W_0 >= W_1.
+W_0 >= W_1, and their difference is at most 15 columns.
 
 Only a fused pass can deadlock, because the two lanes of a split SOLVE pass
-drain independently. Suppose the joiner waits for the last core record of
-row y of chain 1 while chain 0 has stopped on a full output FIFO. Chain 1
-needs its pixel (S + 1 + q_1 + y, delta_1), which lies at level column
-b1 + delta_1 of that row, and before it the divider must have written every
-earlier pixel of chain 0. If chain 0's output FIFO holds Q_0 >= C_0 records,
-C_0 being its core columns a row, chain 0 can run through the whole of row
-y + 1 and the leading non-core columns of row y + 2. Counting the pixels
-chain 0 must then hold in its input, with F_0 the depth of its pair FIFO and
-its four-entry FIFO, no deadlock occurs when
-q_1 (W_0 - W_1) + b1 <= W_0 + F_0 + (Q_0 - C_0) + core_lo. Because b1 < W_0,
-it is enough that F_0 >= q_1 (W_0 - W_1). With a small
-output FIFO (Q_0 < C_0) the condition becomes
-q_1 (W_0 - W_1) + b_1 <= F_0 + Q_0 + core_lo, which fails for wide levels,
-because b1 is close to W/2 - S. That is the deadlock of a whole core row
-missing from chain 0's output. The other order, the joiner waiting for chain
-0 while chain 1's output is full, needs no depth. Up to the pixel that chain 0
-needs, the divider writes at most S - 1 + S (1 + L) + A pixels of chain 1
-beyond the last one chain 1 has emitted, and chain 1 holds that many in its
-own stages.
+drain independently. Chain 0's output FIFO holds Q_0 = floor8(CHAIN_W - S) + 4
+records, at least a whole core row C_0 plus 4, and chain 1's holds Q_1 = 4.
+F_0 and F_1 are the depths of the pair FIFOs. Two waits must not stop the
+divider.
 
-``rtm_iter`` computes the skew q_1 (W_0 - W_1) at elaboration for every width
+The joiner waits for the last core record of row y of chain 1 while chain 0
+stops on a full output FIFO. Chain 0 can then run through row y + 1 and the
+non-core columns at the start of row y + 2. Chain 1 needs its pixel in row
+y + 1 + S + q_1 at column delta_1 of its range, and the divider must first
+write every earlier pixel of chain 0. No deadlock occurs when F_0 >= N_0 for
+every width, with
+
+  N_0 = q_1 (W_0 - W_1) + min(W_0, b1 + delta_1 + 1) - delta_1 - 1 - W_0 - 4.
+
+Every record that chain 0's output FIFO lacks of a whole core row adds one to
+N_0, and the halo columns behind the row add S more, so a small output FIFO
+would need an input FIFO of about a core row instead.
+
+The joiner waits for the last core record of row y + 1 of chain 0 while chain 1
+stops on a full output FIFO, having given the joiner row y. Chain 1 can take
+its cut - b1 halo columns of row y + 1 and Q_1 core records. Chain 0 needs its
+pixel in row y + 1 + S + k at level column c, where k and c are the quotient
+and remainder of cut - 1 + S (1 + L) + A by W_0, and the divider must first
+write every earlier pixel of chain 1. No deadlock occurs when F_1 >= N_1 for
+every width, with
+
+  N_1 = k W_1 + max(0, c + 1 - b1) - (cut - b1) - 4 - S (1 + L) - A.
+
+N_1 is largest at the widest level, where chain 1 must hold most of the
+columns of a row that chain 0 takes alone. A striped core only lowers both
+figures. ``rtm_iter`` computes N_0 and N_1 at elaboration for every width
 from 9 to ``PAIR_W`` and sizes the FIFOs as follows.
 
 .. list-table::
@@ -461,10 +471,14 @@ from 9 to ``PAIR_W`` and sizes the FIFOs as follows.
      - Depth
      - Default build (S = 32, CHAIN_W = 512)
      - Layout size (S = 8, CHAIN_W = 128)
-   * - pair FIFO, each chain
-     - larger of 2 ceil(CHAIN_W / 4) and the largest skew + 16, even
-     - 256 (skew 150 at W = 81)
-     - 176 (skew 160 at W = 17)
+   * - chain 0 pair FIFO
+     - larger of 2 ceil(CHAIN_W / 4) and N_0 + 16, even
+     - 256 (N_0 = 82 at W = 81)
+     - 164 (N_0 = 147 at W = 17)
+   * - chain 1 pair FIFO
+     - larger of 2 ceil(CHAIN_W / 4) and N_1 + 16, even
+     - 320 (N_1 = 303 at W = 960)
+     - 80 (N_1 = 63 at W = 240)
    * - chain 0 output
      - floor8(CHAIN_W - S) + 4
      - 484
@@ -474,8 +488,8 @@ from 9 to ``PAIR_W`` and sizes the FIFOs as follows.
      - 4
      - 4
 
-The half-line depth of the pair FIFOs is what a split SOLVE pass needs to run
-at W / max(e0, W - b1) pixels a clock. While the divider passes the columns
+The half-line depth is what a split SOLVE pass needs to run at
+W / max(e0, W - b1) pixels a clock. While the divider passes the columns
 of one chain only, the other chain lives on its FIFO, so each FIFO must hold
 about the columns the other chain takes alone, W/2 - S or fewer. Every FIFO
 over 4,096 bits (a pair FIFO deeper than 84 pixels, and chain 0's output FIFO)

@@ -121,7 +121,10 @@ module rtm_iter #(
 
   localparam integer PAIR0_DEPTH = pair_depth(join_need(0));
   localparam integer PAIR1_DEPTH = pair_depth(join_need(1));
+  // verilator lint_off UNUSEDPARAM
+  // A hard block chain takes its own depth
   localparam integer ROW_DEPTH = CORE_MAX + OUT_DEPTH;
+  // verilator lint_on UNUSEDPARAM
 
   // Refuse a build the pair cannot take
   if (CHAINS != 1 && CHAINS != 2) begin : g_chains_error

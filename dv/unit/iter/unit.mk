@@ -53,3 +53,47 @@ test-iter: $(ITER_BIN)
 	  default $(ITER_BIN) +verilator+rand+reset+2 +verilator+seed+$(ITER_SEED) \
 	  $(if $(strip $(ITER_CASES)),+CASES=$(ITER_CASES)) \
 	  $(call coverage_file,$(ITER_OUT)/default.dat,$(ITER_CASES))
+
+# Two-chain unit test: one build for each size, both with CHAINS = 2
+ITER_PAIR_OUT := $(BUILD)/unit-iter-pair
+ITER_PAIR_BUILDS ?= s4w20 s8w60
+ITER_PAIR_PARAMS_s4w20 := -GSTAGES=4 -GCHAIN_W=20
+ITER_PAIR_PARAMS_s8w60 := -GSTAGES=8 -GCHAIN_W=60
+ITER_PAIR_SEED ?= 1
+ITER_PAIR_TIMEOUT ?= 300
+ITER_PAIR_CASES ?=
+# Cases that fail for a listed known issue, comma separated. They run and are
+# reported but do not fail the target.
+ITER_PAIR_KNOWN_FAIL ?=
+# The bound checkers of the unit, left out only to try the testbench on a body
+# whose checkers do not match its ports yet
+ITER_PAIR_SVA ?= -f rtl/iter/sva.f
+ITER_PAIR_TB := dv/unit/iter/rtm_iter_tb_cases.sv dv/unit/iter/rtm_iter_pair_tb.sv
+ITER_PAIR_DEPS := $(filter-out $(ITER_TB),$(ITER_DEPS)) $(ITER_PAIR_TB) dv/unit/iter/unit.mk
+
+UNIT_TESTS += test-iter-pair
+COVERAGE_FILES += $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix .dat,$(ITER_PAIR_BUILDS)))
+
+.PHONY: test-iter-pair
+
+$(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
+	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
+	@mkdir -p $(ITER_PAIR_OUT)/$*
+	@echo "test-iter-pair: building $*"
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
+	  --top-module rtm_iter_pair_tb -Mdir $(ITER_PAIR_OUT)/$* -o Vrtm_iter_pair_tb \
+	  $(ITER_PAIR_PARAMS_$*) +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v \
+	  rtl/common/rtm_stream_sva.sv -f rtl/iter/files.f $(ITER_PAIR_SVA) $(ITER_PAIR_TB) \
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
+	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_PAIR_OUT)/$*.build.log 2>&1 \
+	  || { tail -n 40 $(ITER_PAIR_OUT)/$*.build.log; exit 1; }
+
+# Run every build and total the cases
+test-iter-pair: $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix /Vrtm_iter_pair_tb,$(ITER_PAIR_BUILDS)))
+	@rm -f $(foreach name,$(ITER_PAIR_BUILDS),$(call coverage_path,$(ITER_PAIR_OUT)/$(name).dat,$(ITER_PAIR_CASES)))
+	@scripts/unit_run.sh test-iter-pair $(ITER_PAIR_OUT) $(ITER_PAIR_TIMEOUT) '^(case|PASS|FAIL|KNOWN|rtm_iter|[0-9])' \
+	  '$(ITER_PAIR_BUILDS)' $(ITER_PAIR_OUT)/{}/Vrtm_iter_pair_tb +verilator+rand+reset+2 \
+	  +verilator+seed+$(ITER_PAIR_SEED) $(if $(strip $(ITER_PAIR_CASES)),+CASES=$(ITER_PAIR_CASES)) \
+	  $(if $(strip $(ITER_PAIR_KNOWN_FAIL)),+KNOWN=$(ITER_PAIR_KNOWN_FAIL)) \
+	  $(call coverage_file,$(ITER_PAIR_OUT)/{}.dat,$(ITER_PAIR_CASES))

@@ -34,6 +34,8 @@ Tests
        build variants, ``<UNIT>_CASES=a,b`` runs the named cases only and
        ``<UNIT>_TIMEOUT`` sets the wall-clock limit of a build's run in
        seconds
+   * - ``test-iter-pair``
+     - ``rtm_iter`` with two chains, on two small builds (below)
    * - ``test-top``
      - the class-based top-level testbench: one simulation a test, the
        scoreboard comparing every AXI write and every completion field with
@@ -63,6 +65,92 @@ assertion, or a stop by the wall-clock limit) is reported as ``did not finish
 cleanly`` with the last lines of the log and counts as one failed case. A stop
 by the limit is also named as ``stopped by the wall-clock limit``. A build
 whose summary counts no check at all (0 passed, 0 failed) fails as well.
+
+Two solver chains
+-----------------
+
+``make test-iter-pair`` runs ``rtm_iter`` alone with ``CHAINS`` = 2 in the
+builds below. The testbench drives ``pcfg`` as the sequencer does. It splits
+an iterating pass wider than 8 columns at a cut of W/2 rounded up to a
+multiple of 8, and only when both chains' cores hold a column. A level wider
+than the pair limit is solved in stripes of at most that read width, and each
+stripe is divided at its own cut. The model solves the whole level once, so
+every expected record and change sum comes from the undivided, unstriped
+solve and never from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``STAGES``
+     - ``CHAIN_W``
+     - Pair limit
+     - Reason
+   * - ``s4w20``
+     - 4
+     - 20
+     - 32
+     - ``CHAIN_W - STAGES`` is a multiple of 8
+   * - ``s8w60``
+     - 8
+     - 60
+     - 96
+     - ``CHAIN_W - STAGES`` is not a multiple of 8
+
+du and G are driven as transfers of one or two pixels, with pairs that never
+cross a row end and du and G paired alike. G of SOLVE0 and GRAD comes one
+pixel a transfer, as from the gradient unit. Every input and output stream
+has its own random gaps, drawn from the case and from ``ITER_PAIR_SEED``.
+The testbench checks which records leave on which lane, in which order and
+with which ``eol`` and ``eof``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - ``m_rec``
+     - ``m_rec1``
+   * - split SOLVE
+     - chain 0's core columns of each row, du and G
+     - chain 1's core columns of each row, du
+   * - split SOLVE0 and FINAL
+     - every core column in raster order
+     - silent
+   * - not split (8 columns or fewer, PROP, GRAD)
+     - every core column in raster order, from chain 0
+     - silent
+
+Each lane's ``eol`` marks the last column of its own part of the row and
+``eof`` its last record. Whenever ``acc_valid`` is high in an iterating pass,
+``acc_sum`` must equal the model's change sum over the core columns, and it
+must rise within 64 cycles of the last record. A pass that does not iterate
+must keep it low. A record must stay on its lane until it is taken, a pass
+must take every pixel exactly once, and a stream the pass does not read must
+never see ready.
+
+The cases cover widths 1 to 9 (9 is the first split width), odd widths, the
+pair limit and the widths just under it, column ranges of unequal width, and
+widths where delta = S(1 + 16) mod W_c is not zero on either chain. The
+testbench prints the division and both deltas of every split pass, and the
+case ``delta_coverage`` fails unless one ran with unequal ranges and both
+deltas not zero. Stalls are put on each stream alone and on all four, and the
+striped levels include a last stripe of one column and stripes whose cut
+leaves one chain without core columns, which then run unsplit.
+
+Two cases measure the rate with no stalls over frames of about 10,000 pixels.
+With Wm the wider of the two column ranges, a split SOLVE pass must end its
+last record within ``Wm * H + STAGES * (Wm + 17) + 32`` cycles of its first
+input transfer, which is W / Wm pixels a clock after the chain fill. The
+fused FINAL pass must send its records one a clock, at most ``W * H + 32``
+cycles from the first record to the last, and end within ``W * H + STAGES *
+(Wm + 17) + Wm + 32`` cycles of its first input. Chain 0 alone must keep one
+pixel a clock in an unsplit pass.
+
+Widths 1 to 3 are below the smallest level width of 4 that the descriptor
+check takes, and they run on chain 0 alone. A case that fails for a listed known issue is named in
+``ITER_PAIR_KNOWN_FAIL``. It still runs and is reported as ``KNOWN FAIL``,
+but it does not fail the target. ``ITER_PAIR_CASES=a,b`` runs the named cases
+only.
 
 Top-level tests
 ---------------

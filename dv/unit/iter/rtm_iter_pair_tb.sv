@@ -153,6 +153,7 @@ module rtm_iter_pair_tb #(
   int rec0_pct;
   int rec1_pct;
   int unsigned seed_now;
+  int unsigned run_seed;
 
   // Progress, each counter in one clocked block
   longint cycle;
@@ -565,6 +566,7 @@ module rtm_iter_pair_tb #(
     cut = split ? ceil8((width + 1) / 2) : 0;
     sw = 12'(core_hi - core_lo + 1);
     if (split) describe_split(width, core_lo, core_hi, cut);
+    else if (is_iterating(kind)) $display("  not split, chain 0 alone");
 
     // G from the gradient unit comes one pixel a transfer
     g_pairing = (kind == int'(RTM_PASS_SOLVE0) || kind == int'(RTM_PASS_GRAD)) ? SINGLES : pairing;
@@ -601,7 +603,7 @@ module rtm_iter_pair_tb #(
     g_pct = in_g;
     rec0_pct = out0;
     rec1_pct = out1;
-    seed_now = seed;
+    seed_now = seed + 32'd7919 * run_seed;
     tb_restart = 1'b1;
     @(negedge clk);
     pass_start = 1'b0;
@@ -825,8 +827,10 @@ module rtm_iter_pair_tb #(
     core = PAIR_W - 2 * STAGES;
     wide = 3 * PAIR_W + 5;
     odd_limit = PAIR_W - 1;
-    $display("rtm_iter_pair_tb: CHAINS 2, STAGES %0d, CHAIN_W %0d, pair limit %0d", STAGES,
-             CHAIN_W, PAIR_W);
+    // Draw the stall patterns from the run seed too, the pixels from the case seed
+    if (!$value$plusargs("SEED=%d", run_seed)) run_seed = 1;
+    $display("rtm_iter_pair_tb: CHAINS 2, STAGES %0d, CHAIN_W %0d, pair limit %0d, seed %0d",
+             STAGES, CHAIN_W, PAIR_W, run_seed);
     rst_n = 1'b0;
     clear = 1'b0;
     pass_start = 1'b0;

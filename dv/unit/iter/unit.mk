@@ -93,7 +93,7 @@ $(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
 test-iter-pair: $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix /Vrtm_iter_pair_tb,$(ITER_PAIR_BUILDS)))
 	@rm -f $(foreach name,$(ITER_PAIR_BUILDS),$(call coverage_path,$(ITER_PAIR_OUT)/$(name).dat,$(ITER_PAIR_CASES)))
 	@scripts/unit_run.sh test-iter-pair $(ITER_PAIR_OUT) $(ITER_PAIR_TIMEOUT) '^(case|PASS|FAIL|KNOWN|rtm_iter|[0-9])' \
-	  '$(ITER_PAIR_BUILDS)' $(ITER_PAIR_OUT)/{}/Vrtm_iter_pair_tb +verilator+rand+reset+2 \
+	  '$(ITER_PAIR_BUILDS)' $(ITER_PAIR_OUT)/{}/Vrtm_iter_pair_tb +SEED=$(ITER_PAIR_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(ITER_PAIR_SEED) $(if $(strip $(ITER_PAIR_CASES)),+CASES=$(ITER_PAIR_CASES)) \
 	  $(if $(strip $(ITER_PAIR_KNOWN_FAIL)),+KNOWN=$(ITER_PAIR_KNOWN_FAIL)) \
 	  $(call coverage_file,$(ITER_PAIR_OUT)/{}.dat,$(ITER_PAIR_CASES))

@@ -711,8 +711,11 @@ module rtm_iter_pair_tb #(
     rec_run = 1'b0;
     acc_watch = 1'b0;
     acc_forbid = 1'b0;
-    report(name, rec_errors + hold_errors + acc_errors + extra);
-    if (rec0_idx < n0 || rec1_idx < n1) pulse_clear();
+    extra += rec_errors + hold_errors + acc_errors;
+    report(name, extra);
+
+    // Empty the unit after a failure, so that the next case starts clean
+    if (extra != 0) pulse_clear();
   endtask
 
   function automatic string pairing_name(input int pairing);

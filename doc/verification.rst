@@ -128,7 +128,7 @@ must keep it low. A record must stay on its lane until it is taken, a pass
 must take every pixel exactly once, and a stream the pass does not read must
 never see ready.
 
-The cases cover widths 1 to 9 (9 is the first split width), odd widths, the
+The cases cover widths 4 to 9 (9 is the first split width), odd widths, the
 pair limit and the widths just under it, column ranges of unequal width, and
 widths where delta = S(1 + 16) mod W_c is not zero on either chain. The
 testbench prints the division and both deltas of every split pass, and the
@@ -137,20 +137,24 @@ deltas not zero. Stalls are put on each stream alone and on all four, and the
 striped levels include a last stripe of one column and stripes whose cut
 leaves one chain without core columns, which then run unsplit.
 
-Two cases measure the rate with no stalls over frames of about 10,000 pixels.
-With Wm the wider of the two column ranges, a split SOLVE pass must end its
-last record within ``Wm * H + STAGES * (Wm + 17) + 32`` cycles of its first
-input transfer, which is W / Wm pixels a clock after the chain fill. The
-fused FINAL pass must send its records one a clock, at most ``W * H + 32``
-cycles from the first record to the last, and end within ``W * H + STAGES *
-(Wm + 17) + Wm + 32`` cycles of its first input. Chain 0 alone must keep one
-pixel a clock in an unsplit pass.
+Four cases measure the rate with no stalls over frames of 8,000 to 16,000
+pixels. With Wm the wider of the two column ranges, the wider chain's records
+of the middle half of the rows of a split SOLVE pass must leave within 2
+cycles of Wm cycles a row, which is W / Wm pixels a clock. The records of the
+fused FINAL pass and of chain 0 alone must leave one a clock by the same
+measure. A case of the same name ending in ``_fill`` bounds the whole pass,
+from the first input transfer to the last record, by ``Wm * H + STAGES * (Wm
++ 17) + 32`` cycles for a SOLVE pass and ``W * H + STAGES * (Wm + 17) + Wm +
+32`` for the FINAL pass, so that only the chain fill and 32 cycles of the
+unit's own registers come on top of the rows.
 
-Widths 1 to 3 are below the smallest level width of 4 that the descriptor
-check takes, and they run on chain 0 alone. A case that fails for a listed known issue is named in
-``ITER_PAIR_KNOWN_FAIL``. It still runs and is reported as ``KNOWN FAIL``,
-but it does not fail the target. ``ITER_PAIR_CASES=a,b`` runs the named cases
-only.
+No case is narrower or lower than 4, the smallest level that the descriptor
+check takes, because the unit's bound checker refuses such a pass. A case
+that fails for a listed known issue is named in ``ITER_PAIR_KNOWN_FAIL``. It
+still runs and is reported as ``KNOWN FAIL``, but it does not fail the
+target. The list holds the ``_fill`` cases whose first record leaves 36 (4
+stages) to 54 (8 stages) cycles after the chain fill, while the rows then
+leave at the full rate. ``ITER_PAIR_CASES=a,b`` runs the named cases only.
 
 Top-level tests
 ---------------

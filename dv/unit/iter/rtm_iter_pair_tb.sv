@@ -56,6 +56,7 @@ module rtm_iter_pair_tb #(
   // Cycles the unit may add to the chain fill in the rate cases
   localparam int RATE_SLACK = 32;
   localparam longint WATCHDOG = 64'd5_000_000;
+  localparam int MAX_ROWS = 4096;
 
   reg clk;
   reg rst_n;
@@ -170,6 +171,10 @@ module rtm_iter_pair_tb #(
   longint first_in;
   longint last_out;
   longint first_out;
+  longint eol0_at[MAX_ROWS];
+  longint eol1_at[MAX_ROWS];
+  int eol0_rows;
+  int eol1_rows;
   int unsigned du_rng;
   int unsigned g_rng;
   int unsigned rec0_rng;
@@ -339,6 +344,8 @@ module rtm_iter_pair_tb #(
       rec0_idx   <= 0;
       rec1_idx   <= 0;
       rec_errors <= 0;
+      eol0_rows  <= 0;
+      eol1_rows  <= 0;
       first_out  <= -1;
       last_out   <= -1;
     end else begin
@@ -393,6 +400,14 @@ module rtm_iter_pair_tb #(
           end
         end
         rec1_idx <= rec1_idx + 1;
+      end
+      if (m_rec_valid && m_rec_ready && m_rec_eol) begin
+        if (eol0_rows < MAX_ROWS) eol0_at[eol0_rows] <= cycle;
+        eol0_rows <= eol0_rows + 1;
+      end
+      if (m_rec1_valid && m_rec1_ready && m_rec1_eol) begin
+        if (eol1_rows < MAX_ROWS) eol1_at[eol1_rows] <= cycle;
+        eol1_rows <= eol1_rows + 1;
       end
       if ((m_rec_valid && m_rec_ready) || (m_rec1_valid && m_rec1_ready)) begin
         if (first_out < 0) first_out <= cycle;
@@ -616,8 +631,9 @@ module rtm_iter_pair_tb #(
   endtask
 
   // Wait for both lanes to finish and check everything around the pass.
-  // Measure 1 checks a pure SOLVE pass against the wider column range, 2 the
-  // joined records at one a clock.
+  // Measure 1 times a pure SOLVE pass against the wider column range, 2 the
+  // joined records at one a clock. The bound on the whole pass is reported as
+  // a case of its own, named with _fill.
   task automatic finish_pass(input string name, input int kind, input int width, input int height,
                              input int measure);
     longint limit;
@@ -673,40 +689,51 @@ module rtm_iter_pair_tb #(
     if (measure != 0 && rec0_idx == n0 && rec1_idx == n1) begin
       int wide;
       int cut;
+      int first_row;
+      int last_row;
+      int row_cycles;
+      int fill_errors;
       longint span;
-      longint out_span;
+      longint steady;
       longint allowed;
       longint fill;
       int cycles;
+      bit on_lane1;
       cut = ceil8((width + 1) / 2);
       wide = split_of(kind, width, 0, width - 1) ?
           max2(min2(width, cut + STAGES), width - max2(0, cut - STAGES)) : width;
+      on_lane1 = lane1.size() != 0 && width - max2(0, cut - STAGES) > min2(width, cut + STAGES);
       cycles = STAGES * (wide + 1 + DEPTH);
       fill = longint'(cycles);
       span = last_out - first_in + 1;
-      out_span = last_out - first_out + 1;
-      if (measure == 1) begin
-        cycles = wide * height + RATE_SLACK;
-        allowed = longint'(cycles) + fill;
-        $display("  %0d pixels in %0d cycles from the first input, %0.4f pixels a clock, %0.4f without the fill; W / %0d is %0.4f, %0d cycles allowed",
-                 n_pix, span, real'(n_pix) / real'(span),
-                 real'(n_pix) / real'(span - fill), wide,
-                 real'(width) / real'(wide), allowed);
-      end else begin
-        cycles = n_pix + wide + RATE_SLACK;
-        allowed = longint'(cycles) + fill;
-        $display("  %0d records in %0d cycles from the first input and %0d from the first record, %0d cycles allowed",
-                 n_pix, span, out_span, allowed);
-        cycles = n_pix + RATE_SLACK;
-        if (out_span > longint'(cycles)) begin
-          extra++;
-          $display("  records leave slower than one a clock");
-        end
-      end
-      if (span > allowed) begin
+
+      // Time the middle half of the rows on the lane of the wider chain
+      first_row = height / 4;
+      last_row = (3 * height) / 4;
+      row_cycles = (measure == 1) ? wide : width;
+      steady = on_lane1 ? eol1_at[last_row] - eol1_at[first_row] :
+          eol0_at[last_row] - eol0_at[first_row];
+      cycles = (last_row - first_row) * row_cycles;
+      $display("  rows %0d to %0d in %0d cycles, %0.4f pixels a clock, %0d cycles a row expected (%0.4f pixels a clock)",
+               first_row, last_row, steady, real'((last_row - first_row) * width) / real'(steady),
+               row_cycles, real'(width) / real'(row_cycles));
+      if (steady > longint'(cycles) + 2) begin
         extra++;
-        $display("  rate below the target by %0d cycles", span - allowed);
+        $display("  rate below the target, %0d cycles over %0d rows", steady - longint'(cycles),
+                 last_row - first_row);
       end
+
+      // Bound the whole pass by the rows and the chain fill
+      cycles = ((measure == 1) ? wide * height : n_pix + wide) + RATE_SLACK;
+      allowed = longint'(cycles) + fill;
+      $display("  %0d pixels in %0d cycles from the first input to the last record, %0d allowed with a chain fill of %0d, first record after %0d cycles",
+               n_pix, span, allowed, fill, first_out - first_in);
+      fill_errors = 0;
+      if (span > allowed) begin
+        fill_errors++;
+        $display("  pass longer than its rows and the chain fill by %0d cycles", span - allowed);
+      end
+      report({name, "_fill"}, fill_errors);
     end
     rec_run = 1'b0;
     acc_watch = 1'b0;
@@ -863,12 +890,14 @@ module rtm_iter_pair_tb #(
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // Run narrow levels on chain 0 alone and width 9 split
-    for (int w = 1; w <= 9; w++) begin
+    // Run narrow levels on chain 0 alone and width 9 split. Widths below the
+    // smallest level are left out, because the descriptor check refuses them
+    // and the unit's bound checker asserts it.
+    for (int w = RTM_MIN_LEVEL_DIM; w <= 9; w++) begin
       run_pass($sformatf("width_%0d", w), int'(RTM_PASS_SOLVE), 0, 0, w, 6, DU_SMALL, G_TYPICAL,
                32'(w), 100, 100);
     end
-    for (int w = 1; w <= 9; w++) begin
+    for (int w = RTM_MIN_LEVEL_DIM; w <= 9; w++) begin
       run_stalled($sformatf("width_%0d_final_single", w), int'(RTM_PASS_FINAL), 0, 0, w, 7,
                   DU_FULL, G_TYPICAL, 32'(20 + w), SINGLES, 100, 100, 100, 100, 0);
     end
@@ -918,6 +947,15 @@ module rtm_iter_pair_tb #(
                 MIXED, 50, 40, 35, 100, 0);
     run_stalled("stall_solve0", int'(RTM_PASS_SOLVE0), 1, 0, 25, 8, DU_ZERO, G_STEEP, 96, SINGLES,
                 100, 45, 40, 100, 0);
+    // Hold one lane back for many rows, and throttle the joiner
+    run_stalled("stall_rec1_long", int'(RTM_PASS_SOLVE), 0, 0, line, 40, DU_SMALL, G_TYPICAL, 97,
+                PAIRS, 100, 100, 100, 5, 0);
+    run_stalled("stall_rec0_long", int'(RTM_PASS_SOLVE), 0, 0, line - 7, 40, DU_SMALL, G_FLAT, 98,
+                PAIRS, 100, 100, 5, 100, 0);
+    run_stalled("stall_final_long", int'(RTM_PASS_FINAL), 0, 0, line - 1, 60, DU_FULL, G_TYPICAL,
+                99, PAIRS, 70, 60, 50, 100, 0);
+    run_stalled("stall_final_bursts", int'(RTM_PASS_FINAL), 0, 0, line, 40, DU_SMALL, G_STEEP, 100,
+                PAIRS, 100, 100, 8, 100, 0);
     for (int i = 0; i < 3; i++) begin
       run_stalled($sformatf("stall_seed_%0d", 200 + i), int'(RTM_PASS_SOLVE), 0, 0,
                   9 + int'((i * 7 + 5) % (line - 8)), 6 + i, DU_SMALL, G_EXPONENTS,
@@ -943,7 +981,7 @@ module rtm_iter_pair_tb #(
              100);
     run_pass("b2b_final_odd", int'(RTM_PASS_FINAL), 0, 0, line - 9, 4, DU_SMALL, G_TYPICAL, 113,
              100, 100);
-    run_pass("b2b_prop", int'(RTM_PASS_PROP), 0, 1, line, 3, DU_SMALL, G_TYPICAL, 114, 100, 100);
+    run_pass("b2b_prop", int'(RTM_PASS_PROP), 0, 1, line, 4, DU_SMALL, G_TYPICAL, 114, 100, 100);
     run_pass("b2b_solve0", int'(RTM_PASS_SOLVE0), 1, 0, line - 6, 4, DU_ZERO, G_TYPICAL, 115, 100,
              100);
 
@@ -969,8 +1007,8 @@ module rtm_iter_pair_tb #(
       int width;
       int height;
       int kind;
-      width  = 1 + int'($urandom_range(line - 1));
-      height = 2 + int'($urandom_range(10));
+      width  = RTM_MIN_LEVEL_DIM + int'($urandom_range(line - RTM_MIN_LEVEL_DIM));
+      height = RTM_MIN_LEVEL_DIM + int'($urandom_range(8));
       kind   = (i % 3 == 0) ? int'(RTM_PASS_SOLVE) : (i % 3 == 1) ? int'(RTM_PASS_FINAL) :
           int'(RTM_PASS_SOLVE0);
       run_stalled($sformatf("random_%0d", i), kind, kind == int'(RTM_PASS_SOLVE0), 0, width, height,

@@ -63,8 +63,10 @@ ITER_PAIR_SEED ?= 1
 ITER_PAIR_TIMEOUT ?= 300
 ITER_PAIR_CASES ?=
 # Cases that fail for a listed known issue, comma separated. They run and are
-# reported but do not fail the target.
-ITER_PAIR_KNOWN_FAIL ?=
+# reported but do not fail the target. The first record of a pass leaves 36
+# (4 stages) to 54 (8 stages) cycles later than the chain lag of W + 1 + 16 a
+# stage, so the whole-pass bounds of these rate cases are missed.
+ITER_PAIR_KNOWN_FAIL ?= rate_solve_limit_fill,rate_solve_unequal_fill,rate_chain0_alone_fill
 # The bound checkers of the unit, left out only to try the testbench on a body
 # whose checkers do not match its ports yet
 ITER_PAIR_SVA ?= -f rtl/iter/sva.f

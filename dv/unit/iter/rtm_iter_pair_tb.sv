@@ -848,6 +848,7 @@ module rtm_iter_pair_tb #(
     int odd_limit;
     int wide;
     int core;
+    int random_cases;
     passed = 0;
     failed = 0;
     known = 0;
@@ -1002,18 +1003,28 @@ module rtm_iter_pair_tb #(
     run_striped_level("stripe_exact_multiple", 1'b1, 2 * core, 5, DU_ZERO, G_FLAT, 125, PAIRS, 100,
                       70);
 
-    // Draw sizes, kinds and stalls
-    for (int i = 0; i < 6; i++) begin
+    // Draw sizes, kinds, pairings and stalls, then striped levels
+    if (!$value$plusargs("RANDOM=%d", random_cases)) random_cases = 6;
+    for (int i = 0; i < random_cases; i++) begin
       int width;
       int height;
       int kind;
+      int percent[4];
       width  = RTM_MIN_LEVEL_DIM + int'($urandom_range(line - RTM_MIN_LEVEL_DIM));
-      height = RTM_MIN_LEVEL_DIM + int'($urandom_range(8));
+      height = RTM_MIN_LEVEL_DIM + int'($urandom_range(12));
       kind   = (i % 3 == 0) ? int'(RTM_PASS_SOLVE) : (i % 3 == 1) ? int'(RTM_PASS_FINAL) :
           int'(RTM_PASS_SOLVE0);
+      foreach (percent[k]) percent[k] = ($urandom_range(3) == 0) ? 100 : 10 + int'($urandom_range(90));
       run_stalled($sformatf("random_%0d", i), kind, kind == int'(RTM_PASS_SOLVE0), 0, width, height,
-                  DU_SMALL + (i % 3), i % 5, 32'(300 + i), i % 3, 40 + 10 * i, 90 - 10 * i,
-                  95 - 10 * i, 35 + 10 * i, 0);
+                  DU_SMALL + int'($urandom_range(2)), int'($urandom_range(4)), 32'(300 + i),
+                  int'($urandom_range(2)), percent[0], percent[1], percent[2], percent[3], 0);
+    end
+    for (int i = 0; i < random_cases / 6; i++) begin
+      run_striped_level($sformatf("random_stripes_%0d", i), 1'(i % 2),
+                        line + 1 + int'($urandom_range(3 * line)), RTM_MIN_LEVEL_DIM +
+                        int'($urandom_range(6)), DU_SMALL, int'($urandom_range(4)), 32'(400 + i),
+                        int'($urandom_range(2)), 30 + int'($urandom_range(70)),
+                        30 + int'($urandom_range(70)));
     end
 
     // Measure the rates with no stalls over long frames

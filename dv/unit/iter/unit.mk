@@ -59,9 +59,13 @@ ITER_PAIR_OUT := $(BUILD)/unit-iter-pair
 ITER_PAIR_BUILDS ?= s4w20 s8w60
 ITER_PAIR_PARAMS_s4w20 := -GSTAGES=4 -GCHAIN_W=20
 ITER_PAIR_PARAMS_s8w60 := -GSTAGES=8 -GCHAIN_W=60
+# Odd stage count, so that pairs from the row start straddle both range ends
+ITER_PAIR_PARAMS_s5w47 := -GSTAGES=5 -GCHAIN_W=47
 ITER_PAIR_SEED ?= 1
 ITER_PAIR_TIMEOUT ?= 300
 ITER_PAIR_CASES ?=
+# Drawn passes a build, and one drawn striped level for every six
+ITER_PAIR_RANDOM ?= 6
 # Cases that fail for a listed known issue, comma separated. They run and are
 # reported but do not fail the target. The first record of a pass leaves 36
 # (4 stages) to 54 (8 stages) cycles later than the chain lag of W + 1 + 16 a
@@ -95,7 +99,7 @@ $(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
 test-iter-pair: $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix /Vrtm_iter_pair_tb,$(ITER_PAIR_BUILDS)))
 	@rm -f $(foreach name,$(ITER_PAIR_BUILDS),$(call coverage_path,$(ITER_PAIR_OUT)/$(name).dat,$(ITER_PAIR_CASES)))
 	@scripts/unit_run.sh test-iter-pair $(ITER_PAIR_OUT) $(ITER_PAIR_TIMEOUT) '^(case|PASS|FAIL|KNOWN|rtm_iter|[0-9])' \
-	  '$(ITER_PAIR_BUILDS)' $(ITER_PAIR_OUT)/{}/Vrtm_iter_pair_tb +SEED=$(ITER_PAIR_SEED) +verilator+rand+reset+2 \
+	  '$(ITER_PAIR_BUILDS)' $(ITER_PAIR_OUT)/{}/Vrtm_iter_pair_tb +SEED=$(ITER_PAIR_SEED) +RANDOM=$(ITER_PAIR_RANDOM) +verilator+rand+reset+2 \
 	  +verilator+seed+$(ITER_PAIR_SEED) $(if $(strip $(ITER_PAIR_CASES)),+CASES=$(ITER_PAIR_CASES)) \
 	  $(if $(strip $(ITER_PAIR_KNOWN_FAIL)),+KNOWN=$(ITER_PAIR_KNOWN_FAIL)) \
 	  $(call coverage_file,$(ITER_PAIR_OUT)/{}.dat,$(ITER_PAIR_CASES))

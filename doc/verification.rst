@@ -130,8 +130,10 @@ never see ready.
 
 The cases cover widths 4 to 9 (9 is the first split width), odd widths, the
 pair limit and the widths just under it, column ranges of unequal width, and
-widths where delta = S(1 + 16) mod W_c is not zero on either chain. The
-testbench prints the division and both deltas of every split pass, and the
+widths where the column skew delta_c of the microarchitecture chapter
+(section FIFO depths, the remainder of S (1 + 20) + 12 by W_c) is not zero
+on either chain. The testbench prints the division and both deltas of every
+split pass, and the
 case ``delta_coverage`` fails unless one ran with unequal ranges and both
 deltas not zero. Stalls are put on each stream alone and on all four, and the
 striped levels include a last stripe of one column and stripes whose cut
@@ -152,9 +154,10 @@ No case is narrower or lower than 4, the smallest level that the descriptor
 check takes, because the unit's bound checker refuses such a pass. A case
 that fails for a listed known issue is named in ``ITER_PAIR_KNOWN_FAIL``. It
 still runs and is reported as ``KNOWN FAIL``, but it does not fail the
-target. The list holds the ``_fill`` cases whose first record leaves 36 (4
-stages) to 54 (8 stages) cycles after the chain fill, while the rows then
-leave at the full rate. ``ITER_PAIR_CASES=a,b`` runs the named cases only.
+target. The list holds the ``_fill`` cases. Their first record leaves 36 (4
+stages) to 54 (8 stages) cycles after the chain fill, because a stage takes
+20 enables where the fill of the interface specification counts 16 and du
+trails G by 13, while the rows then leave at the full rate. ``ITER_PAIR_CASES=a,b`` runs the named cases only.
 
 Top-level tests
 ---------------

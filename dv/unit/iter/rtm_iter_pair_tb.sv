@@ -49,8 +49,13 @@ module rtm_iter_pair_tb #(
   localparam int SINGLES = 1;
   localparam int MIXED = 2;
 
-  // Stage pipeline depth of the chain lag W + 1 + 16
+  // Stage pipeline depth in the chain fill of the nominal pass length
   localparam int DEPTH = 16;
+
+  // Stage latency in enables and the lead of G over du, which set the skew
+  // of a chain's output behind its input
+  localparam int LATENCY = 20;
+  localparam int LEAD = 13;
   localparam int PAIR_W = 2 * (((CHAIN_W - STAGES) / 8) * 8);
 
   // Cycles the unit may add to the chain fill in the rate cases
@@ -559,8 +564,8 @@ module rtm_iter_pair_tb #(
     int delta1;
     e0 = min2(width, cut + STAGES);
     b1 = max2(0, cut - STAGES);
-    delta0 = (STAGES * (1 + DEPTH)) % e0;
-    delta1 = (STAGES * (1 + DEPTH)) % (width - b1);
+    delta0 = (STAGES * (1 + LATENCY) + LEAD - 1) % e0;
+    delta1 = (STAGES * (1 + LATENCY) + LEAD - 1) % (width - b1);
     if (delta0 != 0 && delta1 != 0 && e0 != width - b1) delta_cases++;
     $display("  split at %0d: chain 0 reads 0 to %0d, core %0d to %0d, delta %0d; chain 1 reads %0d to %0d, core %0d to %0d, delta %0d",
              cut, e0 - 1, core_lo, min2(core_hi, cut - 1), delta0, b1, width - 1,

@@ -754,6 +754,32 @@ module rtm_iter_pair_tb #(
     return (pairing == PAIRS) ? "pairs" : (pairing == SINGLES) ? "single pixels" : "mixed";
   endfunction
 
+  // Find the split width where chain 1 trails chain 0 by the most pixels,
+  // q_1 (W_0 - W_1) as the microarchitecture chapter derives it
+  task automatic find_worst_skew(output int skew_width, output int skew_rows);
+    int worst;
+    worst = -1;
+    skew_width = 9;
+    skew_rows = RTM_MIN_LEVEL_DIM;
+    for (int w = 9; w <= PAIR_W; w++) begin
+      int cut;
+      int e0;
+      int w1;
+      int rows;
+      cut = ceil8((w + 1) / 2);
+      e0 = min2(w, cut + STAGES);
+      w1 = w - max2(0, cut - STAGES);
+      rows = (STAGES * (1 + LATENCY) + LEAD - 1) / w1;
+      if (split_of(int'(RTM_PASS_FINAL), w, 0, w - 1) && rows * (e0 - w1) > worst) begin
+        worst = rows * (e0 - w1);
+        skew_width = w;
+        skew_rows = STAGES + rows + 12;
+      end
+    end
+    $display("  largest skew %0d pixels at width %0d, run over %0d rows", worst, skew_width,
+             skew_rows);
+  endtask
+
   // Run one whole-level pass with stalls on every stream
   task automatic run_stalled(input string name, input int kind, input bit du_zero, input bit g_read,
                              input int width, input int height, input int du_mode,
@@ -939,6 +965,22 @@ module rtm_iter_pair_tb #(
              100);
     run_pass("unequal_under_limit_7", int'(RTM_PASS_FINAL), 0, 0, line - 7, 7, DU_FULL, G_STEEP, 86,
              100, 100);
+
+    // Run the joined passes at the width of the largest skew between the
+    // chains, over enough rows for chain 1 to trail by whole rows
+    begin
+      int skew_width;
+      int skew_rows;
+      find_worst_skew(skew_width, skew_rows);
+      run_stalled("final_worst_skew", int'(RTM_PASS_FINAL), 0, 0, skew_width, skew_rows, DU_SMALL,
+                  G_TYPICAL, 87, PAIRS, 100, 100, 100, 100, 0);
+      run_stalled("final_worst_skew_stalls", int'(RTM_PASS_FINAL), 0, 0, skew_width, skew_rows,
+                  DU_FULL, G_STEEP, 88, PAIRS, 80, 90, 40, 100, 0);
+      run_stalled("solve0_worst_skew", int'(RTM_PASS_SOLVE0), 1, 0, skew_width, skew_rows, DU_ZERO,
+                  G_TYPICAL, 89, SINGLES, 100, 100, 100, 100, 0);
+      run_stalled("solve_worst_skew_stalls", int'(RTM_PASS_SOLVE), 0, 0, skew_width, skew_rows,
+                  DU_SMALL, G_FLAT, 90, MIXED, 100, 100, 15, 60, 0);
+    end
 
     // Stall every stream, each with its own gaps
     run_stalled("stall_inputs", int'(RTM_PASS_SOLVE), 0, 0, line - 3, 7, DU_SMALL, G_FLAT, 91, PAIRS,

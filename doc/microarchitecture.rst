@@ -497,8 +497,10 @@ sits behind ``rtm_ram_1r1w`` through the RAM form of ``rtm_fifo``.
 
 The bound checker ``rtm_iter_sva`` checks the two flags, the split fields of
 ``pcfg``, the pixel count each chain receives per row, the room of every FIFO
-write and the joiner's row order. The two-chain rates above are a design
-target, and no make target measures them yet.
+write and the joiner's row order. ``make test-iter-pair`` measures the steady
+rates. In its s8w60 build a split SOLVE pass 96 columns wide takes
+1.714 pixels a clock (96 / 56), one 89 columns wide 1.589 (89 / 56), and a
+fused FINAL pass 1.000.
 
 Sequencer
 ---------

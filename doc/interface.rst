@@ -183,8 +183,8 @@ access phase out of reset. Registers are 32 bits wide and decoded on the full
 AXI manager port
 ----------------
 
-Every buffer in memory is reached through the AXI4 manager port. Ten DMA channels
-share it. The AXI ID of a burst carries the channel number in bits 3:0 and the
+Every buffer in memory is reached through the AXI4 manager port. Eleven DMA
+channels share it. The AXI ID of a burst carries the channel number in bits 3:0 and the
 context of the running pass in bit 4, so the interconnect can apply rules per
 camera.
 
@@ -194,8 +194,8 @@ camera.
    * - Field
      - Value
    * - ``AxID``
-     - ``{context, channel}``: 0 to 5 for reads and 6 to 9 for writes of
-       context 0, 16 to 21 and 22 to 25 for context 1
+     - ``{context, channel}``: 0 to 5 for reads and 6 to 10 for writes of
+       context 0, 16 to 21 and 22 to 26 for context 1
    * - ``AxBURST``
      - INCR (1)
    * - ``AxSIZE``
@@ -225,6 +225,15 @@ out of reset. R beats of different IDs can interleave in any order. A write
 channel issues AW only when the whole burst is buffered, and the W beats follow
 AW order without gaps caused by missing data. Up to 16 write bursts are
 outstanding at a time, and B responses can return in any order between IDs.
+
+The pass rates and nominal lengths in this specification assume the required
+memory model. It serves reads and writes independently, each direction with
+its own latency of up to 200 cycles and its own random stalls in 30% of the
+cycles, so R delivers 0.70 beats a clock while writes are in flight. A split
+SOLVE pass of a two-chain build needs about 22.5 bytes a clock of reads at
+level 1, which is 0.70 of the peak of R. A memory that serves both directions
+from one port of 32 bytes a clock would need 30 bytes a clock, 94% of its
+peak, and would make that pass longer.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +281,8 @@ outstanding at a time, and B responses can return in any order between IDs.
    * - WR1 (7)
      - level 2
      - du(l) (SOLVE0 only)
-     - du(l), or F(l) at levels above 1
+     - du(l), or F(l) at levels above 1. Core columns of chain 0 in a split
+       SOLVE
      - flow segment (SPILL)
    * - WR2 (8)
      - level 3
@@ -284,10 +294,25 @@ outstanding at a time, and B responses can return in any order between IDs.
      -
      - confidence (level 1)
      -
+   * - WR4 (10)
+     -
+     -
+     - du(l), core columns of chain 1 in a split SOLVE
+     -
 
 The IDs in the table are those of context 0. Add 16 for context 1. The reads
 of a SPILL and the writes of a RESTORE go to the scratchpad and are not seen
 on AXI (section Scratchpad image).
+
+A SOLVE pass of a two-chain build can be split between the two chains at a
+cut, a multiple of 8 columns counted from the first read column of the pass.
+Each row of du is then written through two channels. WR1 writes the core
+columns of chain 0, 4 bytes each, from the first core column of the row. WR4
+writes the core columns of chain 1 from the first core column at or after the
+cut. Both starts fall on a 32-byte beat, so no beat is written by both
+channels. WR4 is idle in every other pass and in one-chain
+builds. Its errors, strays and byte counts are handled as those of any other
+write channel, and an AXI error on its B channel reports channel 10.
 
 Only one pass runs at a time, so every outstanding burst belongs to the
 context of the running pass. An R beat or B response whose ID has nothing

@@ -619,6 +619,88 @@ as soon as its last beat enters the slice, so ``rtm_dma`` holds ``ch_busy``
 high while the slice still shows a beat. The streams and ``ch_busy`` then
 behave as in the other builds.
 
+Read FIFO depths
+~~~~~~~~~~~~~~~~
+
+Every channel has a FIFO of 64 beats (``RD_FIFO_DEPTH``, ``WR_FIFO_DEPTH``).
+With ``CHAINS`` = 2 the FIFOs of RD4 and RD5 are deeper, because a split SOLVE
+pass reads du and G at close to two pixels a clock and is bound by the read
+rate of the memory. A read channel issues a burst only when its FIFO has room
+for the whole burst, so the beats in flight on a channel never exceed its
+depth, and its FIFO must cover the read latency at the channel's share of the
+rate.
+
+The required memory model delivers 0.70 beats a clock on R at a latency of
+200 cycles. du takes 4 bytes a pixel and G 8, so RD4 gets one third of the
+beats and RD5 two thirds. The DMA adds about 8 cycles of its own to the loop
+(the AR register, the registered R input, the FIFO write and the credit
+return). Up to 15 beats of credit can wait for room for a whole burst of 16,
+so one burst is added. The depth is ``r * (200 + 8) + 16`` beats for a
+channel rate of r beats a clock, rounded up to a multiple of 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Rate (beats a clock)
+     - Beats in flight
+     - With one burst
+     - Depth
+   * - RD4 (du)
+     - 0.233
+     - 48.5
+     - 64.5
+     - 80
+   * - RD5 (G)
+     - 0.467
+     - 97.1
+     - 113.1
+     - 128
+
+The two channels then hold at most 13 bursts of 16 beats in flight, within
+the limit of 16 read bursts, and no other read channel runs in a pure SOLVE
+pass. Both FIFOs are larger than 4,096 bits (20,480 and 32,768), so
+``rtm_fifo`` builds them on the RAM wrapper ``rtm_ram_1r1w``, as it does the
+64-beat FIFOs. The layout build keeps its channel blocks at their default of
+64 beats. The case ``split_solve_rate`` of ``make test-dma`` reads a du plane
+and a G plane 512 pixels wide with that memory model and takes the beats in
+the pixel order of a SOLVE pass. With the deeper FIFOs R carries 0.694 beats a
+clock and 0.99 of the cycles in which the memory could send a beat, and with
+64-beat FIFOs it carries 0.396.
+
+Two-pixel streams
+~~~~~~~~~~~~~~~~~
+
+In a two-chain build the du and G beats of RD4 and RD5 go through
+``rtm_unpack`` with ``TWO`` = 1, which sends up to two pixels a transfer. A
+row starts on a new beat and a beat holds an even number of pixels (8 of du,
+4 of G), so the two pixels of a transfer always come from one beat. A row of
+odd width ends with a transfer of one pixel. ``eol`` and ``eof`` mark the
+transfer that holds the last pixel of the row and of the frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``m_pix_data``
+     - 2 x ``PIX_W``
+     - pixel 0 in the low half, pixel 1 in the high half, zero when
+       ``m_pix_two`` is low
+   * - ``m_pix_two``
+     - 1
+     - the transfer carries two pixels
+
+The unit loads the next beat in the cycle in which the last pair of the
+current beat leaves, so it sends two pixels a clock while the DMA delivers a
+du beat every 4 cycles and a G beat every 2. With ``TWO`` = 0 the unit sends
+one pixel a transfer as before and ``m_pix_two`` is tied low. The proofs
+``pack:two_prove`` (4 pixels a beat), ``pack:two_prove8`` (8 pixels a beat)
+and ``pack:two_wide`` (4 pixels of 64 bits) of ``make formal`` check every
+transfer against a reference that walks the beat two lanes at a time, for
+rows of 1 to 11 pixels.
+
 Scratchpad port
 ---------------
 
@@ -731,15 +813,15 @@ Each bank serves one request a clock (``rtm_spad_order``). It serves the
 oldest request waiting on it, if that request is also the oldest of its
 channel. Requests are ordered by their handshake cycle, and requests
 accepted in the same cycle by channel (read channels 0 to 5, then write
-channels 0 to 3). A bank stays idle while its oldest request waits behind an
+channels 0 to 4). A bank stays idle while its oldest request waits behind an
 older request of the same channel on another bank. Every accepted request is
-served within 19 cycles of its handshake, and a channel that holds valid is
-accepted within 19 cycles (2 x 10 - 1 for the ten channels).
+served within 21 cycles of its handshake, and a channel that holds valid is
+accepted within 21 cycles (2 x 11 - 1 for the eleven channels).
 
 A served request is registered, the RAM is accessed in the next cycle, and
 the read data are registered on the way out, so the data return three
 cycles after the grant. A request spends at least one cycle in its slot, so a
-read returns from ``RTM_SPAD_RD_LAT`` = 4 to ``RTM_SPAD_RD_MAX_LAT`` = 22
+read returns from ``RTM_SPAD_RD_LAT`` = 4 to ``RTM_SPAD_RD_MAX_LAT`` = 24
 cycles after its handshake. Because each bank serves its requests in
 handshake order, a read returns the data of the last write to the same
 address accepted before it, and never the data of a later write. A read and

@@ -10,21 +10,22 @@ FORMAL_JOBS ?= 2
 # FORMAL_LONG_RUNS take 5 to 25 minutes each, or vary by more than ten times
 # between runs, and run in make formal-long, outside make ci, to keep CI on
 # two cores within its time. spad:prove_full and
-# spad:cover_full, the request order at the ten channels of the design, do not
+# spad:cover_full, the request order at the eleven channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
   sched:bug_spill \
   dma:copy_cover dma:copy_restore dma:copy_spill \
-  dma:limit_cover dma:route dma:window iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
+  dma:limit_cover dma:route dma:window dma:window_wr4 iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
   dma:copy_axi dma:limit_context_cover dma:limit_context dma:copy_drain dma:copy_hidden \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
-  pack:prove pack:bmc_wide dma:write dma:read dma:walk_wr_long dma:read_legal \
-  dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
+  pack:prove pack:bmc_wide dma:write dma:write_wr4 dma:read dma:walk_wr_long dma:read_legal \
+  dma:walk_rd dma:walk_wr dma:walk_wr4 dma:write_legal dma:ready \
   iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
   iter_chain:cover iter_chain:bug_count \
-  dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
+  dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:walk_wr4_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
-  iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
+  iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover pack:two_wide \
+  pack:two_prove pack:two_prove8 pack:two_cover \
   iter_hold:stage iter_hold:bug_s_reg fifo:flop fifo:ram fifo:cover_flop fifo:cover_ram \
   csr:cover seq:cover spad:resp spad:resp_cover iter_hold:bug_new_reg equiv:grad_bug \
   slice:prove slice:cover slice:bug_ready slice:bug_entry \

@@ -114,7 +114,7 @@ localparam [2:0] RTM_PASS_COPY = 3'd7;
 // flight.
 localparam integer RTM_SPAD_ADDR_W = 14;
 localparam integer RTM_SPAD_RD_LAT = 4;
-localparam integer RTM_SPAD_RD_MAX_LAT = 22;
+localparam integer RTM_SPAD_RD_MAX_LAT = 24;
 localparam integer RTM_SPAD_RD_OUT = 5;
 localparam integer RTM_SPAD_MAX_KIB = 512;
 

@@ -577,6 +577,12 @@ module rtm_top #(
       .m_grad_eof  (gcalc_eof)
   );
 
+  // One-pixel unpackers until the two-chain streams are connected
+  // verilator lint_off UNUSEDSIGNAL
+  wire gmem_two;
+  wire du_two;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Gradient records read back from memory
   rtm_unpack #(
       .PIX_W(RTM_PIX_GRAD_W)
@@ -593,6 +599,7 @@ module rtm_top #(
       .m_pix_valid (gmem_valid),
       .m_pix_ready (gmem_ready),
       .m_pix_data  (gmem_data),
+      .m_pix_two   (gmem_two),
       .m_pix_eol   (gmem_eol),
       .m_pix_eof   (gmem_eof)
   );
@@ -634,6 +641,7 @@ module rtm_top #(
       .m_pix_valid (du_valid),
       .m_pix_ready (du_ready),
       .m_pix_data  (du_data),
+      .m_pix_two   (du_two),
       .m_pix_eol   (du_eol),
       .m_pix_eof   (du_eof)
   );

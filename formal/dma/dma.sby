@@ -4,19 +4,23 @@ read bit
 read_legal bit
 write bit
 write_legal bit
+write_wr4 bit
 route bit
 drain bit
 window
+window_wr4
 cover
 limit bit burst
 limit_prove burst
 walk_rd bit burst
 walk_wr bit burst
+walk_wr4 bit burst
 walk_wr_long bit burst
 ids bit burst
 limit_cover burst
 walk_cover burst
 walk_wr_cover burst
+walk_wr4_cover burst
 walk_wr_long_cover burst
 ids_cover burst
 copy_spill bit copy_check keep_order
@@ -45,12 +49,16 @@ write: mode bmc
 write: depth 20
 write_legal: mode bmc
 write_legal: depth 20
+write_wr4: mode bmc
+write_wr4: depth 20
 route: mode bmc
 route: depth 16
 drain: mode bmc
 drain: depth 16
 window: mode prove
 window: depth 4
+window_wr4: mode prove
+window_wr4: depth 4
 cover: mode cover
 cover: depth 16
 limit: mode bmc
@@ -62,6 +70,8 @@ walk_rd: mode bmc
 walk_rd: depth 16
 walk_wr: mode bmc
 walk_wr: depth 14
+walk_wr4: mode bmc
+walk_wr4: depth 14
 walk_wr_long: mode bmc
 walk_wr_long: depth 21
 limit_cover: mode cover
@@ -70,6 +80,8 @@ walk_cover: mode cover
 walk_cover: depth 16
 walk_wr_cover: mode cover
 walk_wr_cover: depth 14
+walk_wr4_cover: mode cover
+walk_wr4_cover: depth 14
 walk_wr_long_cover: mode cover
 walk_wr_long_cover: depth 21
 ids_cover: mode cover
@@ -112,19 +124,23 @@ read: abc scorr; bmc3
 read_legal: abc scorr; bmc3
 write: abc scorr; bmc3
 write_legal: abc bmc3
+write_wr4: abc scorr; bmc3
 route: abc scorr; bmc3
 drain: abc bmc3
 window: smtbmc bitwuzla
+window_wr4: smtbmc bitwuzla
 cover: smtbmc boolector
 limit: abc scorr; bmc3
 limit_prove: smtbmc yices
 ids: abc pdr
 walk_rd: abc scorr; bmc3
 walk_wr: abc bmc3
+walk_wr4: abc bmc3
 walk_wr_long: abc scorr; bmc3
 limit_cover: smtbmc boolector
 walk_cover: smtbmc boolector
 walk_wr_cover: smtbmc boolector
+walk_wr4_cover: smtbmc boolector
 walk_wr_long_cover: smtbmc boolector
 ids_cover: smtbmc yices
 copy_spill: abc scorr; bmc3
@@ -158,20 +174,24 @@ ready: read_slang -D RTM_FV_CHECK_READY -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f 
 read: read_slang -D RTM_FV_CHECK_READ -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 read_legal: read_slang -D RTM_FV_CHECK_READ -D RTM_FV_NO_STRAY -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 write: read_slang -D RTM_FV_CHECK_WRITE -G RD_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
+write_wr4: read_slang -D RTM_FV_CHECK_WRITE -G RD_CHANNELS=0 -G WR_SKIP=3 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 write_legal: read_slang -D RTM_FV_CHECK_WRITE -D RTM_FV_NO_STRAY -G RD_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 route: read_slang -D RTM_FV_CHECK_ROUTE -G WR_CHANNELS=0 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 drain: read_slang -D RTM_FV_CHECK_DRAIN -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 window: read_slang -D RTM_FV_WINDOW -G SPAD_KIB=32 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
+window_wr4: read_slang -D RTM_FV_WINDOW -G WR_SKIP=3 -G SPAD_KIB=32 -G MAX_ROW_BYTES=128 --top rtm_dma_fv -f files.f
 cover: read_slang -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f
 limit: read_slang -D RTM_FV_LIMIT -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 limit_prove: read_slang -D RTM_FV_LIMIT -G RD_FIFO_DEPTH=64 -G LIMIT_MASK=63 -G MAX_ROW_BYTES=512 --top rtm_dma_burst_fv -f files.f
 walk_rd: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=544 --top rtm_dma_burst_fv -f files.f
 walk_wr: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+walk_wr4: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=10 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 walk_wr_long: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=512 -G MAX_ROWS=1 --top rtm_dma_burst_fv -f files.f
 ids: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_burst_fv -f files.f
 limit_cover: read_slang -D RTM_FV_LIMIT -G LIMIT_REACH=1 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 walk_cover: read_slang -D RTM_FV_WALK -G RD_FIFO_DEPTH=64 -G WALK_CHANNEL=5 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=544 --top rtm_dma_burst_fv -f files.f
 walk_wr_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
+walk_wr4_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=10 -G MAX_ROW_BYTES=64 --top rtm_dma_burst_fv -f files.f
 walk_wr_long_cover: read_slang -D RTM_FV_WALK -G WALK_CHANNEL=9 -G MIN_ROW_BYTES=480 -G MAX_ROW_BYTES=512 -G MAX_ROWS=1 --top rtm_dma_burst_fv -f files.f
 ids_cover: read_slang -D RTM_FV_IDS -G MAX_ROW_BYTES=64 -G MAX_ROWS=2 --top rtm_dma_burst_fv -f files.f
 copy_spill: read_slang -D RTM_FV_COPY -D RTM_FV_COPY_LOSSLESS -G RD_CHANNELS=6 -G COPY_ONLY=1 -G DIRECTION=1 -G MAX_ROWS=1 -G MAX_ROW_BYTES=64 --top rtm_dma_fv -f files.f

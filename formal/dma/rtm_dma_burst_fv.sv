@@ -28,7 +28,7 @@ module rtm_dma_burst_fv #(
     input wire        abort_in,
     input wire        id_context,
     input wire [ 5:0] m_rd_ready,
-    input wire [ 3:0] s_wr_valid,
+    input wire [ 4:0] s_wr_valid,
 
     // Memory side
     input wire       m_axi_awready,
@@ -77,7 +77,7 @@ module rtm_dma_burst_fv #(
   end
   wire running = past_valid_reg && rst_n && past_rst_n_reg;
 
-  wire [   9:0] ch_busy;
+  wire [  10:0] ch_busy;
   wire          drained;
   wire          err_valid;
   wire [   3:0] err_channel;
@@ -90,7 +90,7 @@ module rtm_dma_burst_fv #(
   wire [1535:0] m_rd_data;
   wire [   5:0] m_rd_eol;
   wire [   5:0] m_rd_eof;
-  wire [   3:0] s_wr_ready;
+  wire [   4:0] s_wr_ready;
   wire [   4:0] m_axi_awid;
   wire [  31:0] m_axi_awaddr;
   wire [   7:0] m_axi_awlen;
@@ -119,9 +119,9 @@ module rtm_dma_burst_fv #(
   wire          m_axi_rready;
   wire [   5:0] m_spad_rd_valid;
   wire [  83:0] m_spad_rd_addr;
-  wire [   3:0] m_spad_wr_valid;
-  wire [  55:0] m_spad_wr_addr;
-  wire [1023:0] m_spad_wr_data;
+  wire [   4:0] m_spad_wr_valid;
+  wire [  69:0] m_spad_wr_addr;
+  wire [1279:0] m_spad_wr_data;
 
   // Every command goes to memory and no write is answered. The scratchpad is
   // never addressed, so it neither accepts nor answers.
@@ -163,16 +163,16 @@ module rtm_dma_burst_fv #(
       .m_rd_eof       (m_rd_eof),
       .s_wr_valid     (s_wr_valid),
       .s_wr_ready     (s_wr_ready),
-      .s_wr_data      (1024'd0),
-      .s_wr_eol       (4'd0),
-      .s_wr_eof       (4'd0),
+      .s_wr_data      (1280'd0),
+      .s_wr_eol       (5'd0),
+      .s_wr_eof       (5'd0),
       .m_spad_rd_valid(m_spad_rd_valid),
       .m_spad_rd_ready(6'd0),
       .m_spad_rd_addr (m_spad_rd_addr),
       .m_spad_rd_resp (6'd0),
       .m_spad_rd_data (1536'd0),
       .m_spad_wr_valid(m_spad_wr_valid),
-      .m_spad_wr_ready(4'd0),
+      .m_spad_wr_ready(5'd0),
       .m_spad_wr_addr (m_spad_wr_addr),
       .m_spad_wr_data (m_spad_wr_data),
       .m_axi_awid     (m_axi_awid),
@@ -247,7 +247,7 @@ module rtm_dma_burst_fv #(
   reg context_free_reg;
   always @(posedge clk) begin
     context_prev_reg <= id_context;
-    context_free_reg <= drained && ch_busy == 10'd0 && !cmd_valid;
+    context_free_reg <= drained && ch_busy == 11'd0 && !cmd_valid;
   end
   always @(*) begin
     if (running && id_context != context_prev_reg) assume (context_free_reg);
@@ -574,9 +574,9 @@ module rtm_dma_burst_fv #(
 
   always @(*) begin
     if (WALK_READ) begin
-      assume (s_wr_valid == 4'd0);
+      assume (s_wr_valid == 5'd0);
     end else begin
-      assume (s_wr_valid == ((4'd1 << WALK_STREAM) & {4{s_wr_valid[WALK_STREAM]}}));
+      assume (s_wr_valid == ((5'd1 << WALK_STREAM) & {5{s_wr_valid[WALK_STREAM]}}));
       assume (s_wr_valid[WALK_STREAM] == (walk_seen_reg && stream_row_reg != rows_reg));
     end
   end
@@ -619,7 +619,7 @@ module rtm_dma_burst_fv #(
 
   always @(*) begin
     if (cmd_valid) begin
-      assume (!cmd_seen_reg && cmd_channel <= RTM_CH_WR3);
+      assume (!cmd_seen_reg && cmd_channel <= RTM_CH_WR4);
       assume (cmd_rows != 12'd0 && {20'd0, cmd_rows} <= MAX_ROWS);
       assume (cmd_row_bytes != 16'd0 && {16'd0, cmd_row_bytes} <= MAX_ROW_BYTES);
       assume (cmd_base[4:0] == 5'd0 && cmd_stride[4:0] == 5'd0);
@@ -639,7 +639,7 @@ module rtm_dma_burst_fv #(
 
   genvar c;
   generate
-    for (c = 0; c <= RTM_CH_WR3; c = c + 1) begin : g_id
+    for (c = 0; c <= RTM_CH_WR4; c = c + 1) begin : g_id
       always @(*) begin
         if (running) begin
           c_id : cover ((m_axi_arvalid && m_axi_arid[3:0] == c) || (m_axi_awvalid && m_axi_awid[3:0] == c));

@@ -21,7 +21,7 @@ module rtm_dma_copy_fv #(
     input wire [31:0] cmd_stride,
     input wire        cmd_target,
     input wire        id_context,
-    input wire [ 9:0] ch_busy,
+    input wire [10:0] ch_busy,
     input wire        halt,
     input wire        clear,
     input wire        lossy_event,
@@ -40,7 +40,7 @@ module rtm_dma_copy_fv #(
 
     // Datapath side of the copy channels
     input wire [5:0] m_rd_valid,
-    input wire [3:0] s_wr_ready,
+    input wire [4:0] s_wr_ready,
 
     // Memory side
     input wire [4:0] rd_out,
@@ -56,7 +56,7 @@ module rtm_dma_copy_fv #(
 
   localparam integer SEQ_W = 6;
   localparam integer AGE_W = 6;
-  localparam [9:0] COPY_CHANNELS = 10'b00_1111_0000;
+  localparam [10:0] COPY_CHANNELS = 11'b000_1111_0000;
 
   // Segment A reads RD5 into WR0, segment B reads RD4 into WR1
   function automatic [3:0] read_channel(input integer segment);
@@ -83,7 +83,7 @@ module rtm_dma_copy_fv #(
   wire       cmd_segment = (cmd_channel == RTM_COPY_FLOW_RD) || (cmd_channel == RTM_COPY_FLOW_WR);
   wire       copy_rise = copy && !copy_prev_reg;
   wire       copy_fall = !copy && copy_prev_reg;
-  wire       copy_idle = (ch_busy & COPY_CHANNELS) == 10'd0;
+  wire       copy_idle = (ch_busy & COPY_CHANNELS) == 11'd0;
   wire       copy_done;
 
   // Record the previous cycle and the plan of the running copy

@@ -7,6 +7,7 @@ module rtm_dma_fv #(
     parameter integer MAX_WR_OUT    = 2,
     parameter integer RD_CHANNELS   = 2,
     parameter integer WR_CHANNELS   = 2,
+    parameter integer WR_SKIP       = 0,
     parameter integer MAX_ROW_BYTES = 128,
     parameter integer MAX_ROWS      = 2,
     parameter integer SPAD_KIB      = 512,
@@ -313,7 +314,8 @@ module rtm_dma_fv #(
   wire [11:0] cmd_beats = beats_of(cmd_row_bytes);
   wire [33:0] cmd_end = row_start(cmd_base, cmd_stride, cmd_rows - 12'd1) + {17'd0, cmd_beats, 5'd0};
   wire cmd_is_rd = ({28'd0, cmd_channel} < RD_CHANNELS);
-  wire cmd_is_wr = (cmd_channel >= RTM_CH_WR0) && ({28'd0, cmd_channel} < RTM_CH_WR0 + WR_CHANNELS);
+  wire cmd_is_wr = ({28'd0, cmd_channel} >= RTM_CH_WR0 + WR_SKIP) &&
+      ({28'd0, cmd_channel} < RTM_CH_WR0 + WR_SKIP + WR_CHANNELS);
 
   always @(*) begin
     if (cmd_valid) begin
@@ -950,7 +952,7 @@ module rtm_dma_fv #(
 
       always @(*) begin
         if (checking) begin
-          a_unused : assert (c < WR_CHANNELS || !valid_reg);
+          a_unused : assert ((c >= WR_SKIP && c < WR_SKIP + WR_CHANNELS) || !valid_reg);
           a_idle : assert (valid_reg || (!issue_active && !issue_out_valid && !ret_active &&
                                          !ret_out_valid && !chan_busy && !chan_spad &&
                                          !out_here && !skid_here && chan_out == 8'd0));

@@ -7,9 +7,9 @@ module rtm_spad_fv #(
     input wire             rst_n,
     input wire [      5:0] s_rd_valid,
     input wire [ 6*14-1:0] s_rd_addr,
-    input wire [      3:0] s_wr_valid,
-    input wire [ 4*14-1:0] s_wr_addr,
-    input wire [4*256-1:0] s_wr_data
+    input wire [      4:0] s_wr_valid,
+    input wire [ 5*14-1:0] s_wr_addr,
+    input wire [5*256-1:0] s_wr_data
 );
 
   `include "rtm_defs.vh"
@@ -20,7 +20,7 @@ module rtm_spad_fv #(
   localparam integer OUT_W = 4;
 
   wire [      5:0] s_rd_ready;
-  wire [      3:0] s_wr_ready;
+  wire [      4:0] s_wr_ready;
   wire [      5:0] m_rd_resp;
   wire [6*256-1:0] m_rd_data;
 
@@ -107,6 +107,7 @@ module rtm_spad_fv #(
   always @(*) begin
     if (past_valid_reg && rst_n && running_reg) begin
       c_two : cover (m_rd_resp[0] && m_rd_resp[5]);
+      c_wr4 : cover (u_spad.grant[RTM_NUM_CH-1] && u_spad.grant[0]);
     end
   end
 

@@ -1,7 +1,7 @@
 // Request order proof harness
 
 module rtm_spad_order_fv #(
-    parameter integer REQS   = 10,
+    parameter integer REQS   = 11,
     parameter integer BANKS  = 4,
     parameter integer BANK_W = 2
 ) (

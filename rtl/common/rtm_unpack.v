@@ -37,7 +37,7 @@ module rtm_unpack #(
   reg  [ DIM_W-1:0] col_reg;
 
   wire              row_last = (col_reg == row_pixels - 1'b1);
-  wire              pair_last = (TWO != 0) && (col_reg == row_pixels - 2'd2);
+  wire              pair_last = (TWO != 0) && (col_reg == row_pixels - {{(DIM_W - 2) {1'b0}}, 2'd2});
   wire              xfer_last = row_last | pair_last;
   wire              beat_last = xfer_last || (lane_reg == PPB[LANE_W-1:0] - STEP[LANE_W-1:0]);
   wire              pop = beat_valid_reg & m_pix_ready;

@@ -120,7 +120,7 @@ module rtm_dma_sva #(
   localparam [13:0] PAGE_END = 14'd4096;
   localparam integer QUEUE_DEPTH = 64;
   localparam integer SPAD_ADDR_W = 14;
-  localparam integer SPAD_RD_MAX_LAT = 22;
+  localparam integer SPAD_RD_MAX_LAT = 24;
   localparam integer SPAD_RD_OUT = 5;
   localparam integer SPAD_OUT_W = 3;
   localparam integer SPAD_WAIT_W = 5;

@@ -7,7 +7,7 @@ module rtm_spad_bank #(
     parameter integer ADDR_W = 14,
     parameter integer DATA_W = 256,
     parameter integer READS  = 6,
-    parameter integer WRITES = 4
+    parameter integer WRITES = 5
 ) (
     input  wire                             clk,
     input  wire                             rst_n,

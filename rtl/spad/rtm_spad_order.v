@@ -1,7 +1,7 @@
 // Scratchpad request order
 
 module rtm_spad_order #(
-    parameter integer REQS   = 10,
+    parameter integer REQS   = 11,
     parameter integer BANKS  = 4,
     parameter integer BANK_W = 2
 ) (

@@ -189,7 +189,11 @@ module rtm_warp #(
   assign m_up_eol   = up_eol;
   assign m_up_eof   = up_eof;
 
-  // Unwarped pixels
+  // Unwarped pixels, one a transfer
+  // verilator lint_off UNUSEDSIGNAL
+  wire i0_two;
+  // verilator lint_on UNUSEDSIGNAL
+
   rtm_unpack #(
       .PIX_W(PIX_W),
       .DIM_W(DIM_W)
@@ -206,6 +210,7 @@ module rtm_warp #(
       .m_pix_valid (i0_valid),
       .m_pix_ready (issue),
       .m_pix_data  (i0_data),
+      .m_pix_two   (i0_two),
       .m_pix_eol   (i0_eol),
       .m_pix_eof   (i0_eof)
   );

@@ -18,8 +18,7 @@ module rtm_dma_tb #(
   localparam longint SLICE_LATENCY = 1;
   localparam int LONG_LATENCY = 200;
   localparam int SOLVE_STALL = 30;
-  localparam real SOLVE_RATE = 0.70;
-  localparam real SOLVE_MARGIN = 0.02;
+  localparam real SOLVE_USED = 0.98;
   localparam longint RD_LAG = 1;
   localparam longint WR_LAG = 2;
   localparam longint ERR_LAG = 2;
@@ -1933,12 +1932,14 @@ module rtm_dma_tb #(
   endtask
 
   // RD4 and RD5 of a pure SOLVE pass at 200 cycles of latency and 30 % R stalls. The FIFOs
-  // of the two-chain build must keep enough bursts in flight for the R rate the memory allows.
+  // of the two-chain build must keep a burst due at nearly every cycle in which the memory
+  // could send a beat, which gives the 0.70 beats a clock that the memory allows.
   task automatic case_split_solve_rate();
     rtm_dma_desc du;
     rtm_dma_desc g;
     real rate;
-    real need;
+    real offered;
+    real used;
     begin_case("split_solve_rate");
     set_traffic(0, LONG_LATENCY, 100);
     mem.min_latency = LONG_LATENCY;
@@ -1953,14 +1954,18 @@ module rtm_dma_tb #(
     wait_channels(11'b000_0011_0000, CASE_CYCLES);
     pair_du_g = 0;
     rate = real'(mem.r_beats) / real'(mem.last_r - mem.first_r + 1);
-    need = SOLVE_RATE - SOLVE_MARGIN;
-    $display("  R %0d beats at %0.3f beats/clock, RD4 %0d and RD5 %0d beats", mem.r_beats, rate,
-             consumer[4].beats, consumer[5].beats);
+    offered = real'(mem.r_offers_last - mem.r_offers_first + 1) /
+        real'(mem.last_r - mem.first_r + 1);
+    used = real'(mem.r_beats) / real'(mem.r_offers_last - mem.r_offers_first + 1);
+    $display("  R %0d beats at %0.3f beats/clock, memory offered %0.3f, %0.3f of it used",
+             mem.r_beats, rate, offered, used);
+    $display("  RD4 %0d and RD5 %0d beats", consumer[4].beats, consumer[5].beats);
 `ifdef RTM_DMA_CHAN_BLOCK
     $display("  the layout build keeps 64-beat FIFOs, rate not checked");
 `else
-    if (CHAINS > 1 && rate < need)
-      fail($sformatf("R rate %0.3f below %0.2f", rate, need));
+    if (CHAINS > 1 && used < SOLVE_USED)
+      fail($sformatf("bursts in flight used %0.3f of the R cycles offered, below %0.2f", used,
+                     SOLVE_USED));
     if (CHAINS == 1) $display("  one-chain FIFOs, rate not checked");
 `endif
     check_counters();

@@ -19,7 +19,7 @@ package rtm_dma_tb_pkg;
   localparam int MAX_REPORTS = 40;
   localparam int SPAD_BYTES = 512 * 1024;
   localparam int SPAD_RD_LAT = 4;
-  localparam int SPAD_RD_MAX_LAT = 22;
+  localparam int SPAD_RD_MAX_LAT = 24;
   localparam int SPAD_RD_OUT = 5;
   localparam int COPY_BLOCK_RD = 5;
   localparam int COPY_BLOCK_WR = 6;
@@ -232,6 +232,9 @@ package rtm_dma_tb_pkg;
     longint aw_fires;
     longint w_fires;
     longint first_r;
+    longint r_offers;
+    longint r_offers_first;
+    longint r_offers_last;
     longint first_r_id[NUM_CH];
     longint r_beats_id[NUM_CH];
     longint r_beats_at_error[NUM_CH];
@@ -344,6 +347,9 @@ package rtm_dma_tb_pkg;
       aw_fires = 0;
       w_fires = 0;
       first_r = -1;
+      r_offers = 0;
+      r_offers_first = 0;
+      r_offers_last = 0;
       for (int c = 0; c < NUM_CH; c++) begin
         first_r_id[c] = -1;
         r_beats_id[c] = 0;
@@ -624,6 +630,7 @@ package rtm_dma_tb_pkg;
 
       // Read data, interleaved across IDs
       if (r_cur == null && !rng.chance(r_stall)) begin
+        r_offers++;
         index = pick(read_q, err_fired_cycle < 0);
         if (index >= 0) r_cur = read_q[index];
       end
@@ -657,8 +664,12 @@ package rtm_dma_tb_pkg;
               if (first_r_id[r_cur.id] < 0) first_r_id[r_cur.id] = now;
               r_beats_id[r_cur.id]++;
             end
-            if (first_r < 0) first_r = now;
+            if (first_r < 0) begin
+              first_r = now;
+              r_offers_first = r_offers;
+            end
             last_r = now;
+            r_offers_last = r_offers;
           end
           if (r_cur.beat == r_cur.len) begin
             foreach (read_q[i]) begin

@@ -540,25 +540,26 @@ module tb_spad #(
   // Cases
   // ------------------------------------------------------------------
 
-  // Write every beat, the four write ports at staggered phases
+  // Write every beat, the last four write ports at staggered phases, one per bank
   task automatic case_fill();
-    int quarter = BEATS / WRITES;
+    int quarter = BEATS / BANKS;
+    int first = WRITES - BANKS;
     start_case("fill");
-    for (int port = 0; port < WRITES; port++) begin
+    for (int lane = 0; lane < BANKS; lane++) begin
       for (int beat = 0; beat < quarter; beat++) begin
-        push(READS + port, (beat == 0) ? port : 0, port * quarter + beat, random_beat());
+        push(READS + first + lane, (beat == 0) ? lane : 0, lane * quarter + beat, random_beat());
       end
     end
     drain();
     finish_case();
     check(model.size() == BEATS, $sformatf("fill: model holds all %0d beats", BEATS));
-    for (int port = 0; port < WRITES; port++) begin
+    for (int port = first; port < WRITES; port++) begin
       check(port_beats[READS+port] == quarter && port_rate(READS + port) == 1.0, $sformatf(
             "fill: write port %0d at %.3f beats a clock", port, port_rate(READS + port)));
     end
   endtask
 
-  // Random traffic on all ten ports, first in a narrow window, then over the whole range
+  // Random traffic on every port, first in a narrow window, then over the whole range
   task automatic case_all_ports();
     int base = random_addr();
     start_case("all_ports");
@@ -785,6 +786,8 @@ module tb_spad #(
     stream_run('{0, 2, 3, 5});
     stream_run('{1, 4, READS + 0, READS + 3});
     stream_run('{READS + 1, READS + 2, READS + 3, READS + 0});
+    stream_run('{4, 5, READS + 1, READS + 4});
+    stream_run('{READS + 4, READS + 0, READS + 2, 3});
     finish_case();
     check(max_wait == 0, $sformatf("full_rate: no stream waited (longest wait %0d)", max_wait));
   endtask

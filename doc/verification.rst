@@ -820,6 +820,14 @@ after every change of the scheduler, the solver stage or the DMA copy path.
    * - ``pack:bmc_wide``
      - the same at 64-bit pixels
      - bounded, 16 steps
+   * - ``pack:two_prove``, ``two_prove8``, ``two_wide``, ``two_cover``
+     - the two-pixel unpack (``TWO`` = 1) sends each beat two lanes at a
+       time in order, a lone pixel at the end of an odd row with the upper
+       half zero, ``eol`` and ``eof`` on the transfer of the row's and the
+       frame's last pixel, holds its output under backpressure, and is
+       ready for the next beat in the cycle the last pair of a beat leaves
+     - unbounded (PDR) at 4 and 8 pixels a beat, bounded 16 steps at 64-bit
+       pixels, rows of 1 to 11 pixels, covers at 24 steps
    * - ``iter_stage:w4h2`` to ``w6h3``, ``centre``
      - rows leave a stage in order, once each, after the row below entered
      - unbounded, at four fixed sizes
@@ -829,6 +837,10 @@ after every change of the scheduler, the solver stage or the DMA copy path.
        lies inside it and below ``SPAD_KIB``
      - unbounded (k-induction, 4 steps), rows of up to 128 bytes,
        ``SPAD_KIB=32``
+   * - ``dma:window_wr4``, ``dma:write_wr4``
+     - the properties of ``dma:window`` and ``dma:write`` with WR3 and WR4
+       as the write channels under proof in place of WR0 and WR1
+     - unbounded (k-induction, 4 steps) and bounded, 20 steps
    * - ``dma:route``
      - every read beat reaches the stream of its ID, in arrival order, none
        is lost without an abort or an error response, and stray beats reach
@@ -865,15 +877,19 @@ after every change of the scheduler, the solver stage or the DMA copy path.
        from the command fields, inside one 4 KiB page, and every W beat of
        WR3 carries the byte strobes of its place in the row
      - bounded, 16, 14 and 21 steps
+   * - ``dma:walk_wr4``, ``walk_wr4_cover``
+     - the walk of ``dma:walk_wr`` on WR4, with ID 10 and bit 4 from
+       ``id_context``
+     - bounded, 14 steps, cover reached within 14 steps
    * - ``dma:ids``
      - every AR and AW of a command carries its channel number as ID, for
-       each of the ten channels
+       each of the eleven channels
      - unbounded (PDR)
    * - ``dma:limit_cover``, ``walk_cover``, ``walk_wr_cover``,
        ``walk_wr_long_cover``, ``ids_cover``
      - 16 reads outstanding and the next AR after an R last, a 16-beat burst
        in the last row and the last burst of a command of the most rows that
-       each walk task allows, and a burst of each of the ten IDs
+       each walk task allows, and a burst of each of the eleven IDs
      - reached within 24, 16, 14, 21 and 10 steps
    * - ``dma:copy_spill``, ``dma:copy_restore``
      - with ``copy`` driven by the harness, every beat that enters RD5
@@ -920,11 +936,12 @@ after every change of the scheduler, the solver stage or the DMA copy path.
      - unbounded (k-induction, smtbmc yices, 3 steps), four channels on two
        banks (bounds 7 and 6), cover at 12 steps
    * - ``spad:prove_full``, ``spad:cover_full``
-     - the same at the ten channels and four banks of the design (bounds 19
-       and 18)
+     - the same at the eleven channels and four banks of the design (bounds
+       21 and 20)
      - not run by ``make formal``. In trials on a shared machine the
        induction step gave no answer in 60 minutes and the cover none at
-       step 21 in 38 minutes. The bounds of ten channels are checked by the
+       step 21 in 38 minutes, both with ten channels. The bounds of eleven
+       channels are checked by the
        assertions ``a_served`` and ``a_fair`` of the scratchpad checker in
        every simulation.
    * - ``spad:resp``, ``spad:resp_cover``
@@ -1185,13 +1202,13 @@ Before the helper invariants were added, PDR did not finish the limit
 either, on an earlier form of the harness or with ``scorr`` ahead of it, and
 the second run had reached frame 17 when it was stopped after 10 minutes.
 
-In ``dma:ids``, one command goes to any of the ten channels, with up to two
+In ``dma:ids``, one command goes to any of the eleven channels, with up to two
 rows of 64 bytes and no response from memory, and every AR and AW must carry
 the command's channel number as its ID. The cover task reaches a burst of
 each ID within 10 steps.
 
 The burst checker (``rtm_dma_burst_sva``) repeats these properties for all
-ten channels in ``make test-dma``, where memory stalls at random and
+eleven channels in ``make test-dma``, where memory stalls at random and
 answers with errors and stray IDs. It walks every command that a channel
 accepts and compares each AR and AW with the next burst, checks the page
 rule and the ID ranges of AR and AW, requires a channel to have issued its
@@ -1264,6 +1281,21 @@ never changed.
 of ``rtm_dma``, with the channels built from their source at their defaults
 and the slices of RD0 to RD3 placed in ``rtm_dma``, as the hard blocks of
 the layout have them. It is not part of ``make ci``.
+
+The testbench builds ``rtm_dma`` with ``CHAINS`` = 2. WR4 takes part in every
+random case like the other channels, and six cases aim at it. ``b_error_wr4``,
+``b_error_wr4_row_end`` and ``b_error_wr4_then_wr0`` answer a WR4 burst with
+SLVERR or DECERR and require ``err_channel`` 10 and the burst's address.
+``abort_wr4_busy`` aborts a split SOLVE pattern (RD4, RD5, WR1 and WR4) while
+WR4 has bursts outstanding. ``stray_b_on_aw_wr4`` sends a stray B of ID 10 in
+the cycle of the AW handshake of WR4's only burst, and
+``wr4_both_contexts`` requires AW IDs 10 and 26 in the two contexts, with
+stray B responses of the other context's ID 10 while WR4 has bursts
+outstanding. ``split_solve_rate`` takes du and G in the pixel order of a
+SOLVE pass at 200 cycles of latency and 30% R stalls, and requires the DMA to
+fill at least 98% of the cycles in which the memory could send an R beat.
+Under the layout build, whose FIFOs are 64 beats, that case prints its rate
+without checking it.
 
 The DMA tasks were timed with ``make formal`` on the DMA tasks alone, two
 at a time (``FORMAL_JOBS=2``), on a machine of 8 cores whose load average

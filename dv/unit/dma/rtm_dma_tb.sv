@@ -502,7 +502,9 @@ module rtm_dma_tb #(
   function automatic bit [31:0] alloc(int bytes);
     bit [31:0] base;
     if (rng.chance(30)) begin
+      // Start shortly before a page end, never below the free space
       base = ((next_free + PAGE_BYTES) & ~32'(PAGE_BYTES - 1)) - 32 * rng.range(1, 24);
+      if (base < next_free) base += PAGE_BYTES;
     end else begin
       base = ((next_free + 31) & ~32'd31) + 32 * rng.range(0, 127);
     end

@@ -184,9 +184,9 @@ AXI manager port
 ----------------
 
 Every buffer in memory is reached through the AXI4 manager port. Eleven DMA
-channels share it. The AXI ID of a burst carries the channel number in bits 3:0 and the
-context of the running pass in bit 4, so the interconnect can apply rules per
-camera.
+channels share it. The AXI ID of a burst carries the channel number in bits
+3:0 and the context of the running pass in bit 4, so the interconnect can
+apply rules per camera.
 
 .. list-table::
    :header-rows: 1
@@ -228,10 +228,10 @@ outstanding at a time, and B responses can return in any order between IDs.
 
 The pass rates and nominal lengths in this specification assume the required
 memory model. It serves reads and writes independently, each direction with
-its own latency of up to 200 cycles and its own random stalls in 30% of the
-cycles, so R delivers 0.70 beats a clock while writes are in flight. A split
-SOLVE pass of a two-chain build needs about 22.5 bytes a clock of reads at
-level 1, which is 0.70 of the peak of R. A memory that serves both directions
+its own latency of 200 cycles and its own random stalls in 30% of the cycles,
+so R delivers 0.70 beats a clock while writes are in flight. A split SOLVE
+pass of a two-chain build needs about 22.5 bytes a clock of reads at level 1,
+which is 0.70 of the peak of R. A memory that serves both directions
 from one port of 32 bytes a clock would need 30 bytes a clock, 94% of its
 peak, and would make that pass longer.
 
@@ -310,9 +310,9 @@ Each row of du is then written through two channels. WR1 writes the core
 columns of chain 0, 4 bytes each, from the first core column of the row. WR4
 writes the core columns of chain 1 from the first core column at or after the
 cut. Both starts fall on a 32-byte beat, so no beat is written by both
-channels. WR4 is idle in every other pass and in one-chain
-builds. Its errors, strays and byte counts are handled as those of any other
-write channel, and an AXI error on its B channel reports channel 10.
+channels. WR4 is idle in every other pass and in one-chain builds. Its
+errors, strays and byte counts are handled as those of any other write
+channel, and an error response on its B channel reports channel 10.
 
 Only one pass runs at a time, so every outstanding burst belongs to the
 context of the running pass. An R beat or B response whose ID has nothing

@@ -1649,6 +1649,14 @@ The 14 tasks together take 1,186 s (19.8 CPU-minutes), and each stays within
 5 CPU-minutes. ``dma:copy_switch_cover`` and ``dma:copy_restore`` come
 closest, at about 4 minutes each.
 
+With the fifth write channel every DMA task of ``make formal`` was run again,
+two at a time, at a load average of 13 to 16. All passed, and the copy tasks
+stayed close to the process times above (``dma:copy_restore`` 252 s against
+238 s, ``dma:copy_spill`` 189 s against 183 s). The WR4 tasks took 82 s (``dma:write_wr4``), 41 s
+(``dma:window_wr4``), 37 s (``dma:walk_wr4``) and 6 s
+(``dma:walk_wr4_cover``), and the two-pixel unpack tasks of ``pack`` 10 s
+together.
+
 Context scheduler
 ~~~~~~~~~~~~~~~~~
 

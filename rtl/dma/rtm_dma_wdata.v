@@ -1,7 +1,7 @@
 // DMA write data sequencer
 
 module rtm_dma_wdata #(
-    parameter integer CHANNELS = 4,
+    parameter integer CHANNELS = 5,
     parameter integer MAX_OUT  = 16,
     parameter integer DATA_W   = 256,
     parameter integer LEN_W    = 4,

@@ -5,7 +5,7 @@ module rtm_spad_sva #(
     parameter integer BANKS    = 4,
     parameter integer BANK_W   = 2,
     parameter integer READS    = 6,
-    parameter integer WRITES   = 4,
+    parameter integer WRITES   = 5,
     parameter integer ADDR_W   = 14,
     parameter integer DATA_W   = 256
 ) (

@@ -665,8 +665,9 @@ pass. Both FIFOs are larger than 4,096 bits (20,480 and 32,768), so
 64 beats. The case ``split_solve_rate`` of ``make test-dma`` reads a du plane
 and a G plane 512 pixels wide with that memory model and takes the beats in
 the pixel order of a SOLVE pass. With the deeper FIFOs R carries 0.694 beats a
-clock and 0.993 of the cycles in which the memory could send a beat, and with
-64-beat FIFOs it carries 0.396.
+clock and 0.993 of the cycles in which the memory could send a beat. With the
+64-beat FIFOs of the one-chain build (``make test-dma
+DMA_UNIT_DEFINES=-GCHAINS=1 DMA_CASES=split_solve_rate``) it carries 0.396.
 
 Two-pixel streams
 ~~~~~~~~~~~~~~~~~

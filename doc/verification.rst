@@ -184,7 +184,8 @@ of the two column ranges, summed over the stripes.
    * - default
      - ``CHAINS = 2``, ``STAGES = 32``, ``CHAIN_W = 512``
      - every test of the default build, ``pair_final_lag``,
-       ``pair_reset_abort`` and ``pair_deadline``
+       ``pair_reset_abort``, ``pair_deadline`` and
+       ``pair_preempt_boundaries``
    * - ``one_chain``
      - ``CHAINS = 1``, ``CHAIN_W = 960``, the earlier default
      - ``random_<seed>``, the corner-case tests (``zero_gradient``,
@@ -224,6 +225,11 @@ of the two column ranges, summed over the stripes.
        nominal length. The scoreboard applies the deadline rule at every
        check and the bound of one level-1 pass, and the test needs refusals
        at both levels (design review R25)
+   * - ``pair_preempt_boundaries``
+     - ``ctx_preempt_boundaries`` on 200 x 96 pictures, whose level 1 of 100
+       columns is split into ranges of 88 and 76 columns: a low job
+       preempted at every kind of pass boundary against the same job run
+       alone, in two- and three-frame mode
    * - ``pass_lengths``
      - on the build without the scratchpad, which now has two chains, the
        sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
@@ -236,9 +242,9 @@ of the two column ranges, summed over the stripes.
    * - ``chain_stripe_vs_unstriped``
      - the flow and confidence of the striped two-chain build against the
        model of an unstriped one-chain build, byte for byte: 400 x 40 with
-       every stripe split, 328 x 40 whose last stripes have no core column
-       for chain 0's half and run on chain 0 alone, and early stop on the
-       first pass (design review R24)
+       every stripe split, 328 x 40, whose last stripe of each striped level
+       is too narrow to split and runs on chain 0 alone, and early stop on
+       the first pass (design review R24)
    * - ``chain_stripe_levels``
      - striped levels run to their caps: a cap of zero at a striped level,
        three-frame mode, and the largest cap
@@ -248,9 +254,9 @@ of the two column ranges, summed over the stripes.
        levels 1 and 2 in pixels a clock, given as a range because the launch
        is known only to a window (design review R26)
 
-The preemption of a two-chain job at every kind of boundary, against the job
-run alone, is ``ctx_preempt_boundaries`` on the default build, and a WR4
-error response is one of the channels of ``cover_axi_errors``.
+``ctx_preempt_boundaries`` runs on the default build too, so on two chains,
+but at 128 x 96 both chains take the whole of every level. A WR4 error
+response is one of the channels of ``cover_axi_errors``.
 
 Two contexts
 ~~~~~~~~~~~~

@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-SMALL_SIZES = [(64, 48), (66, 34), (32, 32), (128, 96)]
+SMALL_SIZES = [(64, 48), (66, 34), (32, 32), (128, 96), (200, 96)]
 FULL_SIZES = [(1920, 1080)]
 
 

@@ -12,12 +12,15 @@ TOP_TESTS_one_chain = $(RANDOM_TESTS) $(ONE_CHAIN_CORNERS)
 $(addprefix $(TOP_DIR)/one_chain/,$(addsuffix .run,$(ONE_CHAIN_CORNERS))): $(TOP_DIR)/cases/.directed
 
 # Directed tests of the default build: fused final passes whose chains lag
-# by part of a row, reset and abort with both chains busy, and the deadline
-# sweep over full-width split passes with the required memory model
+# by part of a row, reset and abort with both chains busy, the deadline
+# sweep over full-width split passes with the required memory model, and
+# preemption at every boundary of a job whose level 1 is split into ranges
+# of unequal width
 CHAIN_DEFAULT_TESTS := pair_final_lag pair_reset_abort pair_deadline
-TOP_TESTS_default += $(CHAIN_DEFAULT_TESTS)
+TOP_TESTS_default += $(CHAIN_DEFAULT_TESTS) pair_preempt_boundaries
 $(addprefix $(TOP_DIR)/default/,$(addsuffix .run,$(CHAIN_DEFAULT_TESTS))): $(TOP_DIR)/cases/.directed
 $(TOP_DIR)/default/pair_deadline.run: TOP_RUN_ARGS += +TIMEOUT=6000000
+$(TOP_DIR)/default/pair_preempt_boundaries.run: TOP_RUN_ARGS += +TIMEOUT=12000000
 
 # STAGES = 8 and CHAIN_W = 20 give a pair of 16 columns and no room for a
 # stripe, so a level 1 of 16 columns runs and one of 17 is a size error

@@ -1,27 +1,30 @@
 // A low job preempted at every pass boundary against the same job alone
 
 class rtm_test_ctx_boundaries extends rtm_test_ctx;
-  localparam int Width = 128;
-  localparam int Height = 96;
   localparam int Attempts = 5;
+
+  // Picture of both jobs
+  int width = 128;
+  int height = 96;
 
   // Preemptions that matched a boundary, by what the model found there
   int unsigned kinds_hit[string];
 
-  function new(rtm_env test_env);
+  function new(rtm_env test_env, int picture_width = 128);
     super.new(test_env);
-    name = "ctx_preempt_boundaries";
+    width = picture_width;
+    name = width == 128 ? "ctx_preempt_boundaries" : "pair_preempt_boundaries";
     job_timeout = 600_000;
   endfunction
 
   function bit striped_build();
-    return rtm_level_width(Width, 1) > env.stripe_w;
+    return rtm_level_width(width, 1) > env.stripe_w;
   endfunction
 
   // Name of a boundary for the summary: the pass before it and the image
   function string boundary_name(rtm_scoreboard::spill_t spill);
     string text = rtm_plan::kind_name(spill.kind);
-    if (env.stripe_w > 0 && spill.level >= 1 && rtm_level_width(Width, spill.level) > env.stripe_w)
+    if (env.stripe_w > 0 && spill.level >= 1 && rtm_level_width(width, spill.level) > env.stripe_w)
       text = {text, " striped"};
     case (spill.segments)
       0: text = {text, ", no image"};
@@ -114,8 +117,8 @@ class rtm_test_ctx_boundaries extends rtm_test_ctx;
     // Level 1 striped where the build stripes it, else every pass kind
     if (striped_build()) low_caps = '{8'd2, 8'd1, 8'd1, 8'd1};
     else low_caps = '{8'd1, 8'd0, 8'd1, 8'd3};
-    low_job = tex_job($sformatf("%s low", mode), Width, Height, 4, three_frame, low_caps);
-    high_job = tex_job("high", Width, Height, 4, 0, high_caps);
+    low_job = tex_job($sformatf("%s low", mode), width, height, 4, three_frame, low_caps);
+    high_job = tex_job("high", width, height, 4, 0, high_caps);
     env.write_sched(high_mode(high));
 
     // The low job alone gives the reference record and its pass times
@@ -162,7 +165,7 @@ class rtm_test_ctx_boundaries extends rtm_test_ctx;
   virtual task run();
     string required[$];
     steady_memory();
-    if (!env.spad_en || !rtm_spad_fits(Width, Height, env.spad_kib))
+    if (!env.spad_en || !rtm_spad_fits(width, height, env.spad_kib))
       phase("the build keeps no scratchpad image of this job, so every SPILL is empty");
     sweep(0, 0);
     if (env.tri_en) sweep(1, 1);

@@ -360,7 +360,7 @@ class rtm_test_random extends rtm_test;
       end
 
       EventAxiError: begin
-        int channel = $urandom_range(0, 9);
+        int channel = $urandom_range(0, int'(env.mem.last_write_channel()));
         bit [1:0] resp = $urandom_range(0, 1) ? 2'b10 : 2'b11;
         int unsigned skip = $urandom_range(0, 4);
         env.mem.arm_error(channel, skip, resp);

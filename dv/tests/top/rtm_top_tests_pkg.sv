@@ -294,6 +294,10 @@ package rtm_top_tests_pkg;
         rtm_test_ctx_abort_race test = new(env);
         return test;
       end
+      "pair_preempt_boundaries": begin
+        rtm_test_ctx_boundaries test = new(env, 200);
+        return test;
+      end
       "pair_final_lag": begin
         rtm_test_pair_final_lag test = new(env);
         return test;

@@ -103,7 +103,9 @@ register header check, `make test-top`, `make coefficients`, `make accuracy`,
 line. The unit and top-level tests are built with Verilator's line and branch
 coverage, and `make coverage` merges their data at the end. `.ci/run` is
 the same command with the tool checks that CI needs. `make help` lists the
-other targets, among them `make target-default` (the full-size default job),
+other targets, among them `make target-default` (the full-size default job
+on the two-chain default build) and `make target-default-one-chain` (the same
+job on one chain),
 `make accuracy-full`, `make wordlength`, `make synth` and the gate-level
 checks (`make gls-netlist`, then `make gls`). The verification
 chapter (`doc/verification.rst`) describes the tests, the formal proofs and
@@ -119,8 +121,9 @@ stalls on every channel.
 |---|---|---|---|
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
-| Default two-frame job, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met) | `make target-default` |
-| AXI traffic of the default job, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default` |
+| Default two-frame job on two chains, job start to last write response, AXI traffic, every pass against its nominal length and the rate of the level-1 and level-2 SOLVE passes | 6.0 M cycles, 60 MB | not measured: the two-chain datapath is not in the RTL yet | `make target-default` |
+| Default two-frame job on one chain, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met), measured when the one-chain build was the default | `make target-default-one-chain` |
+| AXI traffic of the default job on one chain, engine counters and memory model | 60 MB | 57,010,336 bytes (met), measured when the one-chain build was the default | `make target-default-one-chain` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
@@ -328,6 +331,8 @@ weakness found in review.
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
+| Two-chain tests | The default, no-three-frame, no-scratchpad, no-post, `pair_limit` and `chain_striped` builds have two chains, and their tests (among them `pair_final_lag`, `pair_reset_abort`, `pair_deadline`, `pair_limit` and `chain_stripe_vs_unstriped`) have not passed, because the two-chain datapath is not in the RTL yet. The testbench side was checked on one chain only. |
+| WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
 | Pyramid column bypass | Only levels one transfer wide use it, so only the small unit cases (`small_8x8`, `tiny_5x3`) and the run of mutant M49 exercise it. |

@@ -890,7 +890,9 @@ over both:
        SPILL of nothing
 
 Two cover points are planned for two chains. Their covergroups exist only in
-two-chain builds, so the one-chain builds add no unhit bins.
+two-chain builds, so the one-chain builds add no unhit bins. They and the WR4
+bin of the AXI error channel came after the figures above, and no run of
+``make coverage`` has counted them yet.
 
 .. list-table::
    :header-rows: 1

@@ -42,7 +42,9 @@ class rtm_test_target extends rtm_test;
 
   // Every pass seen at the port against its nominal length, and the rate of
   // the SOLVE passes at levels 1 and 2 from their launch to their last write
-  // response. The launch is known only to a window, so each figure is a range.
+  // response. The launch is known only to a window, so each figure is a
+  // range. A pass after one in the scratchpad has a launch window as wide as
+  // that pass, so its length is printed but not checked.
   function void check_passes(rtm_job job);
     rtm_plan plan = env.sb.last_plan;
     if (plan == null || plan.job.tag != job.tag) begin
@@ -55,12 +57,16 @@ class rtm_test_target extends rtm_test;
           rtm_level_height(job.height, pass.level);
       string what = $sformatf("target: pass %0d, %s%0d", i, rtm_plan::kind_name(pass.kind),
                               pass.level);
+      bit after_port = i == 0 || (plan.passes[i-1].last_response >= 0 &&
+                                  plan.passes[i-1].spad_beats == 0);
       if (pass.last_response < 0 || pass.spad_beats != 0) continue;
-      rtm_report::note($sformatf("%s: length %0d to %0d, nominal %0d", what, plan.length_low(i),
-                                 plan.length_high(i), pass.nominal));
-      rtm_report::check(plan.length_high(i) <= pass.nominal,
-                        $sformatf("%s: length up to %0d within the nominal %0d", what,
-                                  plan.length_high(i), pass.nominal));
+      rtm_report::note($sformatf("%s: length %0d to %0d, nominal %0d%s", what, plan.length_low(i),
+                                 plan.length_high(i), pass.nominal,
+                                 after_port ? "" : ", after a pass in the scratchpad, not checked"));
+      if (after_port)
+        rtm_report::check(plan.length_high(i) <= pass.nominal,
+                          $sformatf("%s: length up to %0d within the nominal %0d", what,
+                                    plan.length_high(i), pass.nominal));
       if (pass.kind == RTM_PASS_SOLVE && pass.level <= 2)
         rtm_report::note($sformatf("%s: rate %0.3f to %0.3f pixels a clock", what,
                                    real'(pixels) / real'(plan.length_high(i)),

@@ -254,7 +254,9 @@ class rtm_plan;
         total += nominal(RTM_PASS_GRAD, l) + longint'(cap) * nominal(RTM_PASS_SOLVE, l) +
             nominal(RTM_PASS_PROP, l);
       else if (cap == 1) total += nominal(RTM_PASS_SOLVE0, l) + nominal(RTM_PASS_PROP, l);
-      else total += longint'(cap) * nominal(RTM_PASS_SOLVE, l);
+      else
+        total += nominal(RTM_PASS_SOLVE0, l) + longint'(cap - 2) * nominal(RTM_PASS_SOLVE, l) +
+            nominal(RTM_PASS_FINAL, l);
     end
     return total;
   endfunction

@@ -122,8 +122,9 @@ stalls on every channel.
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
 | Default two-frame job on two chains, job start to last write response, AXI traffic, every pass against its nominal length and the rate of the level-1 and level-2 SOLVE passes | 6.0 M cycles, 60 MB | not measured: the two-chain datapath is not in the RTL yet | `make target-default` |
-| Default two-frame job on one chain, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met), measured when the one-chain build was the default | `make target-default-one-chain` |
-| AXI traffic of the default job on one chain, engine counters and memory model | 60 MB | 57,010,336 bytes (met), measured when the one-chain build was the default | `make target-default-one-chain` |
+| Default two-frame job on one chain, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met) | `make target-default-one-chain` |
+| AXI traffic of the default job on one chain, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default-one-chain` |
+| The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |

@@ -227,11 +227,17 @@ module rtm_iter_pair_tb #(
   endfunction
 
   // Tell whether the sequencer splits a pass of read width w
-  function automatic bit split_of(input int kind, input int w, input int core_lo, input int core_hi);
+  function automatic bit split_of(input int kind, input int w, input int core_lo,
+                                  input int core_hi);
     int cut;
     cut = ceil8((w + 1) / 2);
-    return is_iterating(kind) && w > 8 && core_lo <= min2(core_hi, cut - 1) &&
-        max2(core_lo, cut) <= core_hi;
+    return is_iterating(
+        kind
+    ) && w > 8 && core_lo <= min2(
+        core_hi, cut - 1
+    ) && max2(
+        core_lo, cut
+    ) <= core_hi;
   endfunction
 
   // Find a name in the +KNOWN= list of known failures
@@ -357,7 +363,8 @@ module rtm_iter_pair_tb #(
       if (m_rec_valid && m_rec_ready) begin
         if (rec0_idx >= lane0.size()) begin
           found++;
-          if (rec_errors < 8) $display("  m_rec record %0d beyond the %0d expected", rec0_idx, lane0.size());
+          if (rec_errors < 8)
+            $display("  m_rec record %0d beyond the %0d expected", rec0_idx, lane0.size());
         end else begin
           int index;
           int unsigned exp_du;
@@ -385,7 +392,8 @@ module rtm_iter_pair_tb #(
       if (m_rec1_valid && m_rec1_ready) begin
         if (rec1_idx >= lane1.size()) begin
           found++;
-          if (rec_errors < 8) $display("  m_rec1 record %0d beyond the %0d expected", rec1_idx, lane1.size());
+          if (rec_errors < 8)
+            $display("  m_rec1 record %0d beyond the %0d expected", rec1_idx, lane1.size());
         end else begin
           int index;
           int unsigned exp_du;
@@ -398,9 +406,10 @@ module rtm_iter_pair_tb #(
           if (m_rec1_data !== exp_du || m_rec1_eol !== exp_eol || m_rec1_eof !== exp_eof) begin
             found++;
             if (rec_errors < 8) begin
-              $display("  m_rec1 record %0d, pixel (%0d, %0d): du %08h expected %08h, eol %0b/%0b eof %0b/%0b",
-                       rec1_idx, index % width_now, index / width_now, m_rec1_data, exp_du,
-                       m_rec1_eol, exp_eol, m_rec1_eof, exp_eof);
+              $display(
+                  "  m_rec1 record %0d, pixel (%0d, %0d): du %08h expected %08h, eol %0b/%0b eof %0b/%0b",
+                  rec1_idx, index % width_now, index / width_now, m_rec1_data, exp_du, m_rec1_eol,
+                  exp_eol, m_rec1_eof, exp_eof);
             end
           end
         end
@@ -434,8 +443,10 @@ module rtm_iter_pair_tb #(
       hold_errors <= 0;
     end else begin
       if (held0_reg && (!m_rec_valid || {m_rec_data, m_rec_eol, m_rec_eof} !== last0_reg)) found++;
-      if (held1_reg && (!m_rec1_valid || {m_rec1_data, m_rec1_eol, m_rec1_eof} !== last1_reg)) found++;
-      if (found != 0 && hold_errors < 4) $display("  output record dropped or changed before it was taken");
+      if (held1_reg && (!m_rec1_valid || {m_rec1_data, m_rec1_eol, m_rec1_eof} !== last1_reg))
+        found++;
+      if (found != 0 && hold_errors < 4)
+        $display("  output record dropped or changed before it was taken");
       hold_errors <= hold_errors + found;
     end
     held0_reg <= rst_n && !clear && m_rec_valid && !m_rec_ready;
@@ -472,9 +483,9 @@ module rtm_iter_pair_tb #(
 
   task automatic pulse_clear();
     @(negedge clk);
-    clear   = 1'b1;
-    du_run  = 1'b0;
-    g_run   = 1'b0;
+    clear = 1'b1;
+    du_run = 1'b0;
+    g_run = 1'b0;
     rec_run = 1'b0;
     acc_watch = 1'b0;
     acc_forbid = 1'b0;
@@ -494,7 +505,7 @@ module rtm_iter_pair_tb #(
       x = 0;
       while (x < width) begin
         int step;
-        rng  = xorshift(rng);
+        rng = xorshift(rng);
         step = (x + 1 < width && (pairing == PAIRS || (pairing == MIXED && rng[4]))) ? 2 : 1;
         step_at[y*width+x] = step;
         if (step == 2) step_at[y*width+x+1] = 0;
@@ -547,8 +558,17 @@ module rtm_iter_pair_tb #(
   // Build a level in the model, whole or as the source of its stripes
   task automatic setup_level(input int kind, input bit du_zero, input int width, input int height,
                              input int du_mode, input int g_mode, input int unsigned seed);
-    n_pix = iter_case_setup(width, height, reads_du_of(kind, du_zero) ? du_mode : DU_ZERO, g_mode,
-                            seed, is_iterating(kind) ? STAGES : 0);
+    n_pix = iter_case_setup(
+        width,
+        height,
+        reads_du_of(
+            kind, du_zero
+        ) ? du_mode : DU_ZERO,
+        g_mode,
+        seed,
+        is_iterating(
+            kind) ? STAGES : 0
+    );
     if (n_pix < 0) begin
       failed++;
       $display("FAIL model_column_sums (the column sums miss the model's change sum)");
@@ -557,7 +577,8 @@ module rtm_iter_pair_tb #(
   endtask
 
   // Describe the division of a pass and count the awkward ones
-  task automatic describe_split(input int width, input int core_lo, input int core_hi, input int cut);
+  task automatic describe_split(input int width, input int core_lo, input int core_hi,
+                                input int cut);
     int e0;
     int b1;
     int delta0;
@@ -567,9 +588,10 @@ module rtm_iter_pair_tb #(
     delta0 = (STAGES * (1 + LATENCY) + LEAD - 1) % e0;
     delta1 = (STAGES * (1 + LATENCY) + LEAD - 1) % (width - b1);
     if (delta0 != 0 && delta1 != 0 && e0 != width - b1) delta_cases++;
-    $display("  split at %0d: chain 0 reads 0 to %0d, core %0d to %0d, delta %0d; chain 1 reads %0d to %0d, core %0d to %0d, delta %0d",
-             cut, e0 - 1, core_lo, min2(core_hi, cut - 1), delta0, b1, width - 1,
-             max2(core_lo, cut), core_hi, delta1);
+    $display(
+        "  split at %0d: chain 0 reads 0 to %0d, core %0d to %0d, delta %0d; chain 1 reads %0d to %0d, core %0d to %0d, delta %0d",
+        cut, e0 - 1, core_lo, min2(core_hi, cut - 1), delta0, b1, width - 1, max2(core_lo, cut),
+        core_hi, delta1);
   endtask
 
   // Configure and start a pass on the case set up last
@@ -654,8 +676,9 @@ module rtm_iter_pair_tb #(
     while ((rec0_idx < n0 || rec1_idx < n1) && cycle < limit) @(negedge clk);
     if (rec0_idx < n0 || rec1_idx < n1) begin
       extra++;
-      $display("  timed out with %0d of %0d records on m_rec and %0d of %0d on m_rec1, %0d du and %0d G pixels taken",
-               rec0_idx, n0, rec1_idx, n1, du_idx, g_idx);
+      $display(
+          "  timed out with %0d of %0d records on m_rec and %0d of %0d on m_rec1, %0d du and %0d G pixels taken",
+          rec0_idx, n0, rec1_idx, n1, du_idx, g_idx);
     end
     if (!du_forbid && du_idx != n_pix) begin
       extra++;
@@ -719,9 +742,10 @@ module rtm_iter_pair_tb #(
       steady = on_lane1 ? eol1_at[last_row] - eol1_at[first_row] :
           eol0_at[last_row] - eol0_at[first_row];
       cycles = (last_row - first_row) * row_cycles;
-      $display("  rows %0d to %0d in %0d cycles, %0.4f pixels a clock, %0d cycles a row expected (%0.4f pixels a clock)",
-               first_row, last_row, steady, real'((last_row - first_row) * width) / real'(steady),
-               row_cycles, real'(width) / real'(row_cycles));
+      $display(
+          "  rows %0d to %0d in %0d cycles, %0.4f pixels a clock, %0d cycles a row expected (%0.4f pixels a clock)",
+          first_row, last_row, steady, real'((last_row - first_row) * width) / real'(steady),
+          row_cycles, real'(width) / real'(row_cycles));
       if (steady > longint'(cycles) + 2) begin
         extra++;
         $display("  rate below the target, %0d cycles over %0d rows", steady - longint'(cycles),
@@ -729,10 +753,11 @@ module rtm_iter_pair_tb #(
       end
 
       // Bound the whole pass by the rows and the chain fill
-      cycles = ((measure == 1) ? wide * height : n_pix + wide) + RATE_SLACK;
+      cycles  = ((measure == 1) ? wide * height : n_pix + wide) + RATE_SLACK;
       allowed = longint'(cycles) + fill;
-      $display("  %0d pixels in %0d cycles from the first input to the last record, %0d allowed with a chain fill of %0d, first record after %0d cycles",
-               n_pix, span, allowed, fill, first_out - first_in);
+      $display(
+          "  %0d pixels in %0d cycles from the first input to the last record, %0d allowed with a chain fill of %0d, first record after %0d cycles",
+          n_pix, span, allowed, fill, first_out - first_in);
       fill_errors = 0;
       if (span > allowed) begin
         fill_errors++;
@@ -766,9 +791,9 @@ module rtm_iter_pair_tb #(
       int e0;
       int w1;
       int rows;
-      cut = ceil8((w + 1) / 2);
-      e0 = min2(w, cut + STAGES);
-      w1 = w - max2(0, cut - STAGES);
+      cut  = ceil8((w + 1) / 2);
+      e0   = min2(w, cut + STAGES);
+      w1   = w - max2(0, cut - STAGES);
       rows = (STAGES * (1 + LATENCY) + LEAD - 1) / w1;
       if (split_of(int'(RTM_PASS_FINAL), w, 0, w - 1) && rows * (e0 - w1) > worst) begin
         worst = rows * (e0 - w1);
@@ -782,16 +807,15 @@ module rtm_iter_pair_tb #(
 
   // Run one whole-level pass with stalls on every stream
   task automatic run_stalled(input string name, input int kind, input bit du_zero, input bit g_read,
-                             input int width, input int height, input int du_mode,
-                             input int g_mode, input int unsigned seed, input int pairing,
-                             input int in_du, input int in_g, input int out0, input int out1,
-                             input int measure);
+                             input int width, input int height, input int du_mode, input int g_mode,
+                             input int unsigned seed, input int pairing, input int in_du,
+                             input int in_g, input int out0, input int out1, input int measure);
     if (!case_selected(name)) return;
     $display("case %s: kind %0d, %0dx%0d, %s, valid %0d%%/%0d%%, ready %0d%%/%0d%%", name, kind,
              width, height, pairing_name(pairing), in_du, in_g, out0, out1);
     setup_level(kind, du_zero, width, height, du_mode, g_mode, seed);
-    launch_pass(kind, du_zero, g_read, width, height, 1'b0, 12'd0, 0, width - 1, pairing, in_du, in_g,
-                out0, out1, seed);
+    launch_pass(kind, du_zero, g_read, width, height, 1'b0, 12'd0, 0, width - 1, pairing, in_du,
+                in_g, out0, out1, seed);
     sum_now = iter_expect_sum();
     finish_pass(name, kind, width, height, measure);
   endtask
@@ -799,8 +823,8 @@ module rtm_iter_pair_tb #(
   task automatic run_pass(input string name, input int kind, input bit du_zero, input bit g_read,
                           input int width, input int height, input int du_mode, input int g_mode,
                           input int unsigned seed, input int in_p, input int out_p);
-    run_stalled(name, kind, du_zero, g_read, width, height, du_mode, g_mode, seed, PAIRS, in_p, in_p,
-                out_p, out_p, 0);
+    run_stalled(name, kind, du_zero, g_read, width, height, du_mode, g_mode, seed, PAIRS, in_p,
+                in_p, out_p, out_p, 0);
   endtask
 
   // Solve a level wider than the pair as stripes, each divided between the
@@ -833,8 +857,8 @@ module rtm_iter_pair_tb #(
       $display("  stripe %0d: core %0d to %0d, read %0d to %0d", stripe, lo, hi - 1, read_lo,
                read_hi - 1);
       iter_window(read_lo, read_hi - read_lo);
-      launch_pass(int'(RTM_PASS_SOLVE), du_zero, 1'b0, read_hi - read_lo, height, 1'b1, 12'(read_lo),
-                  lo - read_lo, hi - 1 - read_lo, pairing, in_p, in_p, out_p,
+      launch_pass(int'(RTM_PASS_SOLVE), du_zero, 1'b0, read_hi - read_lo, height, 1'b1,
+                  12'(read_lo), lo - read_lo, hi - 1 - read_lo, pairing, in_p, in_p, out_p,
                   (out_p > 20) ? out_p - 20 : out_p, seed + 32'(stripe));
       sum_now = iter_column_sum(lo, hi - 1);
       level_sum += sum_now;
@@ -860,8 +884,8 @@ module rtm_iter_pair_tb #(
     $display("case %s: split SOLVE of %0dx10 cleared after %0d cycles", name, width,
              100 + 20 * STAGES);
     setup_level(int'(RTM_PASS_SOLVE), 1'b0, width, 10, DU_SMALL, G_TYPICAL, 32'd77);
-    launch_pass(int'(RTM_PASS_SOLVE), 1'b0, 1'b0, width, 10, 1'b0, 12'd0, 0, width - 1, MIXED, 80, 70,
-                60, 50, 32'd77);
+    launch_pass(int'(RTM_PASS_SOLVE), 1'b0, 1'b0, width, 10, 1'b0, 12'd0, 0, width - 1, MIXED, 80,
+                70, 60, 50, 32'd77);
     repeat (100 + 20 * STAGES) @(negedge clk);
     pulse_clear();
     case_errors = 0;
@@ -930,8 +954,8 @@ module rtm_iter_pair_tb #(
                32'(w), 100, 100);
     end
     for (int w = RTM_MIN_LEVEL_DIM; w <= 9; w++) begin
-      run_stalled($sformatf("width_%0d_final_single", w), int'(RTM_PASS_FINAL), 0, 0, w, 7,
-                  DU_FULL, G_TYPICAL, 32'(20 + w), SINGLES, 100, 100, 100, 100, 0);
+      run_stalled($sformatf("width_%0d_final_single", w), int'(RTM_PASS_FINAL), 0, 0, w, 7, DU_FULL,
+                  G_TYPICAL, 32'(20 + w), SINGLES, 100, 100, 100, 100, 0);
     end
     run_pass("final_width_7", int'(RTM_PASS_FINAL), 0, 0, 7, 5, DU_FULL, G_STEEP, 41, 100, 100);
     run_pass("final_width_9", int'(RTM_PASS_FINAL), 0, 0, 9, 5, DU_FULL, G_STEEP, 42, 100, 100);
@@ -940,24 +964,26 @@ module rtm_iter_pair_tb #(
     // Odd widths, and the pair limit with the widths just under it
     run_pass("odd_11", int'(RTM_PASS_SOLVE), 0, 0, 11, 7, DU_FULL, G_TYPICAL, 51, 100, 100);
     run_pass("odd_13_final", int'(RTM_PASS_FINAL), 0, 0, 13, 6, DU_SMALL, G_FLAT, 52, 100, 100);
-    run_pass("odd_limit", int'(RTM_PASS_SOLVE), 0, 0, odd_limit, 6, DU_SMALL, G_EXPONENTS, 53,
-             100, 100);
+    run_pass("odd_limit", int'(RTM_PASS_SOLVE), 0, 0, odd_limit, 6, DU_SMALL, G_EXPONENTS, 53, 100,
+             100);
     run_pass("odd_limit_final", int'(RTM_PASS_FINAL), 0, 0, odd_limit, 6, DU_FULL, G_TYPICAL, 54,
              100, 100);
     run_pass("limit", int'(RTM_PASS_SOLVE), 0, 0, line, 6, DU_SMALL, G_TYPICAL, 55, 100, 100);
     run_pass("limit_final", int'(RTM_PASS_FINAL), 0, 0, line, 6, DU_FULL, G_STEEP, 56, 100, 100);
-    run_pass("limit_solve0", int'(RTM_PASS_SOLVE0), 1, 0, line, 6, DU_ZERO, G_TYPICAL, 57, 100, 100);
+    run_pass("limit_solve0", int'(RTM_PASS_SOLVE0), 1, 0, line, 6, DU_ZERO, G_TYPICAL, 57, 100,
+             100);
     for (int i = 2; i <= 8; i += 3) begin
       under = line - i;
-      run_pass($sformatf("under_limit_%0d", under), int'(RTM_PASS_SOLVE), 0, 0, under, 5,
-               DU_SMALL, G_TYPICAL, 32'(60 + i), 100, 100);
+      run_pass($sformatf("under_limit_%0d", under), int'(RTM_PASS_SOLVE), 0, 0, under, 5, DU_SMALL,
+               G_TYPICAL, 32'(60 + i), 100, 100);
       run_pass($sformatf("under_limit_%0d_final", under), int'(RTM_PASS_FINAL), 0, 0, under, 5,
                DU_SMALL, G_FLAT, 32'(70 + i), 100, 100);
     end
 
     // Unequal column ranges, with delta zero and not zero on each chain
     run_pass("unequal_17", int'(RTM_PASS_SOLVE), 0, 0, 17, 8, DU_SMALL, G_TYPICAL, 81, 100, 100);
-    run_pass("unequal_17_final", int'(RTM_PASS_FINAL), 0, 0, 17, 8, DU_FULL, G_TYPICAL, 82, 100, 100);
+    run_pass("unequal_17_final", int'(RTM_PASS_FINAL), 0, 0, 17, 8, DU_FULL, G_TYPICAL, 82, 100,
+             100);
     run_pass("unequal_25", int'(RTM_PASS_SOLVE), 0, 0, 25, 8, DU_SMALL, G_FLAT, 83, 100, 100);
     run_pass("unequal_25_final", int'(RTM_PASS_FINAL), 0, 0, 25, 9, DU_SMALL, G_TYPICAL, 84, 100,
              100);
@@ -983,8 +1009,8 @@ module rtm_iter_pair_tb #(
     end
 
     // Stall every stream, each with its own gaps
-    run_stalled("stall_inputs", int'(RTM_PASS_SOLVE), 0, 0, line - 3, 7, DU_SMALL, G_FLAT, 91, PAIRS,
-                35, 60, 100, 100, 0);
+    run_stalled("stall_inputs", int'(RTM_PASS_SOLVE), 0, 0, line - 3, 7, DU_SMALL, G_FLAT, 91,
+                PAIRS, 35, 60, 100, 100, 0);
     run_stalled("stall_outputs", int'(RTM_PASS_SOLVE), 0, 0, line - 3, 7, DU_SMALL, G_FLAT, 92,
                 PAIRS, 100, 100, 30, 45, 0);
     run_stalled("stall_rec1_only", int'(RTM_PASS_SOLVE), 0, 0, line, 8, DU_SMALL, G_TYPICAL, 93,
@@ -1006,8 +1032,8 @@ module rtm_iter_pair_tb #(
                 PAIRS, 100, 100, 8, 100, 0);
     for (int i = 0; i < 3; i++) begin
       run_stalled($sformatf("stall_seed_%0d", 200 + i), int'(RTM_PASS_SOLVE), 0, 0,
-                  9 + int'((i * 7 + 5) % (line - 8)), 6 + i, DU_SMALL, G_EXPONENTS,
-                  32'(200 + i), MIXED, 40 + 20 * i, 80 - 20 * i, 50 + 15 * i, 70 - 25 * i, 0);
+                  9 + int'((i * 7 + 5) % (line - 8)), 6 + i, DU_SMALL, G_EXPONENTS, 32'(200 + i),
+                  MIXED, 40 + 20 * i, 80 - 20 * i, 50 + 15 * i, 70 - 25 * i, 0);
     end
 
     // Cover the pairings and the other pass kinds
@@ -1057,20 +1083,21 @@ module rtm_iter_pair_tb #(
       int height;
       int kind;
       int percent[4];
-      width  = RTM_MIN_LEVEL_DIM + int'($urandom_range(line - RTM_MIN_LEVEL_DIM));
+      width = RTM_MIN_LEVEL_DIM + int'($urandom_range(line - RTM_MIN_LEVEL_DIM));
       height = RTM_MIN_LEVEL_DIM + int'($urandom_range(12));
       kind   = (i % 3 == 0) ? int'(RTM_PASS_SOLVE) : (i % 3 == 1) ? int'(RTM_PASS_FINAL) :
           int'(RTM_PASS_SOLVE0);
-      foreach (percent[k]) percent[k] = ($urandom_range(3) == 0) ? 100 : 10 + int'($urandom_range(90));
+      foreach (percent[k])
+      percent[k] = ($urandom_range(3) == 0) ? 100 : 10 + int'($urandom_range(90));
       run_stalled($sformatf("random_%0d", i), kind, kind == int'(RTM_PASS_SOLVE0), 0, width, height,
                   DU_SMALL + int'($urandom_range(2)), int'($urandom_range(4)), 32'(300 + i),
                   int'($urandom_range(2)), percent[0], percent[1], percent[2], percent[3], 0);
     end
     for (int i = 0; i < random_cases / 6; i++) begin
       run_striped_level($sformatf("random_stripes_%0d", i), 1'(i % 2),
-                        line + 1 + int'($urandom_range(3 * line)), RTM_MIN_LEVEL_DIM +
-                        int'($urandom_range(6)), DU_SMALL, int'($urandom_range(4)), 32'(400 + i),
-                        int'($urandom_range(2)), 30 + int'($urandom_range(70)),
+                        line + 1 + int'($urandom_range(3 * line)),
+                        RTM_MIN_LEVEL_DIM + int'($urandom_range(6)), DU_SMALL, int'($urandom_range(4
+                        )), 32'(400 + i), int'($urandom_range(2)), 30 + int'($urandom_range(70)),
                         30 + int'($urandom_range(70)));
     end
 
@@ -1088,7 +1115,8 @@ module rtm_iter_pair_tb #(
     if (case_selected("delta_coverage")) begin
       if (delta_cases == 0) begin
         failed++;
-        $display("FAIL delta_coverage (no split pass had unequal ranges and delta not zero on both chains)");
+        $display(
+            "FAIL delta_coverage (no split pass had unequal ranges and delta not zero on both chains)");
       end else begin
         passed++;
         $display("PASS delta_coverage (%0d split passes)", delta_cases);

@@ -135,10 +135,12 @@ widths where the column skew delta_c of the microarchitecture chapter
 on either chain. The testbench prints the division and both deltas of every
 split pass, and the
 case ``delta_coverage`` fails unless one ran with unequal ranges and both
-deltas not zero. The fused passes also run at the width where chain 1 trails
-chain 0 by the most pixels, q_1 (W_0 - W_1) in that section (228 pixels at
-width 17 in ``s4w20``, 160 at width 17 in ``s8w60``), over enough rows for
-the skew to build up, with and without stalls. Stalls are put on each stream
+deltas not zero. The fused passes also run at the width where chain 0's pair
+FIFO must hold the most pixels for the joiner, N_0 in that section (219 at
+width 17 in ``s4w20`` and 147 at width 17 in ``s8w60``), over enough rows for
+chain 1 to trail by whole rows, with and without stalls. The widest level,
+where N_1 is largest, runs fused in the limit and rate cases. Stalls are put
+on each stream
 alone and on all four, and the
 striped levels include a last stripe of one column and stripes whose cut
 leaves one chain without core columns, which then run unsplit.

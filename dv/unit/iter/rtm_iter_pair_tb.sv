@@ -779,29 +779,35 @@ module rtm_iter_pair_tb #(
     return (pairing == PAIRS) ? "pairs" : (pairing == SINGLES) ? "single pixels" : "mixed";
   endfunction
 
-  // Find the split width where chain 1 trails chain 0 by the most pixels,
-  // q_1 (W_0 - W_1) as the microarchitecture chapter derives it
+  // Find the split width where chain 0's pair FIFO must hold the most
+  // pixels for the joiner, N_0 of the microarchitecture chapter
   task automatic find_worst_skew(output int skew_width, output int skew_rows);
     int worst;
-    worst = -1;
+    worst = -1000000;
     skew_width = 9;
     skew_rows = RTM_MIN_LEVEL_DIM;
     for (int w = 9; w <= PAIR_W; w++) begin
       int cut;
+      int b1;
       int e0;
       int w1;
       int rows;
-      cut  = ceil8((w + 1) / 2);
-      e0   = min2(w, cut + STAGES);
-      w1   = w - max2(0, cut - STAGES);
+      int delta1;
+      int need;
+      cut = ceil8((w + 1) / 2);
+      b1 = max2(0, cut - STAGES);
+      e0 = min2(w, cut + STAGES);
+      w1 = w - b1;
       rows = (STAGES * (1 + LATENCY) + LEAD - 1) / w1;
-      if (split_of(int'(RTM_PASS_FINAL), w, 0, w - 1) && rows * (e0 - w1) > worst) begin
-        worst = rows * (e0 - w1);
+      delta1 = (STAGES * (1 + LATENCY) + LEAD - 1) % w1;
+      need = rows * (e0 - w1) + min2(e0, b1 + delta1 + 1) - delta1 - 1 - e0 - 4;
+      if (split_of(int'(RTM_PASS_FINAL), w, 0, w - 1) && need > worst) begin
+        worst = need;
         skew_width = w;
         skew_rows = STAGES + rows + 12;
       end
     end
-    $display("  largest skew %0d pixels at width %0d, run over %0d rows", worst, skew_width,
+    $display("  largest N_0 %0d pixels at width %0d, run over %0d rows", worst, skew_width,
              skew_rows);
   endtask
 
@@ -992,8 +998,8 @@ module rtm_iter_pair_tb #(
     run_pass("unequal_under_limit_7", int'(RTM_PASS_FINAL), 0, 0, line - 7, 7, DU_FULL, G_STEEP, 86,
              100, 100);
 
-    // Run the joined passes at the width of the largest skew between the
-    // chains, over enough rows for chain 1 to trail by whole rows
+    // Run the joined passes where chain 0's pair FIFO must hold the most,
+    // over enough rows for chain 1 to trail by whole rows
     begin
       int skew_width;
       int skew_rows;

@@ -131,19 +131,20 @@ never see ready.
 The cases cover widths 4 to 9 (9 is the first split width), odd widths, the
 pair limit and the widths just under it, column ranges of unequal width, and
 widths where the column skew delta_c of the microarchitecture chapter
-(section FIFO depths, the remainder of S (1 + 20) + 12 by W_c) is not zero
-on either chain. The testbench prints the division and both deltas of every
-split pass, and the
-case ``delta_coverage`` fails unless one ran with unequal ranges and both
-deltas not zero. The fused passes also run at the width where chain 0's pair
-FIFO must hold the most pixels for the joiner, N_0 in that section (219 at
-width 17 in ``s4w20`` and 147 at width 17 in ``s8w60``), over enough rows for
-chain 1 to trail by whole rows, with and without stalls. The widest level,
-where N_1 is largest, runs fused in the limit and rate cases. Stalls are put
-on each stream
-alone and on all four, and the
-striped levels include a last stripe of one column and stripes whose cut
-leaves one chain without core columns, which then run unsplit.
+(section FIFO depths, the remainder of S (1 + 20) + 12 by W_c) is not zero on
+either chain. The testbench prints the division and both deltas of every
+split pass, and the case ``delta_coverage`` fails unless one ran with unequal
+ranges and both deltas not zero. The fused passes also run at the width where
+chain 0's pair FIFO must hold the most pixels for the joiner, N_0 in that
+section (219 at width 17 in ``s4w20`` and 147 at width 17 in ``s8w60``), over
+enough rows for chain 1 to trail by whole rows, with and without stalls. The
+widest level, where N_1 is largest, runs fused in the limit and rate cases.
+Stalls are put on each stream alone and on all four. The striped levels
+include a last stripe of one column and stripes whose cut leaves one chain
+without core columns, which then run unsplit. ``ITER_PAIR_RANDOM`` sets the
+number of drawn passes (6 by default), with one drawn striped level for every
+six. ``ITER_PAIR_BUILDS=s5w47`` adds a build with 5 stages, in which pairs
+that start at the row start straddle both ends of the column ranges.
 
 Four cases measure the rate with no stalls over frames of 8,000 to 16,000
 pixels. With Wm the wider of the two column ranges, the wider chain's records
@@ -163,7 +164,8 @@ still runs and is reported as ``KNOWN FAIL``, but it does not fail the
 target. The list holds the ``_fill`` cases. Their first record leaves 36 (4
 stages) to 54 (8 stages) cycles after the chain fill, because a stage takes
 20 enables where the fill of the interface specification counts 16 and du
-trails G by 13, while the rows then leave at the full rate. ``ITER_PAIR_CASES=a,b`` runs the named cases only.
+trails G by 13, while the rows then leave at the full rate.
+``ITER_PAIR_CASES=a,b`` runs the named cases only.
 
 Top-level tests
 ---------------

@@ -1,0 +1,65 @@
+[tasks]
+final progress pair_files
+solve progress pair_files
+final_tall progress pair_files
+solve_tall progress pair_files
+route_final route pair_files
+route_solve route pair_files
+cover cover_files
+bug_depth bug bug_files
+
+[options]
+progress: mode bmc
+final: depth 263
+final: skip 262
+solve: depth 203
+solve: skip 202
+final_tall: depth 363
+final_tall: skip 362
+solve_tall: depth 263
+solve_tall: skip 262
+route: mode bmc
+route_final: depth 140
+route_solve: depth 110
+cover: mode cover
+cover: depth 200
+bug: mode bmc
+bug: depth 400
+bug: expect fail
+
+[engines]
+smtbmc yices
+
+[script]
+final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=260
+solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=200
+final_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=360
+solve_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=8 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=260
+route_final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=1 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=135
+route_solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=1 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=105
+cover_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_cover.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=1 -G PAIRS=1
+
+# Plant the test bug in a copy of the solver and check the copy differs
+bug_depth: exec -expect-return 0 -- sed -f pair_depth.sed rtl/iter/rtm_iter.v > rtm_iter_bug.v
+bug_depth: exec -expect-stdout ^4$ -- diff rtl/iter/rtm_iter.v rtm_iter_bug.v | wc -l
+bug_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtl/iter/rtm_iter_gdelay.v rtl/iter/rtm_iter_chain.v rtl/iter/rtm_iter_pair_fifo.v rtm_iter_bug.v rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=360
+
+# Keep the control only. The checks read no du or gradient word beyond the
+# low byte that ROUTE follows, so splitting wide cells lets the datapath drop.
+prep -top rtm_iter_pair_fv
+flatten
+memory_map
+opt -fast
+splitcells
+opt_clean -purge
+opt -fast
+splitcells
+opt_clean -purge
+
+[files]
+rtl
+formal/iter_pair/rtm_iter_pair_fv.sv
+formal/iter_pair/rtm_iter_pair_cover.sv
+
+[file pair_depth.sed]
+s/^  localparam integer PAIR_DEPTH = .*$/  localparam integer PAIR_DEPTH = HALF_LINE;/

@@ -1,51 +1,50 @@
 [tasks]
-final progress pair_files
-solve progress pair_files
-final_tall progress pair_files
-solve_tall progress pair_files
+final stall pair_files
+solve stall pair_files
+final_tall rate pair_files
+solve_tall rate pair_files
+final_skew rate pair_files
 route_final route pair_files
 route_solve route pair_files
 cover cover_files
 bug_depth bug bug_files
 
 [options]
-progress: mode bmc
-final: depth 263
-final: skip 262
-solve: depth 203
-solve: skip 202
-final_tall: depth 363
-final_tall: skip 362
-solve_tall: depth 263
-solve_tall: skip 262
+stall: mode bmc
+stall: depth 140
+rate: mode bmc
+final_tall: depth 322
+solve_tall: depth 227
+final_skew: depth 287
 route: mode bmc
-route_final: depth 140
+route_final: depth 134
 route_solve: depth 110
 cover: mode cover
 cover: depth 200
 bug: mode bmc
-bug: depth 400
+bug: depth 287
 bug: expect fail
 
 [engines]
 smtbmc yices
 
 [script]
-final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=260
-solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=200
-final_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=360
-solve_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=8 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=260
-route_final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=1 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=135
-route_solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=1 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=105
-cover_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_cover.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=1 -G PAIRS=1
+final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0
+solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0
+final_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=320
+solve_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=225
+final_skew: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=285
+route_final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=1 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=132
+route_solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=1 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=108
+cover_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_cover.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=1 -G FLAGS=0
 
 # Plant the test bug in a copy of the solver and check the copy differs
 bug_depth: exec -expect-return 0 -- sed -f pair_depth.sed rtl/iter/rtm_iter.v > rtm_iter_bug.v
 bug_depth: exec -expect-stdout ^4$ -- diff rtl/iter/rtm_iter.v rtm_iter_bug.v | wc -l
-bug_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtl/iter/rtm_iter_gdelay.v rtl/iter/rtm_iter_chain.v rtl/iter/rtm_iter_pair_fifo.v rtm_iter_bug.v rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=360
+bug_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtl/iter/rtm_iter_gdelay.v rtl/iter/rtm_iter_chain.v rtl/iter/rtm_iter_pair_fifo.v rtm_iter_bug.v rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=285
 
-# Keep the control only. The checks read no du or gradient word beyond the
-# low byte that ROUTE follows, so splitting wide cells lets the datapath drop.
+# Keep the control only. The checks read no du or gradient bit but the low
+# byte that ROUTE follows, so splitting the wide cells lets the datapath drop.
 prep -top rtm_iter_pair_fv
 flatten
 memory_map

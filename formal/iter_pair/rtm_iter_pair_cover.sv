@@ -40,7 +40,7 @@ module rtm_iter_pair_cover #(
 endmodule
 
 bind rtm_iter rtm_iter_pair_cover #(
-    .CNT_W($bits(u_chain0.u_out_fifo.count)),
+    .CNT_W($clog2(ROW_DEPTH + 1)),
     .FILL (OUT_DEPTH + 1)
 ) u_pair_cover (
     .clk         (clk),

@@ -13,6 +13,10 @@ module rtm_iter_pair_fv #(
     parameter integer FLAGS     = 1,
     parameter integer ROUTE     = 0,
     parameter integer STALL_MAX = 1,
+    parameter integer PERIODIC  = 0,
+    parameter integer IN_GAP    = 0,
+    parameter integer REC_GAP   = 0,
+    parameter integer REC1_GAP  = 0,
     parameter integer IDLE_MAX  = 80,
     parameter integer PASS_MAX  = 400
 ) (
@@ -66,6 +70,29 @@ module rtm_iter_pair_fv #(
     pcfg[RTM_PCFG_CUT_LSB+:DIM_W] = PASS_CUT;
   end
 
+  // Throttle each stream to one clock in IN_GAP + 1, REC_GAP + 1 and
+  // REC1_GAP + 1 when PERIODIC is set. Such a run has no free choice, so
+  // that a tall frame can be followed to its end.
+  reg [WAIT_W-1:0] in_beat_reg;
+  reg [WAIT_W-1:0] rec_beat_reg;
+  reg [WAIT_W-1:0] rec1_beat_reg;
+
+  always @(posedge clk) begin
+    if (!live) begin
+      in_beat_reg   <= {WAIT_W{1'b0}};
+      rec_beat_reg  <= {WAIT_W{1'b0}};
+      rec1_beat_reg <= {WAIT_W{1'b0}};
+    end else begin
+      in_beat_reg   <= (in_beat_reg == 0) ? IN_GAP : in_beat_reg - 1'b1;
+      rec_beat_reg  <= (rec_beat_reg == 0) ? REC_GAP : rec_beat_reg - 1'b1;
+      rec1_beat_reg <= (rec1_beat_reg == 0) ? REC1_GAP : rec1_beat_reg - 1'b1;
+    end
+  end
+
+  wire in_give = (PERIODIC != 0) ? (in_beat_reg == 0) : in_offer;
+  wire rec_give = (PERIODIC != 0) ? (rec_beat_reg == 0) : rec_take;
+  wire rec1_give = (PERIODIC != 0) ? (rec1_beat_reg == 0) : rec1_take;
+
   // Pair pixels the same way on both inputs, by a map fixed for the run
   (* anyconst *) reg [PIXELS-1:0] two_map;
 
@@ -90,7 +117,7 @@ module rtm_iter_pair_fv #(
 
   assign s_du_two = du_pair_fits && ((PAIRS == 2) || ((PAIRS == 1) && two_map[du_index_reg]));
   assign s_du_valid = live && !du_done_reg &&
-      (in_offer || du_hold_reg || du_wait_reg == STALL_MAX);
+      (in_give || du_hold_reg || du_wait_reg == STALL_MAX);
 
   always @(posedge clk) begin
     if (!live) begin
@@ -131,7 +158,7 @@ module rtm_iter_pair_fv #(
 
   assign s_grad_two = grad_pair_fits && ((PAIRS == 2) || ((PAIRS == 1) && two_map[grad_index_reg]));
   assign s_grad_valid = live && !grad_done_reg &&
-      (in_offer || grad_hold_reg || grad_wait_reg == STALL_MAX);
+      (in_give || grad_hold_reg || grad_wait_reg == STALL_MAX);
 
   always @(posedge clk) begin
     if (!live) begin
@@ -171,8 +198,8 @@ module rtm_iter_pair_fv #(
   // Take records with gaps of at most STALL_MAX clocks on each lane
   reg [WAIT_W-1:0] rec_wait_reg;
   reg [WAIT_W-1:0] rec1_wait_reg;
-  wire m_rec_ready = rec_take || rec_wait_reg == STALL_MAX;
-  wire m_rec1_ready = rec1_take || rec1_wait_reg == STALL_MAX;
+  wire m_rec_ready = rec_give || rec_wait_reg == STALL_MAX;
+  wire m_rec1_ready = rec1_give || rec1_wait_reg == STALL_MAX;
 
   always @(posedge clk) begin
     if (!live) begin

@@ -93,7 +93,9 @@ module rtm_iter_pair_fv #(
   wire rec_give = (PERIODIC != 0) ? (rec_beat_reg == 0) : rec_take;
   wire rec1_give = (PERIODIC != 0) ? (rec1_beat_reg == 0) : rec1_take;
 
-  // Pair pixels the same way on both inputs, by a map fixed for the run
+  // Pair pixels the same way on both inputs: never (PAIRS = 0), by a free
+  // map fixed for the run (1), wherever the row allows (2), or by a fixed
+  // mixed pattern (3)
   (* anyconst *) reg [PIXELS-1:0] two_map;
 
   // Offer du in raster order, one or two pixels a transfer, with gaps of at
@@ -115,7 +117,8 @@ module rtm_iter_pair_fv #(
   wire du_row_end = (du_col_reg + du_step == PASS_WIDTH);
   wire du_frame_end = du_row_end && (du_row_reg == PASS_HEIGHT - 1'b1);
 
-  assign s_du_two = du_pair_fits && ((PAIRS == 2) || ((PAIRS == 1) && two_map[du_index_reg]));
+  assign s_du_two = du_pair_fits && ((PAIRS == 2) || ((PAIRS == 1) && two_map[du_index_reg]) ||
+      ((PAIRS == 3) && (du_index_reg % 3 != 16'd2)));
   assign s_du_valid = live && !du_done_reg &&
       (in_give || du_hold_reg || du_wait_reg == STALL_MAX);
 
@@ -156,7 +159,8 @@ module rtm_iter_pair_fv #(
   wire grad_row_end = (grad_col_reg + grad_step == PASS_WIDTH);
   wire grad_frame_end = grad_row_end && (grad_row_reg == PASS_HEIGHT - 1'b1);
 
-  assign s_grad_two = grad_pair_fits && ((PAIRS == 2) || ((PAIRS == 1) && two_map[grad_index_reg]));
+  assign s_grad_two = grad_pair_fits && ((PAIRS == 2) || ((PAIRS == 1) && two_map[grad_index_reg]) ||
+      ((PAIRS == 3) && (grad_index_reg % 3 != 16'd2)));
   assign s_grad_valid = live && !grad_done_reg &&
       (in_give || grad_hold_reg || grad_wait_reg == STALL_MAX);
 
@@ -180,8 +184,8 @@ module rtm_iter_pair_fv #(
     end
   end
 
-  // Name each gradient by its place in the low byte, row above column, when
-  // the routing is checked
+  // Name each du and gradient by its place in the low byte, row above
+  // column, when the routing is checked
   function automatic [7:0] place;
     input [DIM_W-1:0] col;
     input [DIM_W-1:0] row;
@@ -190,6 +194,10 @@ module rtm_iter_pair_fv #(
     end
   endfunction
 
+  wire [DIM_W-1:0] du_next_col = du_col_reg + 1'b1;
+  wire [63:0] du_fed = (ROUTE != 0) ?
+      {du_data[63:40], place(du_next_col, du_row_reg), du_data[31:8],
+       place(du_col_reg, du_row_reg)} : du_data;
   wire [DIM_W-1:0] grad_next_col = grad_col_reg + 1'b1;
   wire [127:0] grad_fed = (ROUTE != 0) ?
       {grad_data[127:72], place(grad_next_col, grad_row_reg), grad_data[63:8],
@@ -234,7 +242,7 @@ module rtm_iter_pair_fv #(
       .pcfg        (pcfg),
       .s_du_valid  (s_du_valid),
       .s_du_ready  (s_du_ready),
-      .s_du_data   (du_data),
+      .s_du_data   (du_fed),
       .s_du_two    (s_du_two),
       .s_du_eol    (du_row_end),
       .s_du_eof    (du_frame_end),

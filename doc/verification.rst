@@ -788,16 +788,17 @@ a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
 
-``make formal`` runs every task of the table below but eleven, which
+``make formal`` runs every task of the table below but thirteen, which
 ``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
-cores. Seven of them take 5 to 25 minutes each under load (``sched:image``,
+cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
-``iter_chain:stall_cover``, ``iter_chain:bug_shift`` and
-``dma:copy_switch_cover``). The other four, ``sched:batch``,
+``iter_chain:stall_cover``, ``iter_chain:bug_shift``,
+``dma:copy_switch_cover``, ``iter_pair:final`` and ``iter_pair:solve``). The other four, ``sched:batch``,
 ``sched:return``, ``sched:cover`` and ``sched:bug_restore``, take 1 to 27
 minutes, and ``sched:return``, which proves in 44 s when run alone, did not
 finish within the 30-minute limit in one CI run. Run ``make formal-long``
-after every change of the scheduler, the solver stage or the DMA copy path.
+after every change of the scheduler, the solver stage or chains or the DMA
+copy path.
 
 .. list-table::
    :header-rows: 1
@@ -991,6 +992,32 @@ after every change of the scheduler, the solver stage or the DMA copy path.
        ``advance_next``, like the enable of every stage.
      - unbounded (k-induction, smtbmc bitwuzla, 2 steps), ``STAGES=2``,
        ``CHAIN_W=4``, 24 s
+   * - ``iter_pair:final``, ``iter_pair:solve``
+     - a two-chain unit in a split FINAL or SOLVE pass of 14 x 3 pixels,
+       every stream stalling at most one clock in a row, never goes 81
+       clocks without a transfer before its last record (see Solver pair)
+     - bounded, 140 steps, which does not reach the end of the pass.
+       TIME_FINAL and TIME_SOLVE, in ``make formal-long``
+   * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``
+     - the same and the end of the pass within ``PASS_MAX`` clocks, at
+       fixed rates: 14 x 8 pixels with ``m_rec`` taking every second clock
+       (FINAL ends at step 311, SOLVE at 215), and the 9 x 19 FINAL pass
+       of the widest skew at full rate (ends at step 278)
+     - bounded, 322, 227 and 287 steps, one fixed environment each,
+       TIME_RATES
+   * - ``iter_pair:route_final``, ``route_solve``
+     - row flags of both lanes, the gradient of every record's own place on
+       ``m_rec``, each chain fed its own columns, and the end of the pass,
+       at full rate with a mix of one and two pixels a transfer
+     - bounded, 147 steps (the whole pass), TIME_ROUTE
+   * - ``iter_pair:cover``
+     - the joiner waiting on chain 1 while chain 0's output FIFO fills, a
+       halo pixel written into both chains, and a pass ending after stalls
+     - TIME_COVER
+   * - ``iter_pair:bug_depth``
+     - the progress check rejects a copy of ``rtm_iter`` with pair queues
+       too shallow for the skew (see Solver pair)
+     - bounded, expected to fail, ``a_no_deadlock`` at step 188, 25 s
    * - ``equiv.sby`` tasks ``m24``, ``m11`` (``make mutants``),
        ``iter_cover``
      - the solver chain with mutant M24 or M11 gives the same outputs as the
@@ -2006,6 +2033,110 @@ the stage only in clocks with the enable low.
      - the centre pipeline shifts while the enable is low, its shift loop
        moved to a clock block of its own without the enable
      - ``a_centre_only`` fails with a counterexample at step 54
+
+
+Solver pair
+~~~~~~~~~~~
+
+``iter_pair`` checks the divider, both chains and the joiner of a two-chain
+build together, at ``STAGES=2`` and ``CHAIN_W=10``. This build takes levels
+of up to 16 columns. Its pair queues hold 124 pixels each, the depth that
+the widest skew of the build needs (a level of 9 columns), and chain 0's
+output FIFO holds 12 records, one core row and the four of the one-chain
+unit. The harness ``formal/iter_pair/rtm_iter_pair_fv.sv`` resets
+``rtm_iter``, starts one split pass, offers du and gradients in raster order
+and takes the records. Before the checks are run, the script splits the wide
+cells so that the du and gradient datapath, which no check reads, drops out.
+
+Most tasks run a pass of 14 x H pixels cut at column 8. Chain 0 is then fed
+columns 0 to 9 and chain 1 columns 6 to 13, so the two ranges are 10 and 8
+columns wide. A stage emits a pixel W_c + 21 inputs after it (the lag of the
+gradient delay buffer), so delta = 2 x 21 mod W_c is 2 in both ranges. A
+FINAL pass is joined on ``m_rec``, and a SOLVE pass sends chain 1's core on
+``m_rec1``. Each input stream carries two pixels a transfer where the row
+allows, or a fixed mix of one and two (the pattern repeats two pairs and one
+single pixel, so pairs start at odd and even columns).
+
+The properties are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_no_deadlock``
+     - until the last record of the pass has left, no 81 clocks in a row pass
+       without a transfer on any of the four streams
+   * - ``a_pass_end``, ``a_inputs_taken``
+     - every record of each lane has left ``PASS_MAX`` clocks after the pass
+       start, and no lane ends before every input was taken
+   * - ``a_rec_eol``, ``a_rec_eof``, ``a_rec1_eol``, ``a_rec1_eof``,
+       ``a_rec_once``, ``a_rec1_once``
+     - each lane marks its last core column of a row and its last record,
+       and sends nothing after it
+   * - ``a_rec_place``
+     - every record on ``m_rec`` carries the gradient of its own place
+   * - ``a_feed0_du``, ``a_feed0_grad``, ``a_feed1_du``, ``a_feed1_grad``
+     - each chain takes the du and gradient of its own frame column as its
+       head reaches each place of its range (checker
+       ``rtm_iter_pair_feed``)
+
+The place tasks name every du and gradient by its column and row in the low
+byte, and the checks compare that byte only. The environments are of three
+kinds. In the stall tasks every stream may stay idle in any clock, for at
+most one clock in a row (``STALL_MAX=1``). Both inputs offer on the same
+clocks, because the divider takes du and its gradient in one transfer. In
+the rate tasks every stream offers at a fixed rate, so the run has no free
+choice and a tall frame can be followed to its end. The place tasks run at
+full rate.
+
+A stall task does not reach the end of a pass. A 14 x 3 FINAL pass without
+stalls ends at step 130, and a stall can lengthen it by a clock for every
+transfer, so the 140 steps of the stall tasks check the first part of the
+pass only. A check of the whole pass with free stalls, made at the last step
+only (smtbmc ``skip``), gave no answer within 3 minutes at step 183 (14 x 2
+pixels) or step 203 (14 x 3 pixels), and ``abc pdr`` did not converge in a
+trial of 3 minutes. The tall passes, in
+which chain 1's first core row comes out only after the divider has fed
+rows to chain 0 that the joiner cannot take yet, are therefore checked at
+fixed rates only.
+
+``iter_pair:final_skew`` runs the widest skew of the build, a 9-column FINAL
+pass of 19 rows at full rate. Chain 0 takes all 9 columns and chain 1 columns
+6 to 8, whose core is column 8 alone. Chain 1's first record then needs its
+input up to row 18, and chain 0's queue must hold what the divider writes
+for chain 0 in the meantime, which sets its depth of 124. The pass ends at
+step 278. ``iter_pair:bug_depth`` runs the same pass on a copy of
+``rtm_iter`` whose pair queues are sized to half a chain line (6 pixels)
+without the skew, planted with ``sed``. The divider then stops once chain
+0's queue is full, chain 1 starves, and ``a_no_deadlock`` fails with a
+counterexample at step 188. At 14 columns the queues have room to spare, so
+no bug of the queue depths shows there.
+
+``iter_pair:cover`` shows, in a 14 x 3 FINAL pass with free stalls, the
+joiner waiting on chain 1 while chain 0 pushes a record into an output FIFO
+that already holds more than the four records of the one-chain unit
+(``c_join_wait_fill``), the divider writing a halo pixel into both chains,
+alone and as both pixels of a pair (``c_halo_one``, ``c_halo_two``), and the
+pass ending after stalls on the inputs and the record stream
+(``c_pass_end_stalled``). The covers are in ``rtm_iter_pair_cover``, bound to
+``rtm_iter``.
+
+The checks leave these gaps:
+
+* The du values of the chains are not compared. That stage k of each chain
+  holds k iterations follows from three checks together: each chain's head
+  takes exactly its own columns in raster order (``a_feed0_du`` to
+  ``a_feed1_grad``), the stage hand-off proof ``iter_chain`` of the
+  unchanged stage, which ``rtm_iter_chain_sva`` checks again on every chain
+  in simulation, and the gradient of every record on ``m_rec`` (which has
+  passed the delay buffer and every stage of its chain). This is an
+  argument from several checks, not a proof of its own. The records on
+  ``m_rec1`` carry no gradient, so only their row flags and count are
+  checked.
+* The build is one small size. The tall tasks and ``final_skew`` each follow
+  one fixed environment, so they are single runs, not proofs over all
+  stalls. No task checks a striped level or a pass that is not split.
 
 
 Gate-level check

@@ -9,7 +9,9 @@ FORMAL_JOBS ?= 2
 # longest first so that the parallel runs finish together. The tasks of
 # FORMAL_LONG_RUNS take 5 to 25 minutes each, or vary by more than ten times
 # between runs, and run in make formal-long, outside make ci, to keep CI on
-# two cores within its time. spad:prove_full and
+# two cores within its time. iter_pair:final and iter_pair:solve, the solver
+# pair under free stalls, take about 10 minutes each and are among them.
+# spad:prove_full and
 # spad:cover_full, the request order at the ten channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
@@ -22,6 +24,8 @@ FORMAL_RUNS := \
   dma:walk_rd dma:walk_wr dma:write_legal dma:ready \
   iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
   iter_chain:cover iter_chain:bug_count \
+  iter_pair:final_tall iter_pair:cover iter_pair:route_final iter_pair:route_solve \
+  iter_pair:final_skew iter_pair:solve_tall iter_pair:bug_depth \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \
@@ -33,7 +37,8 @@ FORMAL_RUNS := \
 
 FORMAL_LONG_RUNS := sched:image sched:restore sched:cover_image \
   sched:cover sched:bug_restore sched:batch sched:return \
-  iter_chain:stall iter_chain:stall_cover iter_chain:bug_shift dma:copy_switch_cover
+  iter_chain:stall iter_chain:stall_cover iter_chain:bug_shift dma:copy_switch_cover \
+  iter_pair:final iter_pair:solve
 
 .PHONY: formal formal-long
 formal:

@@ -1097,26 +1097,29 @@ copy path.
        clocks without a transfer before its last record (see Solver pair)
      - bounded, 140 steps, which does not reach the end of the pass.
        TIME_FINAL and TIME_SOLVE, in ``make formal-long``
-   * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``
+   * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``,
+       ``solve_skew``
      - the same and the end of the pass within ``PASS_MAX`` clocks, at
        fixed rates: 14 x 8 pixels with ``m_rec`` taking every second clock
-       (FINAL ends at step 311, SOLVE at 215), and the 9 x 19 FINAL pass
-       of the widest skew at full rate (ends at step 278)
-     - bounded, 322, 227 and 287 steps, one fixed environment each,
-       TIME_RATES
+       (FINAL ends at step 311, SOLVE at 215), and the 9 x 19 passes
+       of the widest skew, FINAL at full rate and SOLVE with ``m_rec``
+       taking every second clock (ends at steps 276 and 389)
+     - bounded, 322, 227, 287 and 402 steps, one fixed environment each,
+       22 to 45 s each
    * - ``iter_pair:route_final``, ``route_solve``
      - row flags of both lanes, the gradient of every record's own place on
        ``m_rec``, each chain fed its own columns, and the end of the pass,
        at full rate with a mix of one and two pixels a transfer
-     - bounded, 147 steps (the whole pass), TIME_ROUTE
+     - bounded, 147 steps (the whole pass), 38 s and 41 s
    * - ``iter_pair:cover``
      - the joiner waiting on chain 1 while chain 0's output FIFO fills, a
        halo pixel written into both chains, and a pass ending after stalls
-     - TIME_COVER
+     - covers reached at steps 9 (both halo covers), 102 (joiner) and 131
+       (end after stalls), 99 s
    * - ``iter_pair:bug_depth``
      - the progress check rejects a copy of ``rtm_iter`` with pair queues
        too shallow for the skew (see Solver pair)
-     - bounded, expected to fail, ``a_no_deadlock`` at step 188, 25 s
+     - bounded, expected to fail, ``a_no_deadlock`` at step 188, 28 s
    * - ``equiv.sby`` tasks ``m24``, ``m11`` (``make mutants``),
        ``iter_cover``
      - the solver chain with mutant M24 or M11 gives the same outputs as the
@@ -2139,12 +2142,12 @@ Solver pair
 
 ``iter_pair`` checks the divider, both chains and the joiner of a two-chain
 build together, at ``STAGES=2`` and ``CHAIN_W=10``. This build takes levels
-of up to 16 columns. Its pair queues hold 124 pixels each, the depth that
-the widest skew of the build needs (a level of 9 columns), and chain 0's
-output FIFO holds 12 records, one core row and the four of the one-chain
-unit. The harness ``formal/iter_pair/rtm_iter_pair_fv.sv`` resets
-``rtm_iter``, starts one split pass, offers du and gradients in raster order
-and takes the records. Before the checks are run, the script splits the wide
+of up to 16 columns. Chain 0's pair queue holds 118 pixels, the depth that
+the widest skew of the build needs (a level of 9 columns), chain 1's holds
+6, half a chain line, and chain 0's output FIFO holds 12 records, one core
+row and the four of the one-chain unit. The harness
+``formal/iter_pair/rtm_iter_pair_fv.sv`` resets ``rtm_iter``, starts one split
+pass, offers du and gradients in raster order and takes the records. Before the checks are run, the script splits the wide
 cells so that the du and gradient datapath, which no check reads, drops out.
 
 Most tasks run a pass of 14 x H pixels cut at column 8. Chain 0 is then fed
@@ -2195,22 +2198,24 @@ transfer, so the 140 steps of the stall tasks check the first part of the
 pass only. A check of the whole pass with free stalls, made at the last step
 only (smtbmc ``skip``), gave no answer within 3 minutes at step 183 (14 x 2
 pixels) or step 203 (14 x 3 pixels), and ``abc pdr`` did not converge in a
-trial of 3 minutes. The tall passes, in
-which chain 1's first core row comes out only after the divider has fed
-rows to chain 0 that the joiner cannot take yet, are therefore checked at
-fixed rates only.
+trial of 3 minutes. The tall passes, in which chain 1's first core row comes
+out only after the divider has fed rows to chain 0 that the joiner cannot
+take yet, are therefore checked at fixed rates only.
 
 ``iter_pair:final_skew`` runs the widest skew of the build, a 9-column FINAL
 pass of 19 rows at full rate. Chain 0 takes all 9 columns and chain 1 columns
 6 to 8, whose core is column 8 alone. Chain 1's first record then needs its
 input up to row 18, and chain 0's queue must hold what the divider writes
-for chain 0 in the meantime, which sets its depth of 124. The pass ends at
-step 278. ``iter_pair:bug_depth`` runs the same pass on a copy of
-``rtm_iter`` whose pair queues are sized to half a chain line (6 pixels)
-without the skew, planted with ``sed``. The divider then stops once chain
-0's queue is full, chain 1 starves, and ``a_no_deadlock`` fails with a
-counterexample at step 188. At 14 columns the queues have room to spare, so
-no bug of the queue depths shows there.
+for chain 0 in the meantime, which sets its depth of 118. The pass ends at
+step 276. ``iter_pair:solve_skew`` runs the same level as a SOLVE pass
+with ``m_rec`` taking every second clock, so that chain 0 falls behind chain
+1 (the pass ends at step 389). ``iter_pair:bug_depth`` runs the FINAL
+pass on a copy of ``rtm_iter`` whose chain 0 queue is sized to half a chain
+line (6 pixels) without the skew, planted with ``sed``. The divider then
+stops once chain 0's queue is full, chain 1 starves, and ``a_no_deadlock``
+fails with a counterexample at step 188. In a trial the same copy passed the
+14 x 8 FINAL pass of ``final_tall``, because at 14 columns the queues have
+room to spare.
 
 ``iter_pair:cover`` shows, in a 14 x 3 FINAL pass with free stalls, the
 joiner waiting on chain 1 while chain 0 pushes a record into an output FIFO
@@ -2233,9 +2238,10 @@ The checks leave these gaps:
   argument from several checks, not a proof of its own. The records on
   ``m_rec1`` carry no gradient, so only their row flags and count are
   checked.
-* The build is one small size. The tall tasks and ``final_skew`` each follow
-  one fixed environment, so they are single runs, not proofs over all
-  stalls. No task checks a striped level or a pass that is not split.
+* The build is one small size. The tall and skew tasks each follow one
+  fixed environment, so they are single runs, not proofs over all stalls.
+  No task checks a striped level, a SOLVE0 pass or a pass that is not
+  split.
 
 
 Gate-level check

@@ -25,7 +25,7 @@ FORMAL_RUNS := \
   iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
   iter_chain:cover iter_chain:bug_count \
   iter_pair:final_tall iter_pair:cover iter_pair:route_final iter_pair:route_solve \
-  iter_pair:final_skew iter_pair:solve_tall iter_pair:bug_depth \
+  iter_pair:solve_skew iter_pair:final_skew iter_pair:solve_tall iter_pair:bug_depth \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \

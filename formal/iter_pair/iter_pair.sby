@@ -4,6 +4,7 @@ solve stall pair_files
 final_tall rate pair_files
 solve_tall rate pair_files
 final_skew rate pair_files
+solve_skew rate pair_files
 route_final route pair_files
 route_solve route pair_files
 cover cover_files
@@ -16,6 +17,7 @@ rate: mode bmc
 final_tall: depth 322
 solve_tall: depth 227
 final_skew: depth 287
+solve_skew: depth 402
 route: mode bmc
 route: depth 147
 cover: mode cover
@@ -33,6 +35,7 @@ solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/
 final_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=320
 solve_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=225
 final_skew: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=285
+solve_skew: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=400
 route_final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_feed.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=3 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=145
 route_solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_feed.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=3 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=145
 cover_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_cover.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=1 -G FLAGS=0
@@ -61,4 +64,4 @@ formal/iter_pair/rtm_iter_pair_cover.sv
 formal/iter_pair/rtm_iter_pair_feed.sv
 
 [file pair_depth.sed]
-s/^  localparam integer PAIR_DEPTH = .*$/  localparam integer PAIR_DEPTH = HALF_LINE;/
+s/^  localparam integer PAIR0_DEPTH = .*$/  localparam integer PAIR0_DEPTH = HALF_LINE;/

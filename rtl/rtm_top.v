@@ -1,10 +1,10 @@
 // Rotuma-OFA top level
 
 module rtm_top #(
-    parameter integer CHAINS  = 1,
+    parameter integer CHAINS  = 2,
     parameter integer STAGES  = 32,
     parameter integer LINE_W  = 960,
-    parameter integer CHAIN_W = 960,
+    parameter integer CHAIN_W = 512,
     parameter integer SPAD_EN = 1,
     parameter integer SPAD_KIB = 512,
     parameter integer POST_EN = 1,

@@ -10,7 +10,7 @@ SYNTH_DIR := $(BUILD)/synth
 
 # Default build at full size, or one unit with SYNTH_TOP=rtm_<unit>
 SYNTH_TOP ?= rtm_top
-SYNTH_PARAMS ?= STAGES=32 LINE_W=960 CHAIN_W=960 SPAD_EN=1 SPAD_KIB=512 POST_EN=1 TRI_EN=1
+SYNTH_PARAMS ?= CHAINS=2 STAGES=32 LINE_W=960 CHAIN_W=512 SPAD_EN=1 SPAD_KIB=512 POST_EN=1 TRI_EN=1
 SYNTH_UNITS ?= csr seq dma pyr warp grad iter prop post spad
 SYNTH_PERIOD := 1667
 
@@ -172,7 +172,7 @@ synth-ram-check:
 	@$(RAM_CHECK_DIR)/obj/Vrtm_ram_map_tb +verilator+rand+reset+2 +verilator+seed+1
 
 # Count the macros of every unit at the layout sizes
-PNR_PARAMS ?= STAGES=8 LINE_W=240 CHAIN_W=240 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1
+PNR_PARAMS ?= CHAINS=1 STAGES=8 LINE_W=240 CHAIN_W=240 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1
 PNR_MACRO_DIR := $(BUILD)/pnr-macros
 
 pnr-macros: synth-tools

@@ -5,8 +5,10 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan, recomputed its
 budgets and reported only faults they could demonstrate. Cases R1 to R11 come
 from the review of the plan, R12 to R15 from a second review of the fixed
-plan, and R16 to R22 from the review of the plan for two camera contexts. The
-plan was fixed after each review.
+plan, R16 to R22 from the review of the plan for two camera contexts, and R23
+to R26 from the review of the plan for the second solver chain. The plan was
+fixed after each review. R27 to R29 were found while the second chain was
+built, and the table gives them in the same form.
 
 The budgets held on recomputation: about 4.8 M cycles for the default job
 against 6.0 M, 57.0 MB of AXI traffic (58.4 MB in three-frame mode) against
@@ -284,3 +286,100 @@ The test or run column names the make target that runs the covering test.
        and two-frame), the ``ctx_saved_*`` tests, ``target-two-camera``
        (traffic of a default low job preempted once)
      - passing
+   * - R23
+     - The joiner deadlocks in the fused final pass at level 1. With
+       512-column ranges and a stage pipeline of 16, a chain's output runs 33
+       rows and 32 columns behind its input, so chain 1 finishes row y only
+       after the divider has passed row y + 34 up to column 479, while chain 0
+       has already emitted 416 records of row y + 1 that the joiner cannot
+       take. With half-line input FIFOs and a small output FIFO, chain 0
+       stalls, the divider blocks and chain 1 starves.
+     - High
+     - Chain 0's output FIFO holds a whole core row of records, and every
+       FIFO depth of the pair is derived from the lag of each chain over
+       every level width (microarchitecture chapter, section Solver chains).
+     - ``formal`` ``iter_pair:*`` (progress of the divider, both chains and
+       the joiner at a size where the lag is not a whole number of rows and
+       the ranges differ, and ``iter_pair:bug_depth`` on a copy with a queue
+       one row too shallow), ``test-iter-pair`` (the width with the largest
+       joiner backlog), ``test-top`` ``pair_final_lag`` (fused final passes at
+       level-1 widths 100, 165, 300 and 500), ``target-default`` (full size)
+     - passing
+   * - R24
+     - The pair's width limit 2 CHAIN_W - 2S is wrong when CHAIN_W - S is not
+       a multiple of 8. With CHAIN_W = 108, S = 8 and W = 200, the cut is at
+       104 and chain 0 is fed 112 columns into 108-column buffers. At striped
+       levels a core taken as [0, c0) of the stripe writes the stripe's left
+       halo over the neighbour's core and counts it twice in the early-stop
+       sum.
+     - Medium
+     - The limit is 2 floor8(CHAIN_W - S), checked at elaboration and in the
+       descriptor check. The cut is a multiple of 8 columns of the level, and
+       a chain's core is the stripe's core inside its own range.
+     - ``test-top`` ``chain_stripe_vs_unstriped`` and ``chain_stripe_levels``
+       (build ``chain_striped``, ``CHAIN_W = 60`` and ``STAGES = 8``, bit for
+       bit against the unstriped model with early stop), ``pair_limit``
+       (level 1 at the limit of 16 columns and one past it), ``test-seq``
+       (builds ``two`` and ``two_striped``), ``test-iter-pair`` (build
+       ``s8w60``)
+     - passing
+   * - R25
+     - Real passes run past the nominal length. The level-1 pure SOLVE is
+       read-bound (0.703 beats a clock needed, 0.70 available) and the chain
+       fill still follows the last input, so it takes about 295,100 cycles
+       against a nominal 293,408. The same maximum applied to SOLVE0 or the
+       fused final pass gives 293,000 against about 535,000.
+     - Medium
+     - A split SOLVE pass takes the larger of rows times the wider range and
+       its read beats at 0.7 beats a clock, plus the chain fill and 1,024
+       cycles. The one-pixel passes keep their formula. The interface chapter
+       states that the required memory model serves R and W independently.
+     - ``test-top`` ``pair_deadline`` (budget sweep at 1920 x 96 with the
+       required memory model), ``pass_lengths`` (builds ``no_spad`` and
+       ``chain_striped``), ``test-seq`` (every nominal length of the deadline
+       checks against the testbench's formula), ``target-default`` (every
+       pass at full size against its nominal length)
+     - passing, except the GRAD passes of R29
+   * - R26
+     - The budget text gave 24 bytes a clock as 0.7 of the read channel's
+       peak, and the one-chain total as 4.9 M against the plan's 4.77 M.
+     - Low
+     - 22.5 bytes a clock, 0.70 of the peak, read-bound at about 1.87 pixels
+       a clock at level 1.
+     - ``target-default`` (rate of the level-1 and level-2 SOLVE passes)
+     - see the README's measured results
+   * - R27
+     - The plan writes chain 1's core columns through WR4 in SOLVE0 too, but
+       SOLVE0 also writes G through WR0, which takes whole rows in raster
+       order, so chain 1's G would have no channel.
+     - Low
+     - SOLVE0 joins the chains like the fused final pass. It runs at one
+       pixel a clock from the warp and gradient units either way, so WR4
+       carries chain 1's core du in split SOLVE passes only.
+     - ``test-iter-pair`` (lanes of every pass kind), ``test-top`` (every
+       job of the default build, the model's G and du planes bit for bit)
+     - passing
+   * - R28
+     - Half-line input FIFOs deadlock the fused final pass at 960 columns in
+       the reverse direction of R23. Chain 1 must hold 303 pixels while the
+       joiner waits for chain 0's row, and its half-line FIFO and its own
+       input FIFO hold 261.
+     - High
+     - The depth of each chain's input FIFO is the larger of half a chain
+       line and the backlog of that wait, computed at elaboration over every
+       width the pair takes (320 pixels for chain 1 in the default build).
+     - ``formal`` ``iter_pair:final_skew`` and ``iter_pair:final_tall``,
+       ``test-iter-pair``, ``target-default`` (fused final pass at 960
+       columns)
+     - passing
+   * - R29
+     - A GRAD pass at a striped level 200 columns wide takes up to 6,738
+       cycles from launch to the next launch against a nominal 6,304 with the
+       required memory model, in the one-chain and the two-chain build alike,
+       so the deadline bound can be exceeded by that margin at such levels.
+       The earlier striped builds ran only narrower striped levels.
+     - Medium
+     - None yet. The per-row term of the GRAD nominal length must be
+       characterized over widths and raised.
+     - ``test-top`` ``pass_lengths`` (build ``chain_striped``)
+     - open, a known failure

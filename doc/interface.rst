@@ -365,8 +365,8 @@ reserves time for the copies of a scratchpad image (section Deadline).
    * - 0x004
      - ``BUILD_STAGES``
      - RO
-     - 0x03C00020
-     - ``STAGES`` and ``CHAIN_W``
+     - 0x02000220
+     - ``STAGES``, ``CHAINS`` and ``CHAIN_W`` of the default build
    * - 0x008
      - ``BUILD_LINES``
      - RO
@@ -698,11 +698,15 @@ Control and status fields
    * - ``BUILD_STAGES``
      - 7:0
      - ``STAGES``
-     - stages in the chain
+     - stages in each chain
+   * -
+     - 15:8
+     - ``CHAINS``
+     - solver chains, 1 or 2
    * -
      - 31:16
      - ``CHAIN_W``
-     - line length of the chain, pixels
+     - line length of one chain, pixels
    * - ``BUILD_LINES``
      - 15:0
      - ``LINE_W``

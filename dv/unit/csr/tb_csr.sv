@@ -4,6 +4,7 @@ module tb_csr #(
     parameter int STAGES  = 32,
     parameter int LINE_W  = 960,
     parameter int CHAIN_W = 960,
+    parameter int CHAINS  = 1,
     parameter int SPAD_EN = 1,
     parameter int POST_EN = 1,
     parameter int TRI_EN  = 1
@@ -77,6 +78,7 @@ module tb_csr #(
       .STAGES (STAGES),
       .LINE_W (LINE_W),
       .CHAIN_W(CHAIN_W),
+      .CHAINS (CHAINS),
       .SPAD_EN(SPAD_EN),
       .POST_EN(POST_EN),
       .TRI_EN (TRI_EN)
@@ -366,7 +368,7 @@ module tb_csr #(
     endcase
     case (off)
       12'h000: return 32'h5254_4D41;
-      12'h004: return {16'(CHAIN_W), 8'd0, 8'(STAGES)};
+      12'h004: return {16'(CHAIN_W), 8'(CHAINS), 8'(STAGES)};
       12'h008: return {16'(2 * LINE_W), 16'(LINE_W)};
       12'h00C: return {29'd0, TRI_EN != 0, POST_EN != 0, SPAD_EN != 0};
       12'h014:
@@ -1312,8 +1314,8 @@ module tb_csr #(
   endtask
 
   initial begin
-    $display("tb_csr: started, STAGES %0d LINE_W %0d CHAIN_W %0d options %0d%0d%0d", STAGES,
-             LINE_W, CHAIN_W, SPAD_EN, POST_EN, TRI_EN);
+    $display("tb_csr: started, CHAINS %0d STAGES %0d LINE_W %0d CHAIN_W %0d options %0d%0d%0d",
+             CHAINS, STAGES, LINE_W, CHAIN_W, SPAD_EN, POST_EN, TRI_EN);
     model_reset();
     repeat (3) @(negedge clk);
     // A read during reset sees PREADY low

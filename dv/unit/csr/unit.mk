@@ -10,7 +10,7 @@ CSR_TIMEOUT ?= 600
 
 CSR_DIR := $(BUILD)/unit-csr
 CSR_BUILDS ?= default pnr_bare
-CSR_PARAMS_default := -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=960 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
+CSR_PARAMS_default := -GCHAINS=2 -GSTAGES=32 -GLINE_W=960 -GCHAIN_W=512 -GSPAD_EN=1 -GPOST_EN=1 -GTRI_EN=1
 CSR_PARAMS_pnr_bare := -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=120 -GSPAD_EN=0 -GPOST_EN=0 -GTRI_EN=0
 CSR_SRCS := rtl/common/rtm_ram_1r1w.v rtl/common/rtm_fifo.v \
   $(shell cat rtl/csr/files.f rtl/csr/sva.f 2>/dev/null) \

@@ -2,9 +2,10 @@
 
 Rotuma-OFA is a dense optical flow accelerator IP. It computes a Horn-Schunck
 motion field at half the input resolution (960 x 540 from 1920 x 1080 10-bit
-luma) over a pyramid of up to four levels. The solver is a chain of 32 Jacobi
-stages that streams one pixel per clock, so each pass through memory runs 32
-iterations. Software drives the block through APB4 registers and a queue of
+luma) over a pyramid of up to four levels. The solver is two chains of 32
+Jacobi stages, each solving about half of every row's columns, so each pass
+through memory runs 32 iterations and a pass that only iterates streams close
+to two pixels a clock. Software drives the block through APB4 registers and a queue of
 eight job descriptors, and the block moves its data over one AXI4 256-bit
 manager port. Two camera contexts, each with its own register page, queues
 and interrupt, share the engine with preemption at pass boundaries.
@@ -23,9 +24,12 @@ and interrupt, share the engine with preemption at pass boundaries.
                     RD3 (coarse flow)  |  U        | G     |
                                        |           v       |
                     RD4 du, RD5 G ---> | ----> rtm_iter    |
-                                       |     (32 stages)   |
-                                       v           |       |
-                                    rtm_prop <-----+       |
+                    (two pixels a      |  (divider, two    |
+                     transfer)         |   chains of 32    |
+                                       |   stages, joiner) |
+                                       |     |        |    |
+                                       v     |        +----+ WR4 (second
+                                    rtm_prop <-+            |  chain's du)
                                        |                   |
                                     rtm_post --------------+ WR0..WR3
                                     (median, confidence, packing)
@@ -40,9 +44,15 @@ and interrupt, share the engine with preemption at pass boundaries.
 - Two-frame and three-frame gradient modes with programmable three-tap
   prefilter and derivative coefficients, and the reciprocal
   1/(alpha^2 + Ix^2 + Iy^2) by seed table and one Newton step.
-- A chain of 32 Jacobi stages with a shared gradient delay buffer, border
-  replication and an early-stop accumulator.
-- Column stripes for levels wider than the chain's line (`CHAIN_W`), with a
+- Two chains of 32 Jacobi stages, each with its own line buffers, gradient
+  delay buffer and border replication, and an early-stop accumulator over
+  both. A divider feeds each chain its columns of every row with a halo of
+  one column a stage around the cut, a joiner restores raster order where the
+  output goes on to the propagation and output units, and the second chain
+  writes its columns of a SOLVE pass through a write channel of its own
+  (WR4). The results are bit-identical to one chain, and a one-chain build
+  (`CHAINS=1`) remains available.
+- Column stripes for levels wider than the chains take, with a
   halo of one column a stage, two du planes in ping-pong and core columns
   equal, bit for bit, to an unstriped solve.
 - A 512 KiB scratchpad of four interleaved single-port banks with two
@@ -77,9 +87,10 @@ datapath arithmetic (`doc/datapath.rst`), the microarchitecture
 
 | Parameter | Default | Meaning |
 |---|---|---|
-| `STAGES` | 32 | Jacobi stages in the chain |
+| `CHAINS` | 2 | solver chains, 1 or 2 |
+| `STAGES` | 32 | Jacobi stages in each chain |
 | `LINE_W` | 960 | level-1 line length of every unit |
-| `CHAIN_W` | 960 | line length of the chain, wider levels are solved in column stripes |
+| `CHAIN_W` | 512 | line length of one chain. Two chains take levels up to `2 * floor8(CHAIN_W - STAGES)` columns (960 by default), and wider levels are solved in column stripes |
 | `SPAD_EN` | 1 | scratchpad for levels 3 and 4 |
 | `SPAD_KIB` | 512 | scratchpad size (32 in the layout build) |
 | `POST_EN` | 1 | median and confidence |

@@ -303,7 +303,11 @@ module rtm_seq_layout #(
 
   // Step through the levels, one multiply or add at a time
   wire mul_ready = ~issue_reg & ~mul_busy;
-  wire level_wide = (width_reg[index_reg] > STRIPE_LINE);
+  // A two-chain build whose stripes do not fit never stripes. The descriptor
+  // check refuses its wider levels, so their terms need not be walked.
+  localparam STRIPE_FITS = (CORE_RAW > 0) && (CORE_RAW % 8 == 0) && (STAGES % 8 == 0);
+  localparam STRIPE_BUILD = (CHAINS == 1) || STRIPE_FITS;
+  wire level_wide = STRIPE_BUILD && (width_reg[index_reg] > STRIPE_LINE);
   wire two_chains = (CHAINS == 2);
   wire last_level = (index_reg == LEVELS[1:0] - 2'd1);
 

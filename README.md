@@ -132,7 +132,7 @@ stalls on every channel.
 |---|---|---|---|
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
-| Default two-frame job on two chains, job start to last write response, AXI traffic, every pass against its nominal length and the rate of the level-1 and level-2 SOLVE passes | 6.0 M cycles, 60 MB | not measured: the two-chain datapath is not in the RTL yet | `make target-default` |
+| Default two-frame job on two chains, job start to last write response, AXI traffic, every pass against its nominal length and the rate of the level-1 and level-2 SOLVE passes | 6.0 M cycles, 60 MB | TARGET_DEFAULT_FIGURES | `make target-default` |
 | Default two-frame job on one chain, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met) | `make target-default-one-chain` |
 | AXI traffic of the default job on one chain, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default-one-chain` |
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
@@ -151,6 +151,8 @@ stalls on every channel.
 | Boundary steps of a preemption at 128 x 96, the largest sample of each step (a) to (d) added, timed to the launches and ends of passes tapped inside the top level | B_sw of 64 cycles | 4 + 14 + 17 + 9 = 44 cycles (met), from 36, 28 and 51 samples of (b), (c) and (d) | `make test-top` (`ctx_bsw`) |
 | DMA copy path of SPILL and RESTORE, no memory stalls | 1 beat a clock | 1.000 scratchpad to memory, memory to scratchpad, and both segments at once | `make test-dma` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
+| Solver pair rate, no stalls, steady rows (8 stages, `CHAIN_W = 60`) | W / max(e0, W - b1) pixels a clock in a split SOLVE pass, 1 in the fused final pass | 1.7143 at W = 96 and 1.5893 at W = 89 (both exactly the ratio), 1.0000 in the fused final pass and on chain 0 alone | `make test-iter-pair` |
+| RD4 and RD5 read together as in a split SOLVE pass, 200 cycles of latency and 30 % R stalls, two-chain read FIFOs (80 and 128 beats) | 0.70 beats a clock | 0.694 beats a clock, 0.993 of the beats the memory offered (0.396 with the one-chain FIFOs of 64 beats) | `make test-dma` (`split_solve_rate`) |
 | Warp rate after the initial cache fill | 1 pixel a clock | 1.000 | `make test-warp` |
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
 | DMA rate, no memory stalls (R, W, and the streams of RD0 to RD3 through their register slices) | 1 beat a clock | 1.000, 1.000, and 2,048 beats in 2,048 cycles on each stream | `make test-dma` |
@@ -158,8 +160,8 @@ stalls on every channel.
 | DMA unit test on the layout build of `rtm_dma` (channels at their defaults, slices beside them) | | 33 of 33 cases passed, with the cycle counts of the default build | `make test-dma DMA_UNIT_BLOCK=1` |
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
-| Scratchpad order and fairness, ten channels | | each bank serves in handshake order, every request served within 19 cycles of its handshake and every waiting channel accepted within 19 (longest read latency seen 22 cycles); proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
-| Scratchpad read latency | | 4 to 22 cycles after the handshake | `make test-spad` |
+| Scratchpad order and fairness, eleven channels | | each bank serves in handshake order, every waiting channel accepted within 21 cycles and every read answered within 24 of its handshake, as the bound checker asserts; proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
+| Scratchpad read latency | | 4 to 24 cycles after the handshake (the bound of the interface chapter, 22 before the fifth write channel) | `make test-spad` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 57 rows (M63 to M66 drawn on the saved-plane lines of the sequencer, M67 and M68 on the read stream slice, M69 and M70 on the scratchpad request slots and order, M71 and M72 on the close of the batch at an abort; M02, M44 and M48 retired because their lines are gone): 52 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
 | Formal proofs and covers | every task passes | 90 of 90 tasks passed: 79 in `make formal` and the 11 longest or least steady in `make formal-long` (outside CI, run in the same `.ci/run` before the split). Among them 15 tasks of the context scheduler with both job states, whose five properties are proved unbounded, 14 bounded tasks of the DMA copy path and of the read limit with a changing context, the stage hand-off with a free enable (`iter_chain:stall`, unbounded) and 4 tasks of the read stream slice, unbounded or to the depth that the verification chapter gives for each, 20 of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (785 of 785), branches 100.0 % (1,064 of 1,064), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
@@ -343,7 +345,11 @@ weakness found in review.
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
-| Two-chain tests | The default, no-three-frame, no-scratchpad, no-post, `pair_limit` and `chain_striped` builds have two chains, and their tests (among them `pair_final_lag`, `pair_reset_abort`, `pair_deadline`, `pair_limit` and `chain_stripe_vs_unstriped`) have not passed, because the two-chain datapath is not in the RTL yet. The testbench side was checked on one chain only. |
+| GRAD passes at wide striped levels | `pass_lengths` of the `chain_striped` build (a known failure of `make test-top`) times GRAD passes at striped levels 200 columns wide, which take up to 6,738 cycles from launch to the next launch against their nominal 6,304 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. The same job on a one-chain build with the same stripes fails alike, so this is not caused by the second chain. The earlier striped builds timed only narrower striped levels. The per-row term of the GRAD nominal length has not been characterized and raised yet. |
+| Chain fill in the nominal lengths | The nominal lengths count a stage pipeline of 16 enables a stage, while the stage of the microarchitecture chapter takes 20, so a pass's fill runs about `4 * STAGES + 17` cycles (145 at 32 stages) longer than the formula's fill term. The 1,024 cycles of every nominal length cover it, and no pass of the top-level tests has run past its nominal length for this reason. `test-iter-pair` checks each whole pass against the formula's fill plus 32 cycles of its own, and five such cases (`rate_solve_limit_fill`, `rate_solve_unequal_fill`, `rate_chain0_alone_fill` in build `s8w60`, and two in `s4w20`) miss by 4 to 38 cycles; they are listed as known failures of that target. |
+| Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. The invariant that stage k of each chain holds k iterations is not proved for the pair as a whole: it rests on the feed check of each chain's input, the one-chain stage proofs and the place of each record's G. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
+| Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
+| Two-chain synthesis and layout | `make synth` now builds the two-chain default, but it has not been run on it, so the figures and the unit table above are those of the one-chain build before the second chain. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. The divider's ready path (a column compare, the room of both chains and the FIFO writes) has not been timed at 600 MHz. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
@@ -356,7 +362,7 @@ weakness found in review.
 | Saved flags after an abort | A design that kept the saved flags over an abort would move the same bytes at the port, because the end of every level clears them too, so `ctx_saved_abort` checks only that the new job copies what the rule gives. The sequencer unit test and `rtm_seq_saved_sva` check the clearing itself. |
 | Saved planes at a striped level | `ctx_saved_striped` of `make test-top` (striped build) preempts a job whose level 3 is striped and held in the scratchpad at every boundary of that level, also after the SOLVE passes that write the second du plane. It covers one size (344 x 56, level 3 in two stripes) in two-frame mode. A striped level 4 in the scratchpad and three-frame mode at a striped level are preempted by no top-level test. |
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing, as the interface chapter allows. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context. `x_abort_boundary` and `x_abort_batch` of `make test-seq` and `ctx_abort_race` of `make test-top` reach it (2 of 17 tries at seeds 1 and 2, 2 preemptions of 3 cycles, both record fields equal to the counts of the testbench). The testbench accepts such a preemption only after an abort of the other context at most 64 cycles before it or during it, and reaches it only for a job without a scratchpad image and with steady memory. |
-| Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, so the ten-channel bounds are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
+| Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, and at six its induction step gave none in 15, so the bounds at the eleven channels of the two-chain design are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
 | Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |

@@ -811,6 +811,39 @@ module rtm_iter_pair_tb #(
              skew_rows);
   endtask
 
+  // Find the width where chain 1's pair FIFO must hold the most (N_1)
+  task automatic find_worst_join1(output int join_width, output int join_rows);
+    int worst;
+    worst = -1000000;
+    join_width = 9;
+    join_rows = RTM_MIN_LEVEL_DIM;
+    for (int w = 9; w <= PAIR_W; w++) begin
+      int cut;
+      int b1;
+      int e0;
+      int w1;
+      int lag;
+      int rows;
+      int column;
+      int need;
+      cut = ceil8((w + 1) / 2);
+      b1 = max2(0, cut - STAGES);
+      e0 = min2(w, cut + STAGES);
+      w1 = w - b1;
+      lag = STAGES * (1 + LATENCY) + LEAD;
+      rows = (cut - 1 + lag) / e0;
+      column = (cut - 1 + lag) % e0;
+      need = rows * w1 + max2(0, column + 1 - b1) - (cut - b1) - 4 - lag;
+      if (split_of(int'(RTM_PASS_FINAL), w, 0, w - 1) && need > worst) begin
+        worst = need;
+        join_width = w;
+        join_rows = STAGES + rows + 12;
+      end
+    end
+    $display("  largest N_1 %0d pixels at width %0d, run over %0d rows", worst, join_width,
+             join_rows);
+  endtask
+
   // Run one whole-level pass with stalls on every stream
   task automatic run_stalled(input string name, input int kind, input bit du_zero, input bit g_read,
                              input int width, input int height, input int du_mode, input int g_mode,
@@ -1012,6 +1045,31 @@ module rtm_iter_pair_tb #(
                   G_TYPICAL, 89, SINGLES, 100, 100, 100, 100, 0);
       run_stalled("solve_worst_skew_stalls", int'(RTM_PASS_SOLVE), 0, 0, skew_width, skew_rows,
                   DU_SMALL, G_FLAT, 90, MIXED, 100, 100, 15, 60, 0);
+    end
+
+    // Run the joined passes where chain 1's pair FIFO must hold the most
+    begin
+      int join_width;
+      int join_rows;
+      find_worst_join1(join_width, join_rows);
+      run_stalled("final_worst_join1", int'(RTM_PASS_FINAL), 0, 0, join_width, join_rows, DU_SMALL,
+                  G_TYPICAL, 131, PAIRS, 100, 100, 100, 100, 0);
+      run_stalled("solve0_worst_join1", int'(RTM_PASS_SOLVE0), 1, 0, join_width, join_rows,
+                  DU_ZERO, G_TYPICAL, 132, SINGLES, 100, 100, 100, 100, 0);
+      run_stalled("final_worst_join1_stalls", int'(RTM_PASS_FINAL), 0, 0, join_width, join_rows,
+                  DU_FULL, G_STEEP, 133, MIXED, 80, 90, 40, 100, 0);
+    end
+
+    // Run a tall joined pass at every width the pair takes, so that each
+    // width reaches its own worst wait of the joiner
+    for (int w = 9; w <= PAIR_W; w++) begin
+      int lag;
+      lag = STAGES * (1 + LATENCY) + LEAD;
+      if (split_of(int'(RTM_PASS_FINAL), w, 0, w - 1)) begin
+        run_stalled($sformatf("final_tall_%0d", w), int'(RTM_PASS_FINAL), 0, 0, w,
+                    STAGES + 2 * lag / w + 12, DU_SMALL, G_TYPICAL, 32'(300 + w), PAIRS, 100, 100,
+                    100, 100, 0);
+      end
     end
 
     // Stall every stream, each with its own gaps

@@ -138,7 +138,11 @@ ranges and both deltas not zero. The fused passes also run at the width where
 chain 0's pair FIFO must hold the most pixels for the joiner, N_0 in that
 section (219 at width 17 in ``s4w20`` and 147 at width 17 in ``s8w60``), over
 enough rows for chain 1 to trail by whole rows, with and without stalls. The
-widest level, where N_1 is largest, runs fused in the limit and rate cases.
+cases ending in ``_worst_join1`` run the fused passes likewise at the width
+where chain 1's pair FIFO must hold the most, N_1 (31 at width 96 in
+``s8w60``, none in ``s4w20``, where it is never positive). The cases
+``final_tall_<W>`` run a FINAL pass of ``STAGES + 2 S (1 + 20) / W + 12``
+rows at full rate at every width W that the pair splits.
 Stalls are put on each stream alone and on all four. The striped levels
 include a last stripe of one column and stripes whose cut leaves one chain
 without core columns, which then run unsplit. ``ITER_PAIR_RANDOM`` sets the
@@ -2687,6 +2691,77 @@ that gives the preference to the offered context instead of the other one
 is planted on a copy by the deliberate-bug task ``sched:bug_prefer`` of
 ``make formal``, which the proof of ``a_batch_abort`` rejects.
 
+The rows M73 to M84 were drawn on the lines that the second solver chain
+added, with ``make mutants-draw MUTANT_COUNT=10 MUTANT_DRAW_UNITS="iter dma
+seq" MUTANT_SINCE=f292682`` from 108 control and 58 datapath candidate
+lines. The draw gave no row in dma. Its changed lines only declare
+parameters and wires, which the draw skips, so a second draw for dma alone
+found no candidate line. M75 and M79 do not build and were retired (below),
+and ``make mutants-draw MUTANT_COUNT=2 MUTANT_DRAW_UNITS="iter seq"
+MUTANT_SINCE=f292682`` added M83 and M84. Of the ten rows left, M73, M74,
+M76, M77 and M83 are in control logic. ``make mutants MUTANT_IDS="M73 M74
+M76 M77 M78 M81 M83 M84"`` killed seven rows with the cases named in their
+targets and proved M76 equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - What catches it
+   * - M73
+     - the descriptor check refuses every level of nonzero width
+     - ``flow`` of the ``two`` build: the job ends with no pass, and the
+       cycle watchdog ends the case
+   * - M74, M83
+     - the nominal length of a two-chain SOLVE window takes a height or a
+       beat count 4,096 too large
+     - ``deadline`` of the ``two`` build: the nominal length of each SOLVE
+       level against the testbench's own pair term
+   * - M76
+     - the far range of the column division is clamped only above the
+       level width, not at it
+     - proved equivalent by eqy (below)
+   * - M77
+     - the joiner gives chain 1's ``eol`` while it passes chain 0's records
+     - ``test-iter-pair`` ``width_9_final_single``: ``a_row_length`` of
+       the record stream checker
+   * - M78
+     - an iterating SOLVE0 pass, and a pass that does not iterate, read du
+     - ``solve0_width_9``, which fails with three errors of the
+       testbench's stream checks
+   * - M80
+     - chain 0's output FIFO keeps the four records of the one-chain unit
+     - not killed (below)
+   * - M81
+     - the pair FIFO writes the data of the first and second pixel to the
+       wrong bank
+     - ``width_4``: records against the model
+   * - M82
+     - chain 1's need N_1 counts the chain lag down instead of up, which
+       sizes its pair FIFO to half a line
+     - not killed (below)
+   * - M84
+     - chain 1's core starts at the lower of the core start and the cut
+     - ``width_9``: ``a_row_length`` on ``m_rec1``
+
+M76 changes ``far_range >= width`` to ``>`` in ``rtm_seq_cut``. The two
+differ only when the far range equals the width, that is when the cut equals
+the halo ``S``. The term before the OR, ``cut <= S``, is then true, so the
+result is the same for every ``STAGES``, and eqy proves the row at the
+default of 32 in 7 s.
+
+M80 and M82 survive ``test-iter-pair ITER_PAIR_BUILDS=s8w60``. In that build
+M80 leaves chain 0 an output FIFO of 4 records instead of 52, and M82 sizes
+chain 1's pair FIFO to 30 pixels instead of 48, one below N_1. Neither the
+``_worst_join1`` cases nor the ``final_tall_<W>`` sweep, which were added for
+them, stops the divider, so the derived depths hold a margin that these
+passes do not use. M80 also passed the ``iter_pair`` tasks ``final_skew``,
+``solve_skew``, ``final_tall`` and ``solve_tall`` in a trial run, and M82
+changes no depth at the small size of those proofs. Both rows are listed in
+``MUTANT_KNOWN_SURVIVORS`` until a pass that needs the full depth is found
+or the surplus is proved unused.
+
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.
 They change the bypass of a column read that meets its own write-back, the
@@ -2746,6 +2821,12 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
 - M44 (scratchpad bank) and M48 (bank arbiter) lost their lines when the
   round-robin arbiters of the banks made way for the request slots and the
   request order of the scratchpad.
+- M75 (solver unit) makes the check of ``CHAINS`` fire for every value, so
+  no build elaborates.
+- M79 (solver unit) widens the zero padding of the take column step. The
+  sum keeps the same low bits, but Verilator treats the width warning as an
+  error, and eqy did not finish on the two-chain unit, which it split into
+  65,148 partitions, so the run was stopped after 10 minutes.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
 their file. Their lines moved when the solver, the gradient unit and the

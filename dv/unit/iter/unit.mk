@@ -61,6 +61,9 @@ ITER_PAIR_PARAMS_s4w20 := -GSTAGES=4 -GCHAIN_W=20
 ITER_PAIR_PARAMS_s8w60 := -GSTAGES=8 -GCHAIN_W=60
 # Odd stage count, so that pairs from the row start straddle both range ends
 ITER_PAIR_PARAMS_s5w47 := -GSTAGES=5 -GCHAIN_W=47
+# Chain size of the default two-chain build, for the joined passes whose FIFO
+# depths only show at full size
+ITER_PAIR_PARAMS_s32w512 := -GSTAGES=32 -GCHAIN_W=512
 ITER_PAIR_SEED ?= 1
 ITER_PAIR_TIMEOUT ?= 300
 ITER_PAIR_CASES ?=

@@ -83,7 +83,7 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.
-MUTANT_KNOWN_SURVIVORS ?= M80 M82
+MUTANT_KNOWN_SURVIVORS ?=
 # Rows to run, empty for every row of MUTANT_UNITS
 MUTANT_IDS ?=
 

@@ -96,6 +96,11 @@ solve and never from the design.
      - 60
      - 96
      - ``CHAIN_W - STAGES`` is not a multiple of 8
+   * - ``s32w512`` (named only)
+     - 32
+     - 512
+     - 960
+     - the chain size of the default build, where N_1 is 303
 
 du and G are driven as transfers of one or two pixels, with pairs that never
 cross a row end and du and G paired alike. G of SOLVE0 and GRAD comes one
@@ -140,7 +145,8 @@ section (219 at width 17 in ``s4w20`` and 147 at width 17 in ``s8w60``), over
 enough rows for chain 1 to trail by whole rows, with and without stalls. The
 cases ending in ``_worst_join1`` run the fused passes likewise at the width
 where chain 1's pair FIFO must hold the most, N_1 (31 at width 96 in
-``s8w60``, none in ``s4w20``, where it is never positive). The cases
+``s8w60`` and 303 at width 960 in ``s32w512``, none in ``s4w20``, where it
+is never positive). The cases
 ``final_tall_<W>`` run a FINAL pass of ``STAGES + 2 S (1 + 20) / W + 12``
 rows at full rate at every width W that the pair splits.
 Stalls are put on each stream alone and on all four. The striped levels
@@ -149,6 +155,8 @@ without core columns, which then run unsplit. ``ITER_PAIR_RANDOM`` sets the
 number of drawn passes (6 by default), with one drawn striped level for every
 six. ``ITER_PAIR_BUILDS=s5w47`` adds a build with 5 stages, in which pairs
 that start at the row start straddle both ends of the column ranges.
+``ITER_PAIR_BUILDS=s32w512`` builds the chain size of the default build,
+and mutants M80 and M82 run its ``final_worst_join1`` case.
 
 Four cases measure the rate with no stalls over frames of 8,000 to 16,000
 pixels. With Wm the wider of the two column ranges, the wider chain's records
@@ -2701,7 +2709,8 @@ and ``make mutants-draw MUTANT_COUNT=2 MUTANT_DRAW_UNITS="iter seq"
 MUTANT_SINCE=f292682`` added M83 and M84. Of the ten rows left, M73, M74,
 M76, M77 and M83 are in control logic. ``make mutants MUTANT_IDS="M73 M74
 M76 M77 M78 M81 M83 M84"`` killed seven rows with the cases named in their
-targets and proved M76 equivalent.
+targets and proved M76 equivalent, and ``make mutants MUTANT_IDS="M80
+M82"`` killed the other two.
 
 .. list-table::
    :header-rows: 1
@@ -2723,7 +2732,8 @@ targets and proved M76 equivalent.
        level width, not at it
      - proved equivalent by eqy (below)
    * - M77
-     - the joiner gives chain 1's ``eol`` while it passes chain 0's records
+     - the joiner marks every record of chain 1 as a row end, and gives
+       chain 1's ``eol`` while it passes chain 0's records
      - ``test-iter-pair`` ``width_9_final_single``: ``a_row_length`` of
        the record stream checker
    * - M78
@@ -2732,7 +2742,7 @@ targets and proved M76 equivalent.
        testbench's stream checks
    * - M80
      - chain 0's output FIFO keeps the four records of the one-chain unit
-     - not killed (below)
+     - ``final_worst_join1`` of the ``s32w512`` build (below)
    * - M81
      - the pair FIFO writes the data of the first and second pixel to the
        wrong bank
@@ -2740,7 +2750,7 @@ targets and proved M76 equivalent.
    * - M82
      - chain 1's need N_1 counts the chain lag down instead of up, which
        sizes its pair FIFO to half a line
-     - not killed (below)
+     - ``final_worst_join1`` of the ``s32w512`` build (below)
    * - M84
      - chain 1's core starts at the lower of the core start and the cut
      - ``width_9``: ``a_row_length`` on ``m_rec1``
@@ -2751,16 +2761,18 @@ the halo ``S``. The term before the OR, ``cut <= S``, is then true, so the
 result is the same for every ``STAGES``, and eqy proves the row at the
 default of 32 in 7 s.
 
-M80 and M82 survive ``test-iter-pair ITER_PAIR_BUILDS=s8w60``. In that build
-M80 leaves chain 0 an output FIFO of 4 records instead of 52, and M82 sizes
-chain 1's pair FIFO to 30 pixels instead of 48, one below N_1. Neither the
-``_worst_join1`` cases nor the ``final_tall_<W>`` sweep, which were added for
-them, stops the divider, so the derived depths hold a margin that these
-passes do not use. M80 also passed the ``iter_pair`` tasks ``final_skew``,
-``solve_skew``, ``final_tall`` and ``solve_tall`` in a trial run, and M82
-changes no depth at the small size of those proofs. Both rows are listed in
-``MUTANT_KNOWN_SURVIVORS`` until a pass that needs the full depth is found
-or the surplus is proved unused.
+M80 and M82 change FIFO depths only, so a pass shows them only where the
+depth they remove is needed. In ``s8w60`` M80 leaves chain 0 an output FIFO
+of 4 records instead of 52, and M82 sizes chain 1's pair FIFO to 30 pixels
+instead of 48, one below N_1. Both passed every case of that build, the
+``_worst_join1`` cases and the ``final_tall_<W>`` sweep included, and M80
+also passed the ``iter_pair`` tasks ``final_skew``, ``solve_skew``,
+``final_tall`` and ``solve_tall`` in a trial run, so the derived depths hold
+a margin that these small passes do not use. At the default chain size, M82
+leaves 256 pixels where N_1 is 303 and M80 leaves 4 records where a core row
+is 480. The 960 x 46 FINAL pass of ``final_worst_join1`` in ``s32w512``
+then fails with both, and so does ``solve0_worst_join1``, while both
+``_worst_skew`` cases still pass.
 
 The rows M49 to M52 were picked by hand, because a draw of the pyr unit did
 not reach the packed columns of a pyramid level or the split kernel products.

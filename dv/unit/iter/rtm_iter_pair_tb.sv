@@ -1054,8 +1054,8 @@ module rtm_iter_pair_tb #(
       find_worst_join1(join_width, join_rows);
       run_stalled("final_worst_join1", int'(RTM_PASS_FINAL), 0, 0, join_width, join_rows, DU_SMALL,
                   G_TYPICAL, 131, PAIRS, 100, 100, 100, 100, 0);
-      run_stalled("solve0_worst_join1", int'(RTM_PASS_SOLVE0), 1, 0, join_width, join_rows,
-                  DU_ZERO, G_TYPICAL, 132, SINGLES, 100, 100, 100, 100, 0);
+      run_stalled("solve0_worst_join1", int'(RTM_PASS_SOLVE0), 1, 0, join_width, join_rows, DU_ZERO,
+                  G_TYPICAL, 132, SINGLES, 100, 100, 100, 100, 0);
       run_stalled("final_worst_join1_stalls", int'(RTM_PASS_FINAL), 0, 0, join_width, join_rows,
                   DU_FULL, G_STEEP, 133, MIXED, 80, 90, 40, 100, 0);
     end

@@ -1096,7 +1096,7 @@ copy path.
        every stream stalling at most one clock in a row, never goes 81
        clocks without a transfer before its last record (see Solver pair)
      - bounded, 140 steps, which does not reach the end of the pass.
-       TIME_FINAL and TIME_SOLVE, in ``make formal-long``
+       569 s and 959 s, in ``make formal-long``
    * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``,
        ``solve_skew``
      - the same and the end of the pass within ``PASS_MAX`` clocks, at
@@ -1104,8 +1104,13 @@ copy path.
        (FINAL ends at step 311, SOLVE at 215), and the 9 x 19 passes
        of the widest skew, FINAL at full rate and SOLVE with ``m_rec``
        taking every second clock (ends at steps 276 and 389)
-     - bounded, 322, 227, 287 and 402 steps, one fixed environment each,
-       22 to 45 s each
+     - bounded, 322, 227, 287 and 402 steps (the whole pass), one fixed
+       environment each, 22 to 45 s each
+   * - ``iter_pair:final_w10`` to ``final_w16``
+     - the same and the row flags, in FINAL passes of 19 rows at full rate
+       at widths of 10, 11, 12, 13, 15 and 16 columns
+     - bounded, 19 x W + 122 steps (the whole pass), one fixed environment
+       each, TIME_WIDTHS
    * - ``iter_pair:route_final``, ``route_solve``
      - row flags of both lanes, the gradient of every record's own place on
        ``m_rec``, each chain fed its own columns, and the end of the pass,
@@ -2209,7 +2214,10 @@ input up to row 18, and chain 0's queue must hold what the divider writes
 for chain 0 in the meantime, which sets its depth of 118. The pass ends at
 step 276. ``iter_pair:solve_skew`` runs the same level as a SOLVE pass
 with ``m_rec`` taking every second clock, so that chain 0 falls behind chain
-1 (the pass ends at step 389). ``iter_pair:bug_depth`` runs the FINAL
+1 (the pass ends at step 389). The tasks ``final_w10`` to ``final_w16`` run a FINAL pass of 19 rows at
+full rate at every other width the build takes (10 to 16 columns but 14),
+each with its row flags, so that the queue depths are checked at every
+skew of the build. ``iter_pair:bug_depth`` runs the FINAL
 pass on a copy of ``rtm_iter`` whose chain 0 queue is sized to half a chain
 line (6 pixels) without the skew, planted with ``sed``. The divider then
 stops once chain 0's queue is full, chain 1 starves, and ``a_no_deadlock``

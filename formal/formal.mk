@@ -10,7 +10,7 @@ FORMAL_JOBS ?= 2
 # FORMAL_LONG_RUNS take 5 to 25 minutes each, or vary by more than ten times
 # between runs, and run in make formal-long, outside make ci, to keep CI on
 # two cores within its time. iter_pair:final and iter_pair:solve, the solver
-# pair under free stalls, take about 10 minutes each and are among them.
+# pair under free stalls, take 10 to 16 minutes each and are among them.
 # spad:prove_full and
 # spad:cover_full, the request order at the ten channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
@@ -26,6 +26,8 @@ FORMAL_RUNS := \
   iter_chain:cover iter_chain:bug_count \
   iter_pair:final_tall iter_pair:cover iter_pair:route_final iter_pair:route_solve \
   iter_pair:solve_skew iter_pair:final_skew iter_pair:solve_tall iter_pair:bug_depth \
+  iter_pair:final_w16 iter_pair:final_w15 iter_pair:final_w13 iter_pair:final_w12 \
+  iter_pair:final_w11 iter_pair:final_w10 \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover \

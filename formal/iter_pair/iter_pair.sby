@@ -5,6 +5,12 @@ final_tall rate pair_files
 solve_tall rate pair_files
 final_skew rate pair_files
 solve_skew rate pair_files
+final_w10 rate pair_files
+final_w11 rate pair_files
+final_w12 rate pair_files
+final_w13 rate pair_files
+final_w15 rate pair_files
+final_w16 rate pair_files
 route_final route pair_files
 route_solve route pair_files
 cover cover_files
@@ -18,6 +24,12 @@ final_tall: depth 322
 solve_tall: depth 227
 final_skew: depth 287
 solve_skew: depth 402
+final_w10: depth 312
+final_w11: depth 331
+final_w12: depth 350
+final_w13: depth 369
+final_w15: depth 407
+final_w16: depth 426
 route: mode bmc
 route: depth 147
 cover: mode cover
@@ -36,6 +48,12 @@ final_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f
 solve_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=225
 final_skew: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=285
 solve_skew: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=400
+final_w10: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=10 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=1 -G PASS_MAX=310
+final_w11: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=11 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=1 -G PASS_MAX=329
+final_w12: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=12 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=1 -G PASS_MAX=348
+final_w13: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=13 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=1 -G PASS_MAX=367
+final_w15: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=15 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=1 -G PASS_MAX=405
+final_w16: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=16 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=1 -G PASS_MAX=424
 route_final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_feed.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=3 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=145
 route_solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_feed.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=3 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=145
 cover_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv rtm_iter_pair_cover.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=1 -G FLAGS=0

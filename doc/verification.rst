@@ -1105,17 +1105,17 @@ copy path.
        of the widest skew, FINAL at full rate and SOLVE with ``m_rec``
        taking every second clock (ends at steps 276 and 389)
      - bounded, 322, 227, 287 and 402 steps (the whole pass), one fixed
-       environment each, 22 to 45 s each
+       environment each, 23 to 57 s each
    * - ``iter_pair:final_w10`` to ``final_w16``
      - the same and the row flags, in FINAL passes of 19 rows at full rate
        at widths of 10, 11, 12, 13, 15 and 16 columns
      - bounded, 19 x W + 122 steps (the whole pass), one fixed environment
-       each, TIME_WIDTHS
+       each, 47 to 68 s each
    * - ``iter_pair:route_final``, ``route_solve``
      - row flags of both lanes, the gradient of every record's own place on
        ``m_rec``, each chain fed its own columns, and the end of the pass,
        at full rate with a mix of one and two pixels a transfer
-     - bounded, 147 steps (the whole pass), 38 s and 41 s
+     - bounded, 147 steps (the whole pass), 45 s each
    * - ``iter_pair:cover``
      - the joiner waiting on chain 1 while chain 0's output FIFO fills, a
        halo pixel written into both chains, and a pass ending after stalls
@@ -2233,6 +2233,10 @@ alone and as both pixels of a pair (``c_halo_one``, ``c_halo_two``), and the
 pass ending after stalls on the inputs and the record stream
 (``c_pass_end_stalled``). The covers are in ``rtm_iter_pair_cover``, bound to
 ``rtm_iter``.
+
+The task times in the table are those that ``make formal`` and
+``make formal-long`` printed for the ``iter_pair`` tasks run alone, two at a
+time, on a shared machine.
 
 The checks leave these gaps:
 

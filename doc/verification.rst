@@ -2234,9 +2234,9 @@ pass ending after stalls on the inputs and the record stream
 (``c_pass_end_stalled``). The covers are in ``rtm_iter_pair_cover``, bound to
 ``rtm_iter``.
 
-The task times in the table are those that ``make formal`` and
-``make formal-long`` printed for the ``iter_pair`` tasks run alone, two at a
-time, on a shared machine.
+The task times in the table are those that ``formal/run_formal.sh``, the
+runner of ``make formal`` and ``make formal-long``, printed for the
+``iter_pair`` tasks run alone, two at a time, on a shared machine.
 
 The checks leave these gaps:
 

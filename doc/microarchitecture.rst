@@ -432,9 +432,7 @@ W_0 >= W_1, and their difference is at most 15 columns.
 
 Only a fused pass can deadlock, because the two lanes of a split SOLVE pass
 drain independently. Chain 0's output FIFO holds Q_0 = floor8(CHAIN_W - S) + 4
-records, at least a whole core row C_0 plus 4. The derivation below takes
-chain 1's as Q_1 = 4, although it holds Q_0 as well (see the end of this
-section), so the depths it gives are safe.
+records, at least a whole core row C_0 plus 4, and chain 1's holds Q_1 = 4.
 F_0 and F_1 are the depths of the pair FIFOs. Two waits must not stop the
 divider.
 
@@ -481,11 +479,11 @@ from 9 to ``PAIR_W`` and sizes the FIFOs as follows.
      - larger of 2 ceil(CHAIN_W / 4) and N_1 + 16, even
      - 320 (N_1 = 303 at W = 960)
      - 80 (N_1 = 63 at W = 240)
-   * - chain 0 and chain 1 output
+   * - chain 0 output
      - floor8(CHAIN_W - S) + 4
      - 484
      - 124
-   * - chain input
+   * - chain 1 output, chain input
      - 4
      - 4
      - 4
@@ -493,17 +491,9 @@ from 9 to ``PAIR_W`` and sizes the FIFOs as follows.
 The half-line depth is what a split SOLVE pass needs to run at
 W / max(e0, W - b1) pixels a clock. While the divider passes the columns
 of one chain only, the other chain lives on its FIFO, so each FIFO must hold
-about the columns the other chain takes alone, W/2 - S or fewer.
-
-Chain 1's output FIFO holds a whole core row for the rate of the joined passes
-once their input has ended. While the joiner empties chain 0's row, a chain 1
-with a small output FIFO stops, and it then needs its whole range, halo
-columns included, to give the joiner its core row, so every row of the flush
-costs W_1 - C_1 extra clocks. A SOLVE0 pass at 300 x 50 took 31,692 cycles
-against its nominal 29,368 that way, and the second row FIFO restores one
-record a clock. Every FIFO over 4,096 bits (a pair FIFO deeper than 84
-pixels, and the output FIFOs of a two-chain build) sits behind
-``rtm_ram_1r1w`` through the RAM form of ``rtm_fifo``.
+about the columns the other chain takes alone, W/2 - S or fewer. Every FIFO
+over 4,096 bits (a pair FIFO deeper than 84 pixels, and chain 0's output FIFO)
+sits behind ``rtm_ram_1r1w`` through the RAM form of ``rtm_fifo``.
 
 The bound checker ``rtm_iter_sva`` checks the two flags, the split fields of
 ``pcfg``, the pixel count each chain receives per row, the room of every FIFO

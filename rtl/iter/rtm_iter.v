@@ -619,10 +619,7 @@ module rtm_iter #(
       wire [RTM_ACC_W-1:0] c1_acc_sum;
       wire c1_acc_valid;
 
-      // Give chain 1 a whole core row of output too. With a small queue it
-      // stalls while the joiner empties chain 0's row, and the joined passes
-      // then lose the halo columns of every row once the input has ended.
-      rtm_iter_chain `RTM_ITER_CHAIN_PARAMS(ROW_DEPTH) u_chain1 (
+      rtm_iter_chain `RTM_ITER_CHAIN_PARAMS(OUT_DEPTH) u_chain1 (
           .clk        (clk),
           .rst_n      (rst_n),
           .clear      (clear),

@@ -7,7 +7,7 @@ budgets and reported only faults they could demonstrate. Cases R1 to R11 come
 from the review of the plan, R12 to R15 from a second review of the fixed
 plan, R16 to R22 from the review of the plan for two camera contexts, and R23
 to R26 from the review of the plan for the second solver chain. The plan was
-fixed after each review. R27 to R29 were found while the second chain was
+fixed after each review. R27 to R30 were found while the second chain was
 built, and the table gives them in the same form.
 
 The budgets held on recomputation: about 4.8 M cycles for the default job
@@ -382,4 +382,16 @@ The test or run column names the make target that runs the covering test.
      - None yet. The per-row term of the GRAD nominal length must be
        characterized over widths and raised.
      - ``test-top`` ``pass_lengths`` (build ``chain_striped``)
+     - open, a known failure
+   * - R30
+     - A split SOLVE0 pass at a level of 300 x 50 takes up to 31,708 cycles
+       from launch to the next launch against its one-pixel nominal length
+       of 29,368 with the required memory model, so at such narrow, short
+       levels the deadline bound can be exceeded by that margin. The same
+       pass at full size stays within its nominal length (568,500 against
+       585,248 cycles). A deeper output FIFO for chain 1 did not change it,
+       so the cause is not yet known.
+     - Medium
+     - None yet.
+     - ``test-top`` ``pass_lengths`` (build ``no_spad``)
      - open, a known failure

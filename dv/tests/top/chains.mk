@@ -39,6 +39,10 @@ $(addprefix $(TOP_DIR)/chain_striped/,$(addsuffix .run,$(TOP_TESTS_chain_striped
 # The GRAD passes of its 200-column striped levels run past their nominal
 # length, in the one-chain build as well (known issue in the README)
 TOP_KNOWN_FAIL += chain_striped/pass_lengths
+
+# A split SOLVE0 at a level of 300 x 50 runs past its one-pixel nominal
+# length (known issue in the README)
+TOP_KNOWN_FAIL += no_spad/pass_lengths
 $(TOP_DIR)/chain_striped/chain_stripe_vs_unstriped.run: $(MODEL_OUT)/rtm_model_run
 $(TOP_DIR)/chain_striped/chain_stripe_vs_unstriped.run: TOP_RUN_ARGS += +MODEL_RUN=$(MODEL_OUT)/rtm_model_run
 

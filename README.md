@@ -132,7 +132,7 @@ stalls on every channel.
 |---|---|---|---|
 | Fixed-point against double-precision model, mean angular error, 8 full-size sequences (translations up to 24 pixels at level 1, zoom, rotation) | within 0.5 degree | largest difference +0.112 degree | `make accuracy-full` |
 | The same on 256 x 192 sequences | within 0.5 degree | largest difference +0.154 degree | `make accuracy` (in CI) |
-| Default two-frame job on two chains, job start to last write response, AXI traffic, every pass against its nominal length and the rate of the level-1 and level-2 SOLVE passes | 6.0 M cycles, 60 MB | TARGET_DEFAULT_FIGURES | `make target-default` |
+| Default two-frame job on two chains, job start to last write response, AXI traffic, every pass against its nominal length and the rate of the level-1 and level-2 SOLVE passes | 6.0 M cycles, 60 MB, every pass within its nominal length | 3,652,773 cycles and 57,010,336 bytes (met, against 4,922,195 cycles and the same bytes on one chain; the plan estimated about 3.6 M). The 12 passes timed at the port within their nominal lengths, least room 16,752 cycles (SOLVE0 at level 1); the passes of levels 3 and 4 run in the scratchpad and SOLVE0 at level 2, which follows them, is not timed. Level-1 SOLVE 296,725 to 297,046 cycles at 1.745 to 1.747 pixels a clock against the plan's estimate of about 1.87, level-2 SOLVE 1.553 to 1.554 against about 1.76 | `make target-default` |
 | Default two-frame job on one chain, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met) | `make target-default-one-chain` |
 | AXI traffic of the default job on one chain, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default-one-chain` |
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
@@ -162,10 +162,10 @@ stalls on every channel.
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad order and fairness, eleven channels | | each bank serves in handshake order, every waiting channel accepted within 21 cycles and every read answered within 24 of its handshake, as the bound checker asserts; proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 24 cycles after the handshake (the bound of the interface chapter, 22 before the fifth write channel) | `make test-spad` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 57 rows (M63 to M66 drawn on the saved-plane lines of the sequencer, M67 and M68 on the read stream slice, M69 and M70 on the scratchpad request slots and order, M71 and M72 on the close of the batch at an abort; M02, M44 and M48 retired because their lines are gone): 52 killed by the target of their row, M41 and M55 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 90 of 90 tasks passed: 79 in `make formal` and the 11 longest or least steady in `make formal-long` (outside CI, run in the same `.ci/run` before the split). Among them 15 tasks of the context scheduler with both job states, whose five properties are proved unbounded, 14 bounded tasks of the DMA copy path and of the read limit with a changing context, the stage hand-off with a free enable (`iter_chain:stall`, unbounded) and 4 tasks of the read stream slice, unbounded or to the depth that the verification chapter gives for each, 20 of them on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
-| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 100.0 % (785 of 785), branches 100.0 % (1,064 of 1,064), with the exclusions of `dv/coverage/exclusions.txt` | `make coverage` (in CI) |
-| Cover points of the test plan, merged over the shipped builds | every bin | 129 of 129 bins hit, among them SPILLs of a whole and of a partial image and preemptions with the image saved, separate bins for descriptor and AXI errors, the mode in effect, the pass kind before the boundary and the scratchpad image at each preemption, SPILL and RESTORE, and aborts of a running and a preempted context (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 67 rows (M73 to M84 drawn on the lines of the second chain, M75 and M79 retired because they do not build): 61 killed by the target of their row, M41, M55 and M76 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. M80 and M82, which make a FIFO of the pair shallower, are killed only by a 32-stage pair build (`s32w512`) that only their rows run | `make mutants` (in CI) |
+| Formal proofs and covers | every task passes | 101 tasks in `make formal` and 13 in `make formal-long`. 95 of 95 passed in the `make formal` run of the integrated two-chain RTL before the six `iter_pair:final_w*` tasks were added, and those six, the other `iter_pair` tasks and `iter_pair:final` and `iter_pair:solve` of `make formal-long` passed in their own runs. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 21 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
+| Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.4 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, in the `make ci` run of the integrated two-chain RTL (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
+| Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 19 of 19 targets passed in 26 min 54 s on 8 cores with nothing else running, 203 CPU-minutes in all (`formal` 75, `mutants` 64, `test-top` 35), at a load average near 20 | `.ci/run` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL before the scratchpad slots, the read stream slices and the warp output register, table below. Not run on the present RTL | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |

@@ -1037,7 +1037,7 @@ a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
 
-``make formal`` runs every task of the table below but thirteen, which
+``make formal`` runs every task of the table below but twenty-two, which
 ``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
 cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
@@ -1045,7 +1045,11 @@ cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``dma:copy_switch_cover``, ``iter_pair:final`` and ``iter_pair:solve``). The other four, ``sched:batch``,
 ``sched:return``, ``sched:cover`` and ``sched:bug_restore``, take 1 to 27
 minutes, and ``sched:return``, which proves in 44 s when run alone, did not
-finish within the 30-minute limit in one CI run. Run ``make formal-long``
+finish within the 30-minute limit in one CI run. The last nine,
+``iter_pair:cover``, ``iter_pair:route_final``, ``iter_pair:route_solve`` and
+``iter_pair:final_w10`` to ``final_w16``, take about a minute each and run
+there only to keep the CPU time of CI on two cores within its limit. Run
+``make formal-long``
 after every change of the scheduler, the solver stage or chains or the DMA
 copy path.
 
@@ -1277,17 +1281,17 @@ copy path.
      - the same and the row flags, in FINAL passes of 19 rows at full rate
        at widths of 10, 11, 12, 13, 15 and 16 columns
      - bounded, 19 x W + 122 steps (the whole pass), one fixed environment
-       each, 47 to 68 s each
+       each, 47 to 68 s each, in ``make formal-long``
    * - ``iter_pair:route_final``, ``route_solve``
      - row flags of both lanes, the gradient of every record's own place on
        ``m_rec``, each chain fed its own columns, and the end of the pass,
        at full rate with a mix of one and two pixels a transfer
-     - bounded, 147 steps (the whole pass), 45 s each
+     - bounded, 147 steps (the whole pass), 45 s each, in ``make formal-long``
    * - ``iter_pair:cover``
      - the joiner waiting on chain 1 while chain 0's output FIFO fills, a
        halo pixel written into both chains, and a pass ending after stalls
      - covers reached at steps 9 (both halo covers), 102 (joiner) and 131
-       (end after stalls), 99 s
+       (end after stalls), 99 s, in ``make formal-long``
    * - ``iter_pair:bug_depth``
      - the progress check rejects a copy of ``rtm_iter`` with pair queues
        too shallow for the skew (see Solver pair)

@@ -7,7 +7,7 @@ budgets and reported only faults they could demonstrate. Cases R1 to R11 come
 from the review of the plan, R12 to R15 from a second review of the fixed
 plan, R16 to R22 from the review of the plan for two camera contexts, and R23
 to R26 from the review of the plan for the second solver chain. The plan was
-fixed after each review. R27 to R30 were found while the second chain was
+fixed after each review. R27 to R31 were found while the second chain was
 built, and the table gives them in the same form.
 
 The budgets held on recomputation: about 4.8 M cycles for the default job
@@ -395,3 +395,19 @@ The test or run column names the make target that runs the covering test.
      - None yet.
      - ``test-top`` ``pass_lengths`` (build ``no_spad``)
      - open, a known failure
+   * - R31
+     - The chain fill of the nominal lengths counted ``W + 1 + 16`` cycles a
+       stage, while a stage emits a pixel 20 enables after the pixel below
+       and to the right of it arrives (microarchitecture chapter, section
+       FIFO depths). At 32 stages every iterating pass was nominally 128
+       cycles short of its chain lag, which only the 1,024 cycles of fixed
+       fill covered. In ``test-iter-pair`` five whole-pass bounds taken from
+       the old term were missed by 4 to 38 cycles.
+     - Low
+     - The fill is ``W + 1 + 20`` cycles a stage in the interface chapter,
+       the sequencer's nominal lengths and the testbench formulas. The unit
+       test bounds a whole pass by the wider chain's lag, with the lead of du
+       behind its gradient, plus 32 cycles.
+     - ``test-iter-pair`` (the ``_fill`` cases), ``test-seq`` (every nominal
+       length of the deadline checks against the testbench's formula)
+     - passing

@@ -1510,12 +1510,12 @@ height H.
    * - Pass
      - Nominal length, cycles
    * - SOLVE0, FINAL, and SOLVE with one chain
-     - ``W * H + 64 * H + STAGES * (W + 17) + 1024``
+     - ``W * H + 64 * H + STAGES * (W + 21) + 1024``
    * - SOLVE at a striped level with one chain
      - ``1024`` plus, for each stripe of read width Ws,
-       ``Ws * H + 64 * H + STAGES * (Ws + 17)``
+       ``Ws * H + 64 * H + STAGES * (Ws + 21)``
    * - SOLVE with two chains
-     - ``max(Wm * H + 64 * H, ceil(10 * Bd * H / 7)) + STAGES * (Wm + 17) + 1024``
+     - ``max(Wm * H + 64 * H, ceil(10 * Bd * H / 7)) + STAGES * (Wm + 21) + 1024``
    * - SOLVE at a striped level with two chains
      - ``1024`` plus, for each stripe, the same sum without the 1024, with Wm
        and Bd taken for the stripe
@@ -1528,9 +1528,10 @@ height H.
 
 The general form is ``W * H + H * B + F``. The per-row term B is 64 cycles for
 every pass, and a striped pass has it once for each stripe. The fill F
-of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage, with a
-stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline fill.
-The other passes but PYR have a fill of 1,024 cycles.
+of an iterating pass is the chain lag of ``W + 1 + 20`` cycles a stage, with a
+stage pipeline of 20 enables, plus 1,024 cycles for memory latency, the lead
+of du behind its gradient and pipeline fill. The other passes but PYR have a
+fill of 1,024 cycles.
 
 A divided SOLVE pass runs at up to two pixels a clock, so its length is set
 by the wider of the two column ranges or by its reads. Wm is the wider range,
@@ -1562,7 +1563,7 @@ Every launched pass leaves room for its own write-out and for the copies of
 the images on the way, and the only unchecked pass apart from the copies,
 PYR, is shorter than the longest level-1 pass. A job therefore completes
 within ``BUDGET`` plus the longest level-1 pass of engine time for its
-context, as counted in ``CQ_CYCLES``. The longest level-1 pass is 585,248
+context, as counted in ``CQ_CYCLES``. The longest level-1 pass is 585,376
 cycles at 1920 x 1080 in the default build. For a job that was never
 preempted the bound is also the time from job start, and the time that a
 preempted job waits is given in section Bound of a preempted job. The bound
@@ -1911,9 +1912,9 @@ error of the low job.
 
 For the default job at 1920 x 1080 the largest term is PYR at its nominal
 length, 589,568 cycles with an empty image, and a level-1 pass follows at
-585,248 cycles. The largest term with an image is that of a level-2 pass,
-6,587 + 163,808 + 6,587 = 176,982 cycles, and a level-3 pass gives
-20,267 + 50,288 + 20,267 = 90,822 cycles.
+585,376 cycles. The largest term with an image is that of a level-2 pass,
+6,587 + 163,936 + 6,587 = 177,110 cycles, and a level-3 pass gives
+20,267 + 50,416 + 20,267 = 90,950 cycles.
 
 Bound of a preempted job
 ~~~~~~~~~~~~~~~~~~~~~~~~

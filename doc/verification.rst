@@ -164,19 +164,17 @@ of the middle half of the rows of a split SOLVE pass must leave within 2
 cycles of Wm cycles a row, which is W / Wm pixels a clock. The records of the
 fused FINAL pass and of chain 0 alone must leave one a clock by the same
 measure. A case of the same name ending in ``_fill`` bounds the whole pass,
-from the first input transfer to the last record, by ``Wm * H + STAGES * (Wm
-+ 17) + 32`` cycles for a SOLVE pass and ``W * H + STAGES * (Wm + 17) + Wm +
-32`` for the FINAL pass, so that only the chain fill and 32 cycles of the
-unit's own registers come on top of the rows.
+from the first input transfer to the last record, by ``Wm * H + D + 32``
+cycles for a SOLVE pass and ``W * H + D + Wm + 32`` for the FINAL pass. D is
+the lag ``STAGES * (Wm + 1 + 20) + 13`` of the wider chain's records behind
+its input (microarchitecture chapter, section FIFO depths), so that only 32
+cycles of the unit's own registers come on top of the rows and the lag.
 
 No case is narrower or lower than 4, the smallest level that the descriptor
 check takes, because the unit's bound checker refuses such a pass. A case
 that fails for a listed known issue is named in ``ITER_PAIR_KNOWN_FAIL``. It
 still runs and is reported as ``KNOWN FAIL``, but it does not fail the
-target. The list holds the ``_fill`` cases. Their first record leaves 36 (4
-stages) to 54 (8 stages) cycles after the chain fill, because a stage takes
-20 enables where the fill of the interface specification counts 16 and du
-trails G by 13, while the rows then leave at the full rate.
+target. The list is empty.
 ``ITER_PAIR_CASES=a,b`` runs the named cases only.
 
 Top-level tests

@@ -106,7 +106,7 @@ class rtm_plan;
       longint beats = (stripes[i].width + 7) / 8 + (stripes[i].width + 3) / 4;
       longint rows = wide * height + row_cost(height);
       longint reads = (10 * beats * height + 6) / 7;
-      total += (rows > reads ? rows : reads) + longint'(stages) * (wide + 17);
+      total += (rows > reads ? rows : reads) + longint'(stages) * (wide + 21);
     end
     return total;
   endfunction
@@ -125,10 +125,10 @@ class rtm_plan;
           stripe_widths(level, widths);
           foreach (widths[i])
             total += longint'(widths[i]) * height + row_cost(height) +
-                longint'(stages) * (widths[i] + 17);
+                longint'(stages) * (widths[i] + 21);
           return total;
         end
-        return width * height + row_cost(height) + longint'(stages) * (width + 17) + 1024;
+        return width * height + row_cost(height) + longint'(stages) * (width + 21) + 1024;
       end
       default: return width * height + row_cost(height) + 1024;
     endcase

@@ -2,6 +2,8 @@
 w4h2 control
 w4h3 control
 w8h2 control
+w10h3 control
+w8h3 control
 cover
 stall stall_files
 stall_cover stall_files
@@ -13,6 +15,8 @@ control: mode bmc
 w4h2: depth 64
 w4h3: depth 72
 w8h2: depth 80
+w10h3: depth 100
+w8h3: depth 90
 cover: mode cover
 cover: depth 90
 stall: mode prove
@@ -34,6 +38,8 @@ bug: smtbmc bitwuzla
 w4h2: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G MIN_WIDTH=4 -G MAX_WIDTH=4 -G MIN_ROWS=2 -G MAX_ROWS=2 -G STALLS=0
 w4h3: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G MIN_WIDTH=4 -G MAX_WIDTH=4 -G MIN_ROWS=3 -G MAX_ROWS=3 -G STALLS=0
 w8h2: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G MIN_WIDTH=8 -G MAX_WIDTH=8 -G MIN_ROWS=2 -G MAX_ROWS=2 -G STALLS=0
+w10h3: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G LINE_W=10 -G MIN_WIDTH=10 -G MAX_WIDTH=10 -G MIN_ROWS=3 -G MAX_ROWS=3 -G STALLS=0
+w8h3: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G LINE_W=10 -G MIN_WIDTH=8 -G MAX_WIDTH=8 -G MIN_ROWS=3 -G MAX_ROWS=3 -G STALLS=0
 cover: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G MIN_WIDTH=4 -G MAX_WIDTH=4 -G MIN_ROWS=2 -G MAX_ROWS=2 -G STALLS=0
 stall_files: read_slang -I rtl rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtm_iter_chain_fv.sv --top rtm_iter_chain_fv -G MIN_WIDTH=4 -G MAX_WIDTH=4 -G MIN_ROWS=2 -G MAX_ROWS=2 -G STALLS=1 -G MARK_DATA=1
 

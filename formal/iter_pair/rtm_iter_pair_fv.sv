@@ -18,7 +18,8 @@ module rtm_iter_pair_fv #(
     parameter integer REC_GAP   = 0,
     parameter integer REC1_GAP  = 0,
     parameter integer IDLE_MAX  = 80,
-    parameter integer PASS_MAX  = 400
+    parameter integer PASS_MAX  = 400,
+    parameter integer PROGRESS  = 1
 ) (
     input wire         clk,
     input wire         in_offer,
@@ -340,9 +341,10 @@ module rtm_iter_pair_fv #(
 
   // Check the unit never waits on itself for more than IDLE_MAX clocks, and
   // has sent every record and taken every input PASS_MAX clocks after the
-  // pass start
+  // pass start. The stage stream tasks leave these out to keep the proof
+  // small.
   always @(*) begin
-    if (live) begin
+    if (PROGRESS != 0 && live) begin
       a_no_deadlock : assert (idle_reg <= IDLE_MAX);
       if (pass_done) begin
         a_inputs_taken : assert (du_done_reg && grad_done_reg);

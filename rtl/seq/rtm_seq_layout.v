@@ -55,7 +55,7 @@ module rtm_seq_layout #(
 
   localparam integer LEVELS = 4;
   localparam [31:0] PASS_FIXED = 32'd1024;
-  localparam [11:0] FILL_EXTRA = 12'd17;
+  localparam [11:0] FILL_EXTRA = 12'd21;
   localparam integer ROW_SHIFT = 6;
   localparam [11:0] STRIPE_LINE = STRIPE_W[11:0];
   localparam [31:0] SPAD_BYTES = SPAD_KIB * 1024;
@@ -212,7 +212,8 @@ module rtm_seq_layout #(
       end
       ST_SFILL: begin
         mul_a = STAGES[15:0];
-        mul_b = {16'd0, stripe_sum_reg + {2'd0, stripe_count_reg, 4'd0} + {6'd0, stripe_count_reg}};
+        mul_b = {16'd0, stripe_sum_reg + {2'd0, stripe_count_reg, 4'd0} +
+            {4'd0, stripe_count_reg, 2'd0} + {6'd0, stripe_count_reg}};
       end
       default: ;
     endcase

@@ -28,7 +28,7 @@ module rtm_seq_term #(
   localparam [1:0] CUT_CLOCKS = 2'd3;
   localparam integer QUOTIENT_W = 32;
   localparam [11:0] ROW_EXTRA = 12'd64;
-  localparam [11:0] FILL_EXTRA = 12'd17;
+  localparam [11:0] FILL_EXTRA = 12'd21;
 
   reg [3:0] state_reg;
   reg issue_reg;

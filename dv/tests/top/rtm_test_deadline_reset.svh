@@ -41,7 +41,7 @@ class rtm_test_deadline_reset extends rtm_test_record_base;
 
   // Nominal pass lengths of the deadline rule
   function longint solve_nominal(int width, int height);
-    return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 17) +
+    return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 21) +
         1024;
   endfunction
 

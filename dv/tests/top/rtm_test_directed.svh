@@ -172,7 +172,7 @@ class rtm_test_directed extends rtm_test_record_base;
 
   // Nominal pass lengths of the deadline rule
   function longint iterate_nominal(int width, int height);
-    return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 17) +
+    return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 21) +
         1024;
   endfunction
 
@@ -196,7 +196,7 @@ class rtm_test_directed extends rtm_test_record_base;
       int read_high = (high + env.stages < width) ? high + env.stages : width;
       int read_width = read_high - read_low;
       length += longint'(read_width) * height + rtm_plan::row_cost(height) +
-          env.stages * (read_width + 17);
+          env.stages * (read_width + 21);
     end
     return length;
   endfunction

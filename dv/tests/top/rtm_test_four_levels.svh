@@ -19,7 +19,7 @@ class rtm_test_four_levels extends rtm_test;
   function longint level1_pass();
     longint width = rtm_level_width(Width, 1);
     longint height = rtm_level_height(Height, 1);
-    return width * height + env.stages * (width + 17) + 1024;
+    return width * height + env.stages * (width + 21) + 1024;
   endfunction
 
   virtual task run();

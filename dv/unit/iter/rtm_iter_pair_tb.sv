@@ -49,9 +49,6 @@ module rtm_iter_pair_tb #(
   localparam int SINGLES = 1;
   localparam int MIXED = 2;
 
-  // Stage pipeline depth in the chain fill of the nominal pass length
-  localparam int DEPTH = 16;
-
   // Stage latency in enables and the lead of G over du, which set the skew
   // of a chain's output behind its input
   localparam int LATENCY = 20;
@@ -731,7 +728,8 @@ module rtm_iter_pair_tb #(
       wide = split_of(kind, width, 0, width - 1) ?
           max2(min2(width, cut + STAGES), width - max2(0, cut - STAGES)) : width;
       on_lane1 = lane1.size() != 0 && width - max2(0, cut - STAGES) > min2(width, cut + STAGES);
-      cycles = STAGES * (wide + 1 + DEPTH);
+      // Take the fill as the lag of the wider chain's record behind its input
+      cycles = STAGES * (wide + 1 + LATENCY) + LEAD;
       fill = longint'(cycles);
       span = last_out - first_in + 1;
 

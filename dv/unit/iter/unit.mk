@@ -70,11 +70,8 @@ ITER_PAIR_CASES ?=
 # Drawn passes a build, and one drawn striped level for every six
 ITER_PAIR_RANDOM ?= 6
 # Cases that fail for a listed known issue, comma separated. They run and are
-# reported but do not fail the target. A stage takes 20 enables where the
-# chain fill of the nominal pass length counts 16, and du trails G by 13, so
-# the first record of a pass leaves 36 (4 stages) to 54 (8 stages) cycles
-# after that fill and these whole-pass bounds are missed.
-ITER_PAIR_KNOWN_FAIL ?= rate_solve_limit_fill,rate_solve_unequal_fill,rate_chain0_alone_fill
+# reported but do not fail the target. None is listed now.
+ITER_PAIR_KNOWN_FAIL ?=
 # The bound checkers of the unit, left out only to try the testbench on a body
 # whose checkers do not match its ports yet
 ITER_PAIR_SVA ?= -f rtl/iter/sva.f

@@ -488,7 +488,7 @@ module tb_seq #(
     beats = (d.width + 7) / 8 + (d.width + 3) / 4;
     rows = wm * h + 64 * h;
     reads = (10 * beats * h + 6) / 7;
-    return ((rows > reads) ? rows : reads) + STAGES * (wm + 17);
+    return ((rows > reads) ? rows : reads) + STAGES * (wm + 21);
   endfunction
 
   // ------------------------------------------------------------------
@@ -1160,11 +1160,11 @@ module tb_seq #(
         int lo, hi, read_lo, read_hi, read_w;
         stripe_window(job, level, s, lo, hi, read_lo, read_hi);
         read_w = (hi > lo) ? read_hi - read_lo : 0;
-        total += longint'(read_w) * h + 64 * h + STAGES * (read_w + 17);
+        total += longint'(read_w) * h + 64 * h + STAGES * (read_w + 21);
       end
       return total;
     end
-    if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + 64 * h + STAGES * (w + 1 + 16) + 1024;
+    if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + 64 * h + STAGES * (w + 1 + 20) + 1024;
     return w * h + 64 * h + 1024;
   endfunction
 

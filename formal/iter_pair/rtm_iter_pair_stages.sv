@@ -1,0 +1,52 @@
+// Stage stream checkers of both chains of the solver pair
+
+// The route tasks set RTM_FV_ROUTE to check the place codes
+`ifndef RTM_FV_ROUTE
+`define RTM_FV_ROUTE 0
+`endif
+
+bind rtm_iter rtm_iter_feed_check #(
+    .STAGES (STAGES),
+    .DIM_W  (DIM_W),
+    .OUTPUTS(1),
+    .ROUTE  (`RTM_FV_ROUTE),
+    .LINE_W (CHAIN_W)
+) u_stages0 (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .restart     (restart),
+    .advance_reg (u_chain0.advance_reg),
+    .advance_next(u_chain0.advance_next),
+    .start       (u_chain0.start),
+    .width       (u_chain0.width_reg),
+    .height      (u_chain0.height_reg),
+    .first_col   ({DIM_W{1'b0}}),
+    .chain_valid (u_chain0.chain_valid),
+    .chain_eol   (u_chain0.chain_eol),
+    .chain_eof   (u_chain0.chain_eof),
+    .first_data  (u_chain0.chain_data[7:0]),
+    .first_centre(u_chain0.chain_centre[7:0])
+);
+
+bind rtm_iter rtm_iter_feed_check #(
+    .STAGES (STAGES),
+    .DIM_W  (DIM_W),
+    .OUTPUTS(1),
+    .ROUTE  (`RTM_FV_ROUTE),
+    .LINE_W (CHAIN_W)
+) u_stages1 (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .restart     (restart),
+    .advance_reg (g_two.u_chain1.advance_reg),
+    .advance_next(g_two.u_chain1.advance_next),
+    .start       (g_two.u_chain1.start),
+    .width       (g_two.u_chain1.width_reg),
+    .height      (g_two.u_chain1.height_reg),
+    .first_col   (g_two.begin1_reg),
+    .chain_valid (g_two.u_chain1.chain_valid),
+    .chain_eol   (g_two.u_chain1.chain_eol),
+    .chain_eof   (g_two.u_chain1.chain_eof),
+    .first_data  (g_two.u_chain1.chain_data[7:0]),
+    .first_centre(g_two.u_chain1.chain_centre[7:0])
+);

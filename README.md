@@ -126,7 +126,10 @@ the mutant table.
 
 Every figure below names the make target that measured it. The memory model
 of the target runs gives 200 cycles of read and write latency and 30 % random
-stalls on every channel.
+stalls on every channel. The pass lengths and the least room against the
+nominal lengths were measured while the nominal chain fill counted 16
+enables a stage. It now counts 20, which adds `4 * STAGES` cycles to every
+iterating pass's nominal length, and those targets have not been run again.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
@@ -138,7 +141,7 @@ stalls on every channel.
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
-| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,248 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met) | `make target-deadline` |
+| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,376 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met, measured while the chain fill counted 16 enables a stage, and not run again since it counts 20) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
 | Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 439 cycles (SOLVE0) in the build without the scratchpad, measured when it had one chain, and 552 cycles (SOLVE) in the striped build | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
@@ -346,8 +349,7 @@ weakness found in review.
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | GRAD passes at wide striped levels | `pass_lengths` of the `chain_striped` build (a known failure of `make test-top`) times GRAD passes at striped levels 200 columns wide, which take up to 6,738 cycles from launch to the next launch against their nominal 6,304 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. The same job on a one-chain build with the same stripes fails alike, so this is not caused by the second chain. The earlier striped builds timed only narrower striped levels. The per-row term of the GRAD nominal length has not been characterized and raised yet. |
-| SOLVE0 of two chains at a narrow, short level | `pass_lengths` of the build without the scratchpad (a known failure of `make test-top`) times a split SOLVE0 pass at a level of 300 x 50, which takes up to 31,708 cycles from launch to the next launch against its nominal 29,368 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. At full size the same pass stays within its nominal length (`make target-default`). A second output FIFO of a whole row for chain 1 was tried and did not change the length, so the cause has not been found. |
-| Chain fill in the nominal lengths | The nominal lengths count a stage pipeline of 16 enables a stage, while the stage of the microarchitecture chapter takes 20, so a pass's fill runs about `4 * STAGES + 17` cycles (145 at 32 stages) longer than the formula's fill term. The 1,024 cycles of every nominal length cover it, and no pass of the top-level tests has run past its nominal length for this reason. `test-iter-pair` checks each whole pass against the formula's fill plus 32 cycles of its own, and five such cases (`rate_solve_limit_fill`, `rate_solve_unequal_fill`, `rate_chain0_alone_fill` in build `s8w60`, and two in `s4w20`) miss by 4 to 38 cycles; they are listed as known failures of that target. |
+| SOLVE0 of two chains at a narrow, short level | `pass_lengths` of the build without the scratchpad (a known failure of `make test-top`) times a split SOLVE0 pass at a level of 300 x 50, which takes up to 31,708 cycles from launch to the next launch against its nominal 29,496 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. At full size the same pass stays within its nominal length (`make target-default`). A second output FIFO of a whole row for chain 1 was tried and did not change the length, so the cause has not been found. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. The invariant that stage k of each chain holds k iterations is not proved for the pair as a whole: it rests on the feed check of each chain's input, the one-chain stage proofs and the place of each record's G. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
 | Two-chain synthesis and layout | `make synth` now builds the two-chain default, but it has not been run on it, so the figures and the unit table above are those of the one-chain build before the second chain. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. The divider's ready path (a column compare, the room of both chains and the FIFO writes) has not been timed at 600 MHz. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |

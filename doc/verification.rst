@@ -1035,7 +1035,7 @@ a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
 
-``make formal`` runs every task of the table below but twenty-two, which
+``make formal`` runs every task of the table below but twenty-five, which
 ``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
 cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
@@ -1043,12 +1043,12 @@ cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``dma:copy_switch_cover``, ``iter_pair:final`` and ``iter_pair:solve``). The other four, ``sched:batch``,
 ``sched:return``, ``sched:cover`` and ``sched:bug_restore``, take 1 to 27
 minutes, and ``sched:return``, which proves in 44 s when run alone, did not
-finish within the 30-minute limit in one CI run. The last nine,
-``iter_pair:cover``, ``iter_pair:route_final``, ``iter_pair:route_solve`` and
-``iter_pair:final_w10`` to ``final_w16``, take about a minute each and run
-there only to keep the CPU time of CI on two cores within its limit. Run
-``make formal-long``
-after every change of the scheduler, the solver stage or chains or the DMA
+finish within the 30-minute limit in one CI run. The last twelve,
+``iter_pair:cover``, ``iter_pair:route_final``, ``iter_pair:route_solve``,
+``iter_pair:final_w10`` to ``final_w16``, ``iter_pair:stages_final``,
+``iter_pair:stages_solve`` and ``iter_chain:w10h3``, take about a minute each
+and run there only to keep the CPU time of CI on two cores within its limit.
+Run ``make formal-long`` after every change of the scheduler, the solver stage or chains or the DMA
 copy path.
 
 .. list-table::
@@ -1223,7 +1223,8 @@ copy path.
        formulas, so ``rtm_seq_layout`` is checked against the same formulas
        in simulation only.
      - unbounded (k-induction, 14 steps), cover at 16 steps
-   * - ``iter_chain:w4h2``, ``w4h3``, ``w8h2``, ``iter_chain:cover``
+   * - ``iter_chain:w4h2``, ``w4h3``, ``w8h2``, ``w8h3``, ``w10h3``,
+       ``iter_chain:cover``
      - in two chained stages, the first hands the second whole rows, each
        once, and the second emits its rows in order, each once, after the
        first has handed over the row below. The second stage centres each
@@ -1231,8 +1232,11 @@ copy path.
        both have emitted the frame within two stage lags of flush enables.
        The first stage's updated value is cut to a free value, because the
        hand-off must hold for any value and the cut removes the multipliers.
-     - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, cover
-       at 90 steps (a whole 4 x 2 frame leaves the second stage at step 57)
+     - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, and
+       90 and 100 steps at 8 x 3 and 10 x 3 pixels with ``LINE_W=10``, the
+       chain ranges of the 14 x 3 ``iter_pair`` tasks (43 s and 61 s of CPU
+       time, ``w10h3`` in ``make formal-long``). Cover at 90 steps (a whole
+       4 x 2 frame leaves the second stage at step 57)
    * - ``iter_chain:stall``, ``iter_chain:stall_cover``
      - the same with the enable of both stages free in every clock, so the
        chain can stall at any time. The value handed over is marked, a one
@@ -1294,6 +1298,34 @@ copy path.
      - the progress check rejects a copy of ``rtm_iter`` with pair queues
        too shallow for the skew (see Solver pair)
      - bounded, expected to fail, ``a_no_deadlock`` at step 188, 28 s
+   * - ``iter_pair:chain_feed``
+     - one chain, its stages cut out, feeds its first stage as the
+       harnesses of ``iter_stage`` and ``iter_chain`` do, for any input
+       stalls, record ready and range of 1 to ``CHAIN_W`` columns (see
+       Solver pair)
+     - unbounded (k-induction, smtbmc yices, 3 steps), ``STAGES=2``,
+       ``CHAIN_W=10``, 10 to 15 s
+   * - ``iter_pair:start_final``, ``start_solve``
+     - in a split FINAL or SOLVE pass of 14 x 3 pixels with free stalls,
+       both chains are driven as ``iter_pair:chain_feed`` assumes: each is
+       started before its first enable on a range that fits, its range then
+       holds, and its enable is low in the pass start clock
+     - unbounded (PDR), 16 s and 11 s
+   * - ``iter_pair:stages_final``, ``stages_solve``
+     - the feed and the stream of every stage checked directly on both
+       chains, with the place codes: each first stage takes the du of its
+       own frame column and centres its output on it, and every stage
+       emits whole rows, each once, after the pixel below and to the right
+     - bounded, 147 steps (a whole 14 x 3 pass at full rate with a mix of
+       one and two pixels a transfer), 84 s and 74 s, in
+       ``make formal-long``
+   * - ``iter_pair:bug_lead``, ``iter_pair:bug_feed``
+     - the feed checks reject a copy of ``rtm_iter_chain`` whose first
+       stage takes du one lead register early, and one whose head sets the
+       row flag only at the frame end (in the chain harness without the
+       induction assertions)
+     - bounded, expected to fail, ``a_in_place`` at step 25 (22 s) and
+       ``a_row_length`` at step 17 (1 s)
    * - ``equiv.sby`` tasks ``m24``, ``m11`` (``make mutants``),
        ``iter_cover``
      - the solver chain with mutant M24 or M11 gives the same outputs as the
@@ -2379,6 +2411,27 @@ The properties are:
      - each chain takes the du and gradient of its own frame column as its
        head reaches each place of its range (checker
        ``rtm_iter_pair_feed``)
+   * - ``a_en_restart``, ``a_start_first``, ``a_start_range``,
+       ``a_size_held``, ``a_size_range``
+     - each chain's enable is low in a restart clock, the chain is started
+       before its first enable after a restart, on a range of 1 to
+       ``CHAIN_W`` columns and at least one row, and the range holds from
+       the first enable on (checker ``rtm_iter_feed_check``, bound to both
+       chains by ``rtm_iter_pair_stages``)
+   * - ``a_in_cleared``, ``a_in_held``, ``a_in_gapless``, ``a_in_once``
+     - the first stage's input is empty after a reset or restart, changes
+       only in the clock after an enable, and offers the frame on
+       consecutive enables once it has started and nothing after it
+   * - ``a_row_length``, ``a_frame_length``, ``a_once``,
+       ``a_after_below``, ``a_last_row``
+     - at the input of the first stage and the output of every stage, the
+       row flags mark the last column and the last row, nothing passes
+       after the frame, and a stage emits a pixel only after it has taken
+       the pixel below and to the right of it, and its last row only after
+       the whole frame
+   * - ``a_in_place``, ``a_centre_place``
+     - the first stage takes the du of its own frame column at each place,
+       and centres its output for that place on it
 
 The place tasks name every du and gradient by its column and row in the low
 byte, and the checks compare that byte only. The environments are of three
@@ -2394,10 +2447,36 @@ stalls ends at step 130, and a stall can lengthen it by a clock for every
 transfer, so the 140 steps of the stall tasks check the first part of the
 pass only. A check of the whole pass with free stalls, made at the last step
 only (smtbmc ``skip``), gave no answer within 3 minutes at step 183 (14 x 2
-pixels) or step 203 (14 x 3 pixels), and ``abc pdr`` did not converge in a
-trial of 3 minutes. The tall passes, in which chain 1's first core row comes
-out only after the divider has fed rows to chain 0 that the joiner cannot
-take yet, are therefore checked at fixed rates only.
+pixels) or step 203 (14 x 3 pixels). ``abc pdr`` on the FINAL stall task
+did not converge in a trial of 15 minutes of wall time (212 s of CPU time on
+a loaded machine, frame 58), and the same engine on the stage checks of
+both chains under free stalls did not converge in 15 minutes either. A
+k-induction of the progress check would need invariants that tie the
+divider's position to every queue count, stage and counter of both chains,
+and none has been written. The progress check therefore stays bounded at
+140 steps. The tall passes, in which chain 1's first core row comes out
+only after the divider has fed rows to chain 0 that the joiner cannot take
+yet, are checked at fixed rates only.
+
+The feed of each chain's first stage is proved in two parts, so that it
+holds under free stalls for the whole pass. ``iter_pair:chain_feed`` takes
+one chain alone with its stages cut out, so that its tail is free in every
+clock, and proves by k-induction that the first stage is fed as the
+harnesses of ``iter_stage`` and ``iter_chain`` feed it, for any input
+stalls, any record ready, any range of 1 to ``CHAIN_W`` columns and any
+height. The harness drives the chain as the solver does: a clear comes with
+a restart, a start comes before the first enable after a restart, and a
+start carries a range that fits. Assertions on the lead registers, each
+slot beside the head position of its pixel, make the induction close in
+three steps. ``iter_pair:start_final`` and ``start_solve`` prove, unbounded,
+that both chains of the pair are driven that way in the stall environment.
+``iter_pair:stages_final`` and ``stages_solve`` check the whole feed and the
+stream of every stage directly on both chains of the pair, with the place
+codes, through a whole 14 x 3 pass at full rate. ``iter_pair:bug_lead``
+moves the first stage's du one lead register early in a copy of the chain,
+and ``a_in_place`` fails. ``iter_pair:bug_feed`` sets the row flag of the
+head only at the frame end in a copy, and ``a_row_length`` fails in the
+chain harness without the induction assertions.
 
 ``iter_pair:final_skew`` runs the widest skew of the build, a 9-column FINAL
 pass of 19 rows at full rate. Chain 0 takes all 9 columns and chain 1 columns
@@ -2432,14 +2511,19 @@ runner of ``make formal`` and ``make formal-long``, printed for the
 
 The checks leave these gaps:
 
-* The du values of the chains are not compared. That stage k of each chain
-  holds k iterations follows from three checks together: each chain's head
-  takes exactly its own columns in raster order (``a_feed0_du`` to
-  ``a_feed1_grad``), the stage hand-off proof ``iter_chain`` of the
-  unchanged stage, which ``rtm_iter_chain_sva`` checks again on every chain
-  in simulation, and the gradient of every record on ``m_rec`` (which has
-  passed the delay buffer and every stage of its chain). This is an
-  argument from several checks, not a proof of its own. The records on
+* The du values that the stages compute are not compared. That stage k of
+  each chain holds k iterations is proved in parts that meet at the first
+  stage's input: the feed of each chain is proved unbounded
+  (``chain_feed`` with ``start_final`` and ``start_solve``), the du that
+  enters each first stage is its own column's in the place tasks (bounded,
+  one 14 x 3 pass at full rate), and the hand-off from stage to stage rests
+  on ``iter_stage`` and ``iter_chain``. Those run at their own sizes, up to
+  6 x 3 and 5 x 4 pixels unbounded with free stalls for one stage against
+  its input (``iter_stage``), 4 x 2 unbounded with stalls for the hand-off
+  between two stages (``iter_chain:stall``) and
+  up to 10 x 3 bounded with the enable held high (``iter_chain``, the 10 x 3
+  and 8 x 3 ranges of the 14 x 3 pair tasks at ``LINE_W=10``), with 4-bit
+  position counters where the pair has 12-bit ones. The records on
   ``m_rec1`` carry no gradient, so only their row flags and count are
   checked.
 * The build is one small size. The tall and skew tasks each follow one

@@ -11,8 +11,10 @@ FORMAL_JOBS ?= 2
 # between runs, and run in make formal-long, outside make ci, to keep CI on
 # two cores within its time. iter_pair:final and iter_pair:solve, the solver
 # pair under free stalls, take 10 to 16 minutes each and are among them, and
-# the pair's covers, routing checks and passes at each width, about 9
-# CPU-minutes together, run there too to keep CI on two cores within its limit.
+# the pair's covers, routing checks, stage stream checks and passes at each
+# width, and the stage hand-off at the pair's widest chain range, about 12
+# CPU-minutes together, run there too to keep CI on two cores within its
+# limit.
 # spad:prove_full and
 # spad:cover_full, the request order at the eleven channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
@@ -24,10 +26,11 @@ FORMAL_RUNS := \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:write_wr4 dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:walk_wr4 dma:write_legal dma:ready \
-  iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
+  iter_chain:w8h2 iter_chain:w8h3 iter_chain:w4h3 iter_chain:w4h2 \
   iter_chain:cover iter_chain:bug_count \
   iter_pair:final_tall iter_pair:solve_skew iter_pair:final_skew iter_pair:solve_tall \
-  iter_pair:bug_depth \
+  iter_pair:bug_depth iter_pair:start_final iter_pair:chain_feed iter_pair:start_solve \
+  iter_pair:bug_lead iter_pair:bug_feed \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:walk_wr4_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover pack:two_wide \
@@ -43,7 +46,8 @@ FORMAL_LONG_RUNS := sched:image sched:restore sched:cover_image \
   iter_chain:stall iter_chain:stall_cover iter_chain:bug_shift dma:copy_switch_cover \
   iter_pair:final iter_pair:solve iter_pair:cover iter_pair:route_final iter_pair:route_solve \
   iter_pair:final_w16 iter_pair:final_w15 iter_pair:final_w13 iter_pair:final_w12 \
-  iter_pair:final_w11 iter_pair:final_w10
+  iter_pair:final_w11 iter_pair:final_w10 iter_pair:stages_final iter_pair:stages_solve \
+  iter_chain:w10h3
 
 .PHONY: formal formal-long
 formal:

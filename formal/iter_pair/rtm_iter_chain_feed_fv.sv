@@ -4,7 +4,8 @@ module rtm_iter_chain_feed_fv #(
     parameter integer STAGES    = 2,
     parameter integer CHAIN_W   = 10,
     parameter integer MIN_WIDTH = 1,
-    parameter integer MAX_WIDTH = 10
+    parameter integer MAX_WIDTH = CHAIN_W,
+    parameter integer LEMMAS    = 1
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -39,7 +40,7 @@ module rtm_iter_chain_feed_fv #(
     if (!past_valid_reg) assume (!rst_n);
     if (clear) assume (restart);
     if (live && (en_since || advance)) assume (!start);
-    if (start) begin
+    if (rst_n && start) begin
       assume (cfg_width >= MIN_WIDTH && cfg_width <= MAX_WIDTH);
       assume (cfg_height != 12'd0);
     end
@@ -97,6 +98,8 @@ module rtm_iter_chain_feed_fv #(
       .advance_reg (u_chain.advance_reg),
       .advance_next(u_chain.advance_next),
       .start       (start),
+      .cfg_width   (cfg_width),
+      .cfg_height  (cfg_height),
       .width       (u_chain.width_reg),
       .height      (u_chain.height_reg),
       .first_col   ({DIM_W{1'b0}}),
@@ -108,7 +111,8 @@ module rtm_iter_chain_feed_fv #(
   );
 
   // Strengthen the induction with the state of the lead registers. Each slot
-  // keeps beside it the head position of the pixel it holds.
+  // keeps beside it the head position of the pixel it holds. The test bug
+  // task leaves these out, so that only the feed checks can reject it.
   localparam integer LEAD = 13;
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_FEED = 2'd1;
@@ -144,7 +148,7 @@ module rtm_iter_chain_feed_fv #(
 
   // Check the mode, the size and the checker's state
   always @(*) begin
-    if (past_valid_reg) begin
+    if (LEMMAS != 0 && past_valid_reg) begin
       l_mode : assert (mode != 2'd3);
       if (in_started || slot_valid != 0 || mode == MODE_FLUSH || head_col != 0 || head_row != 0) begin
         l_seen : assert (en_since);
@@ -182,7 +186,7 @@ module rtm_iter_chain_feed_fv #(
       wire newest = (k == 0) || !slot_valid[(k == 0 ? 0 : k - 1)];
 
       always @(*) begin
-        if (past_valid_reg && slot_valid[k]) begin
+        if (LEMMAS != 0 && past_valid_reg && slot_valid[k]) begin
           l_slot_eol : assert (slot_eol[k] == col_last);
           l_slot_eof : assert (slot_eof[k] == (col_last && row == height - 1'b1));
           l_slot_range : assert (col < width && row < height);
@@ -200,7 +204,7 @@ module rtm_iter_chain_feed_fv #(
         wire [DIM_W-1:0] newer_col = slot_col_reg[k-1];
         wire [DIM_W-1:0] newer_row = slot_row_reg[k-1];
         always @(*) begin
-          if (past_valid_reg) begin
+          if (LEMMAS != 0 && past_valid_reg) begin
             if (slot_valid[k] && slot_valid[k-1]) begin
               l_slot_order : assert (newer_col == next_col && newer_row == next_row);
             end

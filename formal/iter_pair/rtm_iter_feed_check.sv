@@ -3,6 +3,7 @@
 module rtm_iter_feed_check #(
     parameter integer STAGES  = 2,
     parameter integer DIM_W   = 12,
+    parameter integer STREAMS = 1,
     parameter integer OUTPUTS = 1,
     parameter integer ROUTE   = 0,
     parameter integer LINE_W  = 10
@@ -13,6 +14,8 @@ module rtm_iter_feed_check #(
     input wire                   advance_reg,
     input wire                   advance_next,
     input wire                   start,
+    input wire [      DIM_W-1:0] cfg_width,
+    input wire [      DIM_W-1:0] cfg_height,
     input wire [      DIM_W-1:0] width,
     input wire [      DIM_W-1:0] height,
     input wire [      DIM_W-1:0] first_col,
@@ -34,7 +37,7 @@ module rtm_iter_feed_check #(
     end
   endfunction
 
-  // Keep the last clock's enable, stream flags and size
+  // Keep the last clock's enable and first stage input
   reg past_live_reg;
   reg past_en_reg;
   reg past_valid_reg;
@@ -97,15 +100,18 @@ module rtm_iter_feed_check #(
 
   // Check the first stage's input against the feed that the stage and
   // chain proofs assume. The enable stays low through a restart, the chain
-  // starts before its first enable, and the frame size holds from the first
-  // enable on and fits the line buffers. A reset clears the enable register
-  // of every stage whatever the enable then is.
+  // starts before its first enable and on a size that fits the line buffers,
+  // and the size holds from the first enable on. A reset clears the enable
+  // register of every stage and overrides a start, whatever they then are.
   always @(*) begin
     if (rst_n && restart) begin
       a_en_restart : assert (!advance_next);
     end
     if (live && (seen_en_reg || advance_reg)) begin
       a_start_first : assert (!start);
+    end
+    if (rst_n && start) begin
+      a_start_range : assert (cfg_width != 0 && cfg_width <= LINE_W && cfg_height != 0);
     end
     if (live && seen_en_reg) begin
       a_size_held : assert (width == seen_width_reg && height == seen_height_reg);
@@ -114,12 +120,13 @@ module rtm_iter_feed_check #(
   end
 
   // Check the input changes only after an enable, and is empty after a
-  // reset or restart
+  // reset or restart. The pair's start tasks leave the stream checks out
+  // (STREAMS = 0), because the chain proof of the feed covers them.
   always @(*) begin
-    if (rst_n && !past_live_reg) begin
+    if (STREAMS != 0 && rst_n && !past_live_reg) begin
       a_in_cleared : assert (!chain_valid[0]);
     end
-    if (past_live_reg && live && !past_en_reg) begin
+    if (STREAMS != 0 && past_live_reg && live && !past_en_reg) begin
       a_in_held : assert (chain_valid[0] == past_valid_reg && chain_eol[0] == past_eol_reg &&
                           chain_eof[0] == past_eof_reg);
       if (ROUTE != 0) begin
@@ -131,7 +138,7 @@ module rtm_iter_feed_check #(
   // Check the input offers the frame on consecutive enables once it has
   // started, and nothing after it
   always @(*) begin
-    if (live && advance_reg) begin
+    if (STREAMS != 0 && live && advance_reg) begin
       if (started_reg[0] && !all_reg[0]) begin
         a_in_gapless : assert (chain_valid[0]);
       end
@@ -147,7 +154,7 @@ module rtm_iter_feed_check #(
   // checks the first stage's input only.
   genvar k;
   generate
-    for (k = 0; k <= (OUTPUTS != 0 ? STAGES : 0); k = k + 1) begin : g_point
+    for (k = 0; k <= (OUTPUTS != 0 ? STAGES : 0) && STREAMS != 0; k = k + 1) begin : g_point
       wire xfer = live && advance_reg && chain_valid[k];
       wire col_last = (col_reg[k] == width - 1'b1);
       wire row_last = (row_reg[k] == height - 1'b1);

@@ -1,13 +1,20 @@
 // Stage stream checkers of both chains of the solver pair
 
-// The route tasks set RTM_FV_ROUTE to check the place codes
+// The route tasks set RTM_FV_ROUTE to check the place codes, and the start
+// tasks RTM_FV_START to check only what the chain proof of the feed assumes
 `ifndef RTM_FV_ROUTE
 `define RTM_FV_ROUTE 0
+`endif
+`ifdef RTM_FV_START
+`define RTM_FV_STREAMS 0
+`else
+`define RTM_FV_STREAMS 1
 `endif
 
 bind rtm_iter rtm_iter_feed_check #(
     .STAGES (STAGES),
     .DIM_W  (DIM_W),
+    .STREAMS(`RTM_FV_STREAMS),
     .OUTPUTS(1),
     .ROUTE  (`RTM_FV_ROUTE),
     .LINE_W (CHAIN_W)
@@ -18,6 +25,8 @@ bind rtm_iter rtm_iter_feed_check #(
     .advance_reg (u_chain0.advance_reg),
     .advance_next(u_chain0.advance_next),
     .start       (u_chain0.start),
+    .cfg_width   (u_chain0.cfg_width),
+    .cfg_height  (u_chain0.cfg_height),
     .width       (u_chain0.width_reg),
     .height      (u_chain0.height_reg),
     .first_col   ({DIM_W{1'b0}}),
@@ -31,6 +40,7 @@ bind rtm_iter rtm_iter_feed_check #(
 bind rtm_iter rtm_iter_feed_check #(
     .STAGES (STAGES),
     .DIM_W  (DIM_W),
+    .STREAMS(`RTM_FV_STREAMS),
     .OUTPUTS(1),
     .ROUTE  (`RTM_FV_ROUTE),
     .LINE_W (CHAIN_W)
@@ -41,6 +51,8 @@ bind rtm_iter rtm_iter_feed_check #(
     .advance_reg (g_two.u_chain1.advance_reg),
     .advance_next(g_two.u_chain1.advance_next),
     .start       (g_two.u_chain1.start),
+    .cfg_width   (g_two.u_chain1.cfg_width),
+    .cfg_height  (g_two.u_chain1.cfg_height),
     .width       (g_two.u_chain1.width_reg),
     .height      (g_two.u_chain1.height_reg),
     .first_col   (g_two.begin1_reg),

@@ -1916,7 +1916,8 @@ module tb_seq #(
       for (int n = 0; n < 2; n++) begin
         job = base_job();
         job.width = 2 * (limit + past) - n;
-        job.height = 24 + int'($urandom % 40);
+        // Keep level 4 at least 4 rows high, so that every level count is legal
+        job.height = 49 + int'($urandom % 40);
         job.levels = 1 + int'($urandom % 4);
         for (int l = 0; l < 4; l++) job.caps[l] = 1 + int'($urandom % 3);
         job.in_stride = 32'(roundup32(2 * job.width));

@@ -166,7 +166,7 @@ iterating pass's nominal length, and those targets have not been run again.
 | Scratchpad order and fairness, eleven channels | | each bank serves in handshake order, every waiting channel accepted within 21 cycles and every read answered within 24 of its handshake, as the bound checker asserts; proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 24 cycles after the handshake (the bound of the interface chapter, 22 before the fifth write channel) | `make test-spad` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 67 rows (M73 to M84 drawn on the lines of the second chain, M75 and M79 retired because they do not build): 61 killed by the target of their row, M41, M55 and M76 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. M80 and M82, which make a FIFO of the pair shallower, are killed only by a 32-stage pair build (`s32w512`) that only their rows run | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 92 tasks in `make formal` and 22 in `make formal-long`. All 92 passed in the last `.ci/run`, the nine short `iter_pair` tasks now in `make formal-long` passed in the run before, and `iter_pair:final` and `iter_pair:solve` of `make formal-long` passed in their own runs. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 21 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
+| Formal proofs and covers | every task passes | 98 tasks in `make formal` and 25 in `make formal-long`. The 92 older tasks of `make formal` passed in the last `.ci/run`, the nine short `iter_pair` tasks now in `make formal-long` passed in the run before, and `iter_pair:final` and `iter_pair:solve` of `make formal-long` passed in their own runs. The nine tasks added since (`iter_pair:chain_feed`, `start_final`, `start_solve`, `bug_lead`, `bug_feed` and `iter_chain:w8h3` in `make formal`, `iter_pair:stages_final`, `stages_solve` and `iter_chain:w10h3` in `make formal-long`) passed in their own runs, and `.ci/run` has not run them. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 23 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.6 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, on the data of the last `.ci/run` (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 26 min 41 s on 8 cores with nothing else running, 209 CPU-minutes in all (`mutants` 68, `test-top` 57, `formal` 51) | `.ci/run` |
@@ -350,7 +350,7 @@ weakness found in review.
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | GRAD passes at wide striped levels | `pass_lengths` of the `chain_striped` build (a known failure of `make test-top`) times GRAD passes at striped levels 200 columns wide, which take up to 6,738 cycles from launch to the next launch against their nominal 6,304 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. The same job on a one-chain build with the same stripes fails alike, so this is not caused by the second chain. The earlier striped builds timed only narrower striped levels. The per-row term of the GRAD nominal length has not been characterized and raised yet. |
 | SOLVE0 of two chains at a narrow, short level | `pass_lengths` of the build without the scratchpad (a known failure of `make test-top`) times a split SOLVE0 pass at a level of 300 x 50, which takes up to 31,708 cycles from launch to the next launch against its nominal 29,496 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. At full size the same pass stays within its nominal length (`make target-default`). A second output FIFO of a whole row for chain 1 was tried and did not change the length, so the cause has not been found. |
-| Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. The invariant that stage k of each chain holds k iterations is not proved for the pair as a whole: it rests on the feed check of each chain's input, the one-chain stage proofs and the place of each record's G. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
+| Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
 | Two-chain synthesis and layout | `make synth` now builds the two-chain default, but it has not been run on it, so the figures and the unit table above are those of the one-chain build before the second chain. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. The divider's ready path (a column compare, the room of both chains and the FIFO writes) has not been timed at 600 MHz. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |

@@ -1048,8 +1048,8 @@ finish within the 30-minute limit in one CI run. The last twelve,
 ``iter_pair:final_w10`` to ``final_w16``, ``iter_pair:stages_final``,
 ``iter_pair:stages_solve`` and ``iter_chain:w10h3``, take about a minute each
 and run there only to keep the CPU time of CI on two cores within its limit.
-Run ``make formal-long`` after every change of the scheduler, the solver stage or chains or the DMA
-copy path.
+Run ``make formal-long`` after every change of the scheduler, the solver
+stage or chains or the DMA copy path.
 
 .. list-table::
    :header-rows: 1

@@ -1304,7 +1304,7 @@ stage or chains or the DMA copy path.
        stalls, record ready and range of 1 to ``CHAIN_W`` columns (see
        Solver pair)
      - unbounded (k-induction, smtbmc yices, 3 steps), ``STAGES=2``,
-       ``CHAIN_W=10``, 10 to 15 s
+       ``CHAIN_W=10``, 9 to 40 s on a loaded machine
    * - ``iter_pair:start_final``, ``start_solve``
      - in a split FINAL or SOLVE pass of 14 x 3 pixels with free stalls,
        both chains are driven as ``iter_pair:chain_feed`` assumes: each is

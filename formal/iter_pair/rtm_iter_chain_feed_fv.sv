@@ -113,6 +113,7 @@ module rtm_iter_chain_feed_fv #(
   // Strengthen the induction with the state of the lead registers. Each slot
   // keeps beside it the head position of the pixel it holds. The test bug
   // task leaves these out, so that only the feed checks can reject it.
+  // LEAD must match rtm_iter_chain.
   localparam integer LEAD = 13;
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_FEED = 2'd1;
@@ -150,7 +151,8 @@ module rtm_iter_chain_feed_fv #(
   always @(*) begin
     if (LEMMAS != 0 && past_valid_reg) begin
       l_mode : assert (mode != 2'd3);
-      if (in_started || slot_valid != 0 || mode == MODE_FLUSH || head_col != 0 || head_row != 0) begin
+      if (in_started || slot_valid != 0 || mode == MODE_FLUSH || head_col != 0 ||
+          head_row != 0) begin
         l_seen : assert (en_since);
       end
       if (mode == MODE_IDLE) l_idle : assert (!advance);

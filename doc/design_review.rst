@@ -399,15 +399,16 @@ The test or run column names the make target that runs the covering test.
      - The chain fill of the nominal lengths counted ``W + 1 + 16`` cycles a
        stage, while a stage emits a pixel 20 enables after the pixel below
        and to the right of it arrives (microarchitecture chapter, section
-       FIFO depths). At 32 stages every iterating pass was nominally 128
-       cycles short of its chain lag, which only the 1,024 cycles of fixed
-       fill covered. In ``test-iter-pair`` five whole-pass bounds taken from
-       the old term were missed by 4 to 38 cycles.
+       FIFO depths). At 32 stages the fill term of every iterating pass was
+       128 cycles shorter than the lag of the stages, which only the 1,024
+       cycles of fixed fill covered. In ``test-iter-pair`` five whole-pass
+       bounds taken from the old term were missed by 4 to 38 cycles.
      - Low
      - The fill is ``W + 1 + 20`` cycles a stage in the interface chapter,
        the sequencer's nominal lengths and the testbench formulas. The unit
        test bounds a whole pass by the wider chain's lag, with the lead of du
        behind its gradient, plus 32 cycles.
      - ``test-iter-pair`` (the ``_fill`` cases), ``test-seq`` (every nominal
-       length of the deadline checks against the testbench's formula)
-     - passing
+       length of the deadline checks against the testbench's formula).
+       ``test-top`` has not been run since.
+     - passing in the unit tests

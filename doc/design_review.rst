@@ -406,8 +406,9 @@ The test or run column names the make target that runs the covering test.
      - Low
      - The fill is ``W + 1 + 20`` cycles a stage in the interface chapter,
        the sequencer's nominal lengths and the testbench formulas. The unit
-       test bounds a whole pass by the wider chain's lag, with the lead of du
-       behind its gradient, plus 32 cycles.
+       test bounds a whole pass by the rows and the lag of the wider chain,
+       with the lead of du behind its gradient, or of chain 1 from the
+       clock the divider reaches its first column, plus 32 cycles.
      - ``test-iter-pair`` (the ``_fill`` cases), ``test-seq`` (every nominal
        length of the deadline checks against the testbench's formula).
        ``test-top`` has not been run since.

@@ -164,11 +164,17 @@ of the middle half of the rows of a split SOLVE pass must leave within 2
 cycles of Wm cycles a row, which is W / Wm pixels a clock. The records of the
 fused FINAL pass and of chain 0 alone must leave one a clock by the same
 measure. A case of the same name ending in ``_fill`` bounds the whole pass,
-from the first input transfer to the last record, by ``Wm * H + D + 32``
-cycles for a SOLVE pass and ``W * H + D + Wm + 32`` for the FINAL pass. D is
-the lag ``STAGES * (Wm + 1 + 20) + 13`` of the wider chain's records behind
-its input (microarchitecture chapter, section FIFO depths), so that only 32
-cycles of the unit's own registers come on top of the rows and the lag.
+from the first input transfer to the last record, by ``Wm * H + D(Wm) +
+32`` cycles for a SOLVE pass and ``W * H + D(Wm) + Wm + 32`` for the FINAL
+pass. ``D(w) = STAGES * (w + 1 + 20) + 13`` is the lag of a chain's records
+behind its input for a range of w columns (microarchitecture chapter,
+section FIFO depths), so that only 32 cycles of the unit's own registers come
+on top of the rows and the lag. Chain 1 of a split SOLVE pass starts at
+column b1, which the divider reaches b1 / 2 transfers after the first,
+because the rate cases send pairs, so the bound is at least
+``b1 / 2 + W1 * H + D(W1) + 32``. That term decides only when the ranges
+are nearly equal and wide, as in ``rate_solve_limit`` of the build
+``s32w512`` (224 cycles at 960 columns).
 
 No case is narrower or lower than 4, the smallest level that the descriptor
 check takes, because the unit's bound checker refuses such a pass. A case
@@ -2447,11 +2453,11 @@ stalls ends at step 130, and a stall can lengthen it by a clock for every
 transfer, so the 140 steps of the stall tasks check the first part of the
 pass only. A check of the whole pass with free stalls, made at the last step
 only (smtbmc ``skip``), gave no answer within 3 minutes at step 183 (14 x 2
-pixels) or step 203 (14 x 3 pixels). ``abc pdr`` on the FINAL stall task
-did not converge in a trial of 15 minutes of wall time (212 s of CPU time on
-a loaded machine, frame 58), and the same engine on the stage checks of
-both chains under free stalls did not converge in 15 minutes either. A
-k-induction of the progress check would need invariants that tie the
+pixels) or step 203 (14 x 3 pixels). ``abc pdr`` did not converge in
+trials on a loaded machine: 15 minutes of wall time on the FINAL stall task
+(212 s of CPU time, frame 58), 11 minutes on the SOLVE stall task (frame
+137), and 15 minutes on the stage checks of both chains under free stalls.
+A k-induction of the progress check would need invariants that tie the
 divider's position to every queue count, stage and counter of both chains,
 and none has been written. The progress check therefore stays bounded at
 140 steps. The tall passes, in which chain 1's first core row comes out
@@ -2520,10 +2526,10 @@ The checks leave these gaps:
   on ``iter_stage`` and ``iter_chain``. Those run at their own sizes, up to
   6 x 3 and 5 x 4 pixels unbounded with free stalls for one stage against
   its input (``iter_stage``), 4 x 2 unbounded with stalls for the hand-off
-  between two stages (``iter_chain:stall``) and
-  up to 10 x 3 bounded with the enable held high (``iter_chain``, the 10 x 3
-  and 8 x 3 ranges of the 14 x 3 pair tasks at ``LINE_W=10``), with 4-bit
-  position counters where the pair has 12-bit ones. The records on
+  between two stages (``iter_chain:stall``) and up to 10 x 3 bounded with
+  the enable held high (``iter_chain``, the 10 x 3 and 8 x 3 ranges of the
+  14 x 3 pair tasks at ``LINE_W=10``), with 4-bit position counters where
+  the pair has 12-bit ones. The records on
   ``m_rec1`` carry no gradient, so only their row flags and count are
   checked.
 * The build is one small size. The tall and skew tasks each follow one

@@ -750,9 +750,20 @@ module rtm_iter_pair_tb #(
                  last_row - first_row);
       end
 
-      // Bound the whole pass by the rows and the chain fill
+      // Bound the whole pass by the rows and the chain fill. In a split SOLVE
+      // pass chain 1 starts at column b1, which the divider reaches b1 / 2
+      // transfers after the first, because the rate cases send pairs.
       cycles  = ((measure == 1) ? wide * height : n_pix + wide) + RATE_SLACK;
       allowed = longint'(cycles) + fill;
+      if (measure == 1 && split_of(kind, width, 0, width - 1)) begin
+        int begin1;
+        int width1;
+        int end1;
+        begin1 = max2(0, cut - STAGES);
+        width1 = width - begin1;
+        end1 = begin1 / 2 + width1 * height + STAGES * (width1 + 1 + LATENCY) + LEAD + RATE_SLACK;
+        if (longint'(end1) > allowed) allowed = longint'(end1);
+      end
       $display(
           "  %0d pixels in %0d cycles from the first input to the last record, %0d allowed with a chain fill of %0d, first record after %0d cycles",
           n_pix, span, allowed, fill, first_out - first_in);

@@ -31,14 +31,15 @@ def expand(modules, name, memo):
         return memo[name]
     module = modules[name]
     cells = Counter()
+    # The JSON area of a module already holds that of its submodules, unlike
+    # the text report, so it is taken as it is
     area = module.get("area", 0.0)
     for cell_type, count in module.get("num_cells_by_type", {}).items():
         key = "\\" + cell_type
         if key in modules:
-            sub_cells, sub_area = expand(modules, key, memo)
+            sub_cells, _ = expand(modules, key, memo)
             for sub_type, sub_count in sub_cells.items():
                 cells[sub_type] += count * sub_count
-            area += count * sub_area
         else:
             cells[cell_type] += count
     memo[name] = (cells, area)
@@ -192,10 +193,12 @@ def unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_pa
     table = [
         f"Cells and worst slack of each unit of {top} ({unit})",
         "",
-        "| Unit | Module | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |",
-        "|---|---|---|---|---|---|---|",
+        "| Unit | Module | Standard cells | Flops | Macros | Area (um2) | Worst setup slack (ps) "
+        "| Worst hold slack (ps) |",
+        "|---|---|---|---|---|---|---|---|",
     ]
     groups = {}
+    unit_area = 0.0
     for instance, module in instances:
         groups.setdefault(module, []).append(instance)
     for module, names in groups.items():
@@ -203,10 +206,11 @@ def unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_pa
         count = len(names)
         label = names[0] if count == 1 else f"{count} instances"
         group = module.removeprefix("rtm_")
+        unit_area += count * figures["area"]
         table.append(
             f"| {label} | {module} | {count * figures['std_cells']:,} | {count * figures['flops']:,} | "
             f"{macro_text({k: count * v for k, v in figures['macros'].items()})} | "
-            f"{worst(paths, group)} | {worst(hold_paths, group)} |"
+            f"{count * figures['area']:,.1f} | {worst(paths, group)} | {worst(hold_paths, group)} |"
         )
     own = modules["\\" + top]
     own_cells = Counter(
@@ -215,12 +219,13 @@ def unit_table(unit, top, instances, modules, memo, stat, timing, paths, hold_pa
     own_figures = cell_figures(own_cells, own.get("area", 0.0))
     table.append(
         f"| glue and ports | {top} | {own_figures['std_cells']:,} | {own_figures['flops']:,} | "
-        f"{macro_text(own_figures['macros'])} | {worst(paths, 'top')} / outputs {worst(paths, 'outputs')} | "
+        f"{macro_text(own_figures['macros'])} | {stat['area'] - unit_area:,.1f} | "
+        f"{worst(paths, 'top')} / outputs {worst(paths, 'outputs')} | "
         f"{worst(hold_paths, 'top')} / outputs {worst(hold_paths, 'outputs')} |"
     )
     table.append(
         f"| total | {top} | {stat['std_cells']:,} | {stat['flops']:,} | {macro_text(stat['macros'])} | "
-        f"{timing['worst_setup_slack_ps']:.1f} | {timing['worst_hold_slack_ps']:.1f} |"
+        f"{stat['area']:,.1f} | {timing['worst_setup_slack_ps']:.1f} | {timing['worst_hold_slack_ps']:.1f} |"
     )
     table.append("")
     return table

@@ -167,7 +167,7 @@ stalls on every channel.
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.6 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, on the data of the last `.ci/run` (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 26 min 41 s on 8 cores with nothing else running, 209 CPU-minutes in all (`mutants` 68, `test-top` 57, `formal` 51) | `.ci/run` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | +53.3 ps setup (correction of the solver stage, 35 cells deep), +2.6 ps hold (met), on the two-context RTL before the scratchpad slots, the read stream slices and the warp output register, table below. Not run on the present RTL | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | -16.4 ps setup (missed, one end point in the memory layout of `rtm_seq`, 42 cells deep), +2.6 ps hold (met), on the present two-chain RTL at full size, table below | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -175,73 +175,90 @@ stalls on every channel.
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
-describes). Cells, flops and macros per unit at full size (`make synth`,
-default build):
+describes). Cells, flops, macros and area per unit at full size, on the
+default two-chain build (`make synth`):
 
-| Unit | Standard cells | Flops | Macros | Worst setup slack (ps) | Worst hold slack (ps) |
-|---|---|---|---|---|---|
-| csr (two register pages) | 42,269 | 8,213 | 26 fakeregfile_32x46 | +765.6 | +31.0 |
-| seq (two job states and the scheduler) | 54,690 | 8,011 | none | +162.0 | +73.8 |
-| dma (with the copy path) | 81,706 | 15,009 | 40 fakeregfile_64x64 | +259.7 | +2.6 |
-| spad | 51,271 | 2,722 | 64 fakeram7_256x256 | +658.5 | +100.2 |
-| pyr | 51,736 | 6,480 | 15 fakeregfile_128x64 | +316.2 | +69.1 |
-| warp | 73,362 | 5,509 | 260 fakeregfile_128x64 | +266.5 | +73.8 |
-| grad | 51,789 | 6,133 | 16 fakeregfile_128x64 | +369.6 | +99.4 |
-| iter (32 stages) | 940,805 | 116,057 | 512 fakeregfile_128x64 | +53.3 | +94.7 |
-| prop | 1,455 | 290 | none | +941.0 | +104.2 |
-| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | +173.5 | +94.7 |
-| glue and ports | 4,001 | 545 | none | +913.2 (outputs +507.4) | +113.4 (outputs +27.8) |
-| whole top | 1,380,341 | 172,918 | 941 (811 fakeregfile_128x64, 40 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | +53.3 | +2.6 |
+| Unit | Standard cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) |
+|---|---|---|---|---|---|---|
+| csr (two register pages) | 42,402 | 8,213 | 26 fakeregfile_32x46 | 8,081.0 | +778.2 | +31.0 |
+| seq (two job states and the scheduler) | 63,783 | 9,409 | none | 8,730.3 | -16.4 (missed) | +73.8 |
+| dma (with the copy path) | 86,488 | 15,937 | 8 fakeregfile_128x64, 36 fakeregfile_64x64 | 22,775.5 | +306.4 | +2.6 |
+| spad | 67,640 | 6,027 | 64 fakeram7_256x256 | 183,865.4 | +820.5 | +100.2 |
+| pyr | 51,687 | 6,480 | 15 fakeregfile_128x64 | 11,217.8 | +364.1 | +69.1 |
+| warp | 74,043 | 5,611 | 260 fakeregfile_128x64 | 79,764.0 | +144.1 | +73.8 |
+| grad | 51,251 | 6,133 | 16 fakeregfile_128x64 | 11,437.6 | +339.6 | +99.4 |
+| iter (two chains of 32 stages) | 1,811,227 | 233,087 | 596 fakeregfile_128x64 | 409,508.9 | +214.2 | +70.0 |
+| prop | 1,453 | 290 | none | 216.4 | +876.2 | +104.2 |
+| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | 5,910.1 | +173.5 | +94.7 |
+| glue and ports | 5,487 | 1,063 | none | 792.8 | +560.1 (outputs +442.5) | +94.8 (outputs +47.3) |
+| whole top | 2,282,718 | 296,199 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 742,299.8 | -16.4 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
-counts against the unit where it ends. These are estimates before placement,
-with ideal clocks and no wires, and they move by tens of picoseconds between
-runs of the same RTL. The run took about 50 minutes of wall time on a shared
-8-core machine. Every module was mapped again, because the shared header of
-localparams changed, and the worst path of the top, the correction of the
-solver stage (35 cells, whose RTL did not change), came out at +53.3 ps,
-against +119.0 ps in the run before.
+counts against the unit where it ends. The area is the Liberty area of the
+cells and macros as synthesized, before the buffering of the timing run.
+These are estimates before placement, with ideal clocks and no wires, and
+they move by tens of picoseconds between runs of the same RTL. The second
+chain took `rtm_iter` from 940,805 to 1,811,227 cells and the whole top from
+1,380,341 to 2,282,718 against the one-chain run of the round before. The
+elaboration and mapping took about 12 minutes with two modules mapped at a
+time, and the timing run 37 minutes on a shared 8-core machine, of which the
+repair of the linked top took 29 minutes. The timing run peaked at 10.3 GB
+of memory. Its first attempt was stopped by the out-of-memory killer beside
+a layout run, and the same netlist was then timed with
+`make -f syn/syn.mk synth-sta SYNTH_UNIT=top`.
 
-The second context doubled the register file and the job state of the
-sequencer (csr from 17,985 to 42,269 cells, seq from 24,299 to 54,690), and
-the copy path added 6,503 cells to `rtm_dma`. The worst path ending in
-`rtm_dma` (+259.7 ps) now starts at the scheduler's context register in
-`rtm_seq`, which selects the channel command of the running context, and
-ends in the row state of a write channel (7 cells before the boundary, 24
-after it).
+The top misses timing by 16.4 ps on one end point in `rtm_seq`. The path
+starts at bit 0 of the level index of the second context's memory layout
+(`u_seq/g_ctx[1].u_ctx.u_layout.index_reg`, in a copy that synthesis made
+and named `u_seq/_108264_`) and ends at `next_zero_reg[31]` of the same
+layout, 42 cells deep. The index selects both operands of the 32-bit add
+`zero_below_reg[index_reg] + other_nominal_reg[index_reg]`, and 25 of the
+42 cells are the buffer chain that the pre-placement repair builds on the
+fan-out of the index. It is the only failing end point (total negative slack
+-16.4 ps), and three more end points of the same layout lie within 40 ps
+of zero (+7.0, +25.4 and +37.4 ps). The constraints were not changed, and the
+miss is listed in the known issues. The worst hold path, +2.6 ps, runs from
+the AXI port `m_axi_bid` into the response logic of `rtm_dma`.
 
 `make synth` also reports the worst setup path through every input bus of
 every unit of the top (the "Unit boundaries" table of its summary), with the
 cells of the path before and after the boundary. The launching cells of a
 path that leaves a unit and comes back through another count on its
-launching side. The full-size run above found four buses with more than 8
-cells on both sides: the request and ready of the scratchpad, which made a
-round trip from `rtm_dma` through the arbiter of `rtm_spad` and back (22 and
-15 cells, and 19 and 14), the read select of the warp unit's output FIFO into
-the gradient unit's temporal difference (11 and 19), and the ready of the
-pyramid unit into the data registers of the RD0 slice (24 and 9). The
-scratchpad now takes every request into registered slots, the warp unit
-registers its output, and the slices of RD0 to RD3 take the consumer's ready
-into their read pointer and occupancy only. The full-size synthesis has not
-been run on this RTL.
-
-A reduced-size run of the present RTL (`make -f syn/syn.mk synth
-SYNTH_TOP=rtm_top SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1
-SPAD_KIB=32 POST_EN=1 TRI_EN=1"`, 512,580 cells, 168 buses) met timing with
-+65.3 ps setup (the confidence path of `rtm_post`, 39 cells) and +2.6 ps
-hold. Its boundaries:
+launching side. The full-size run timed 137 of the 168 buses. The other 31
+have no constrained path: the reset of each unit (a false path), the APB
+protection bits and 18 row and frame flags that the receiving unit does not
+read, and the row and frame flags of `rtm_post`, whose 4 loads each see no
+constrained path. 65 buses have more than 8 cells on one side, and these
+five on both:
 
 | Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
-| `u_dma` `m_spad_wr_ready` | +771.1 | request slot of `rtm_spad` | ready count of a write channel | 5, 17 |
-| `u_dma` `m_spad_rd_ready` | +856.5 | request slot of `rtm_spad` | row count of a read channel | 4, 15 |
-| `u_grad` `s_luma_data` | +689.5 | output register of `rtm_warp` | temporal step of the gradient unit | 1, 19 |
-| `u_dma` `m_rd_ready` | +513.6 | pass configuration register of `rtm_seq` | FIFO count of RD4, through the solver's input | 13, 15 |
+| `u_dma` `m_rd_ready` | +306.4 | room of chain 1's pair FIFO in `rtm_iter` | FIFO count of RD5 | 19, 18 |
+| `u_iter` `s_grad_two` | +450.4 | pass configuration register of `rtm_seq` | take counter of the divider | 14, 15 |
+| `u_iter` `s_du_two` | +610.9 | pass configuration register of `rtm_seq` | take counter of the divider | 10, 14 |
+| `u_iter` `m_rec_ready` | +696.4 | output FIFO count of `rtm_post` | read pointer of chain 0's pair FIFO | 13, 15 |
+| `u_prop` `s_rec_valid` | +919.3 | join flag of `rtm_iter` | output FIFO count of the warp unit's upsampler | 10, 9 |
 
-Only the ready of RD4, which has no slice, still has more than 8 cells on
-both sides. It starts at the pass configuration, which holds still during a
-pass, and runs through the input logic of `rtm_iter`. It is listed in the
-known issues.
+All five meet timing in the linked top, but each side is deeper than the
+quarter period that the layout of a single unit assumes outside its ports.
+The request and ready of the scratchpad, flagged on both sides in the
+one-chain run, now have at most 8 cells on their capturing side in
+`rtm_spad` and 6 on their launching side in it (`m_spad_wr_ready`, 6 and 13
+cells, +865.1 ps), and the warp unit's luma data passes 1 cell before the
+gradient unit (+714.8 ps).
+
+The divider, the pair FIFOs and the joiner of `rtm_iter` were also timed
+with `rtm_iter` alone, where every port has a quarter period outside the
+unit (`make -f syn/syn.mk synth SYNTH_TOP=rtm_iter SYNTH_PARAMS="CHAINS=2
+STAGES=4 LINE_W=960 CHAIN_W=512"`, in which the pair FIFOs and chain 0's
+output FIFO are RAM macros as at full size, and again with `LINE_W=64
+CHAIN_W=40`). Every path that ends in a register of the solver outside its
+stages has at least +636.1 ps (+568.5 ps at 40 columns). The worst of them
+is the divider's, from the transfer flag `s_grad_two` through the column
+compare into the row counter, 16 cells deep (18 at 40 columns). The ready
+`s_du_ready`, from the column register through the compare and the room of
+both pair FIFOs, has +544.4 ps over 15 cells (+493.5 ps over 17). No register
+stage was added to the divider.
 
 The accuracy table of the full-size run:
 
@@ -330,9 +347,10 @@ weakness found in review.
 |---|---|
 | `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks, `rtm_iter_stage` and `rtm_warp`, and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Timing margin | The worst setup path of the whole top before placement was the correction of the solver stage (+53.3 ps, 35 cells deep, +119.0 ps in the run before on the same stage RTL), and the worst hold +2.6 ps at an input of `rtm_dma`, both without wires (`make synth` at full size, on the RTL before this round). The reduced-size run of the present RTL gives +65.3 ps in `rtm_post` and +75.6 ps in `rtm_seq`. |
+| Setup miss in `rtm_seq` | The full-size synthesis of the two-chain default misses timing by 16.4 ps before placement (`make synth`). Start point: a copy of bit 0 of the level index of the second context's memory layout (`u_seq/_108264_`, the same input as `g_ctx[1].u_ctx.u_layout.index_reg[0]`). End point: `u_seq/g_ctx[1].u_ctx.u_layout.next_zero_reg[31]`. 42 cells, 25 of them the buffer chain of the pre-placement repair on the index's fan-out, the rest the operand selection and the 32-bit add. Slack -16.4 ps, the only failing end point. The RTL has not been changed for it. A register stage on the selected operands would shorten the path, but it adds a clock to each step of the layout's sequence and has not been tried. |
+| Timing margin | Apart from the miss above, the worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). Three more end points of the same memory layout in `rtm_seq` lie within 40 ps of zero. |
 | Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
-| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size synthesis and the layout of `rtm_seq` have not been run on this RTL. |
+| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size run of the two-chain default misses by 16.4 ps in the same memory layout (above). The layout of `rtm_seq` has not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `.ci/run` used 209 CPU-minutes (26 min 41 s on 8 cores), so a 2-core machine may need up to about 105 minutes, within the 120-minute limit but well over the half-hour aim, and no run on two cores has been timed. CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit eleven proofs run in `make formal-long` outside CI: the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. |
@@ -350,7 +368,7 @@ weakness found in review.
 | Chain fill in the nominal lengths | The nominal lengths count a stage pipeline of 16 enables a stage, while the stage of the microarchitecture chapter takes 20, so a pass's fill runs about `4 * STAGES + 17` cycles (145 at 32 stages) longer than the formula's fill term. The 1,024 cycles of every nominal length cover it, and no pass of the top-level tests has run past its nominal length for this reason. `test-iter-pair` checks each whole pass against the formula's fill plus 32 cycles of its own, and five such cases (`rate_solve_limit_fill`, `rate_solve_unequal_fill`, `rate_chain0_alone_fill` in build `s8w60`, and two in `s4w20`) miss by 4 to 38 cycles; they are listed as known failures of that target. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. The invariant that stage k of each chain holds k iterations is not proved for the pair as a whole: it rests on the feed check of each chain's input, the one-chain stage proofs and the place of each record's G. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
-| Two-chain synthesis and layout | `make synth` now builds the two-chain default, but it has not been run on it, so the figures and the unit table above are those of the one-chain build before the second chain. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. The divider's ready path (a column compare, the room of both chains and the FIFO writes) has not been timed at 600 MHz. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it misses by 16.4 ps in `rtm_seq`. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to RD5 runs 19 cells in `rtm_iter` and 18 in `rtm_dma` (+306.4 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
@@ -364,7 +382,7 @@ weakness found in review.
 | Saved planes at a striped level | `ctx_saved_striped` of `make test-top` (striped build) preempts a job whose level 3 is striped and held in the scratchpad at every boundary of that level, also after the SOLVE passes that write the second du plane. It covers one size (344 x 56, level 3 in two stripes) in two-frame mode. A striped level 4 in the scratchpad and three-frame mode at a striped level are preempted by no top-level test. |
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing, as the interface chapter allows. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context. `x_abort_boundary` and `x_abort_batch` of `make test-seq` and `ctx_abort_race` of `make test-top` reach it (2 of 17 tries at seeds 1 and 2, 2 preemptions of 3 cycles, both record fields equal to the counts of the testbench). The testbench accepts such a preemption only after an abort of the other context at most 64 cycles before it or during it, and reaches it only for a job without a scratchpad image and with steady memory. |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, and at six its induction step gave none in 15, so the bounds at the eleven channels of the two-chain design are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
-| Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 now passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, RD4 and RD5 have no slice (the ready of RD4 runs 13 cells in the solver from the pass configuration and 15 in `rtm_dma`, +513.6 ps at the reduced size), the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready now passes 10 cells in `rtm_warp`. The full-size table was not run again. |
+| Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready passes 10 cells in `rtm_warp`. RD4 and RD5 have no slice. At full size the worst path through the ready of the read streams is that of RD5, from the room of chain 1's pair FIFO through the divider (19 cells) into the FIFO count of RD5 (18 cells), +306.4 ps, and the worst paths through the solver's inputs `s_grad_valid` and `s_du_valid` return through its ready into the FIFO counts of RD4 and RD5, 22 and 27 cells after the boundary (+650.3 and +693.4 ps). |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
 | Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |

@@ -202,7 +202,7 @@ chain took `rtm_iter` from 940,805 to 1,811,227 cells and the whole top from
 1,380,341 to 2,282,718 against the one-chain run of the round before. The
 elaboration and mapping took about 12 minutes with two modules mapped at a
 time, and the timing run 37 minutes on a shared 8-core machine, of which the
-repair of the linked top took 29 minutes. The timing run peaked at 10.3 GB
+repair of the linked top took 29 minutes. The timing run peaked at 9.9 GiB
 of memory. Its first attempt was stopped by the out-of-memory killer beside
 a layout run, and the same netlist was then timed with
 `make -f syn/syn.mk synth-sta SYNTH_UNIT=top`.

@@ -42,7 +42,7 @@ A flat mapping of the whole design does not finish in reasonable time, because A
 
 The timing run reads every module netlist, links the top and applies `constraints.sdc`, so the ports of the top carry the input and output delays, and the paths between units are timed through the unit boundaries like any other path. The unit ports themselves have no constraint. The cells of a kept module are counted once per instance.
 
-On a shared 8-core machine, with `SYNTH_JOBS=2` under `nice`, the two-chain default top took about 1 minute to elaborate, 10 minutes to map and 37 minutes to time, of which the repair of the linked top took 29 minutes. The timing run of the full-size top peaked at 10.3 GB of memory, so start it only when that much is free. Beside a layout run it was stopped by the out-of-memory killer. The figures are in the synthesis results of the top-level README.
+On a shared 8-core machine, with `SYNTH_JOBS=2` under `nice`, the two-chain default top took about 1 minute to elaborate, 10 minutes to map and 37 minutes to time, of which the repair of the linked top took 29 minutes. The timing run of the full-size top peaked at 9.9 GiB of memory, so start it only when that much is free. Beside a layout run it was stopped by the out-of-memory killer. The figures are in the synthesis results of the top-level README.
 
 No logic is optimized across a kept boundary. A constant on a unit input or an unused unit output therefore keeps its logic, which the flat layout flow would remove, so the cell counts of the top are slightly high.
 

@@ -105,8 +105,8 @@ function automatic void rtm_level_stripes(int width, ref rtm_stripe_t stripes[$]
   end
 endfunction
 
-// Columns a chain's output runs behind its input modulo its range, with a
-// stage pipeline of 16
+// Columns a chain's output runs behind its input modulo its range: a stage
+// takes 21 enables a row position and du lags its gradient record by 13
 function automatic int rtm_chain_delta(int range_width);
-  return range_width <= 0 ? 0 : (rtm_build::stages * 17) % range_width;
+  return range_width <= 0 ? 0 : (rtm_build::stages * 21 + 12) % range_width;
 endfunction

@@ -370,7 +370,6 @@ weakness found in review.
 | SOLVE0 of two chains at a narrow, short level | `pass_lengths` of the build without the scratchpad (a known failure of `make test-top`) times a split SOLVE0 pass at a level of 300 x 50, which takes up to 31,708 cycles from launch to the next launch against its nominal 29,496 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. At full size the same pass stays within its nominal length (`make target-default`). A second output FIFO of a whole row for chain 1 was tried and did not change the length, so the cause has not been found. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Nominal chain fill at top level | The chain fill of the nominal lengths was raised from 16 to 20 enables a stage in the sequencer, the interface chapter and the testbench formulas. `make test-iter-pair` and `make test-seq` were run on it, but `make test-top` (whose deadline tests and `pass_lengths` use the nominal lengths) and the target runs have not been run since. |
-| Column skew in `pair_final_lag` | The top-level testbench takes a chain's column skew as `17 * STAGES mod W_c` (a stage pipeline of 16), while the microarchitecture chapter gives the remainder of `21 * STAGES + 12` by W_c. At the level-1 width of 100 columns chain 1's range is 76 columns wide, and its true skew is 0, so there the test does not run chain 1 at a lag of part of a row, although its description says so. The other widths (165, 300, 500) have a skew in both ranges. Found by reasoning, not changed. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
 | Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it misses by 16.4 ps in `rtm_seq`. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to RD5 runs 19 cells in `rtm_iter` and 18 in `rtm_dma` (+306.4 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |

@@ -339,7 +339,7 @@ The test or run column names the make target that runs the covering test.
        ``chain_striped``), ``test-seq`` (every nominal length of the deadline
        checks against the testbench's formula), ``target-default`` (every
        pass at full size against its nominal length)
-     - passing, except the GRAD passes of R29
+     - passing
    * - R26
      - The budget text gave 24 bytes a clock as 0.7 of the read channel's
        peak, and the one-chain total as 4.9 M against the plan's 4.77 M.
@@ -379,10 +379,17 @@ The test or run column names the make target that runs the covering test.
        so the deadline bound can be exceeded by that margin at such levels.
        The earlier striped builds ran only narrower striped levels.
      - Medium
-     - None yet. The per-row term of the GRAD nominal length must be
-       characterized over widths and raised.
-     - ``test-top`` ``pass_lengths`` (build ``chain_striped``)
-     - open, a known failure
+     - The warp unit issues the first pixel of a pass only when its line
+       cache holds rows 0 to ``min(H - 1, 33)``, and the cache loads two
+       pixels a clock, so GRAD spends ``min(H, 34) * ceil(W / 2)`` cycles
+       (2,000 at 200 x 20) before its first output, which its formula did not
+       count. The rows after that run at one pixel a clock. The GRAD nominal
+       length now adds that term, in the interface chapter, the sequencer
+       and both testbenches.
+     - ``test-top`` ``pass_lengths`` (builds ``chain_striped`` and
+       ``striped``), ``test-seq`` (every nominal length of the deadline
+       checks against the testbench's formula)
+     - passing
    * - R30
      - A split SOLVE0 pass at a level of 300 x 50 takes up to 31,708 cycles
        from launch to the next launch against its one-pixel nominal length

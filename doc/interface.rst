@@ -1519,8 +1519,10 @@ height H.
    * - SOLVE at a striped level with two chains
      - ``1024`` plus, for each stripe, the same sum without the 1024, with Wm
        and Bd taken for the stripe
-   * - PROP, ZERO, GRAD
+   * - PROP, ZERO
      - ``W * H + 64 * H + 1024``
+   * - GRAD
+     - ``W * H + 64 * H + min(H, 34) * ceil(W / 2) + 1024``
    * - PYR
      - ``ceil(W0 * H0 / 4) + 64 * H0 + 2048``, never checked
    * - SPILL, RESTORE of an image of B beats
@@ -1530,7 +1532,15 @@ The general form is ``W * H + H * B + F``. The per-row term B is 64 cycles for
 every pass, and a striped pass has it once for each stripe. The fill F
 of an iterating pass is the chain lag of ``W + 1 + 16`` cycles a stage, with a
 stage pipeline of 16, plus 1,024 cycles for memory latency and pipeline fill.
-The other passes but PYR have a fill of 1,024 cycles.
+PROP and ZERO have a fill of 1,024 cycles, and GRAD adds the fill of the warp
+line caches to it.
+
+A pass that warps issues its first pixel only when the line cache holds every
+row that the first output row can sample, rows 0 to ``min(H - 1, 33)`` (the
+window ``bot`` of the datapath chapter, section Warp), and the cache loads two
+pixels a clock. GRAD has no chain lag in which this load could hide, so its
+fill counts ``min(H, 34) * ceil(W / 2)`` cycles for it, 2,000 cycles at a
+level of 200 x 20.
 
 A divided SOLVE pass runs at up to two pixels a clock, so its length is set
 by the wider of the two column ranges or by its reads. Wm is the wider range,

@@ -130,8 +130,14 @@ class rtm_plan;
         end
         return width * height + row_cost(height) + longint'(stages) * (width + 17) + 1024;
       end
+      RTM_PASS_GRAD: return width * height + row_cost(height) + warp_fill(width, height) + 1024;
       default: return width * height + row_cost(height) + 1024;
     endcase
+  endfunction
+
+  // Rows down to 33 below the first output row, loaded at two pixels a clock
+  static function longint warp_fill(longint width, longint height);
+    return (height < 34 ? height : 34) * ((width + 1) / 2);
   endfunction
 
   // Per-row term of every pass, 64 cycles a row

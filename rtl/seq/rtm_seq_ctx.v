@@ -158,6 +158,7 @@ module rtm_seq_ctx #(
   wire [4*32-1:0] iter_nominal;
   wire [4*32-1:0] solve_nominal;
   wire [4*32-1:0] other_nominal;
+  wire [4*32-1:0] grad_nominal;
   wire [4*32-1:0] stripe_nominal;
   wire [4*32-1:0] zero_below;
   wire [3:0] level_striped;
@@ -196,6 +197,7 @@ module rtm_seq_ctx #(
       .iter_nominal    (iter_nominal),
       .solve_nominal   (solve_nominal),
       .other_nominal   (other_nominal),
+      .grad_nominal    (grad_nominal),
       .stripe_nominal  (stripe_nominal),
       .zero_below      (zero_below),
       .level_striped   (level_striped),
@@ -364,7 +366,8 @@ module rtm_seq_ctx #(
   wire [31:0] other_here = other_nominal[here*32+:32];
   wire [31:0] dl_nominal = stripe_pass ? stripe_nominal[here*32+:32] :
                            (kind == RTM_PASS_SOLVE) ? solve_nominal[here*32+:32] :
-                           is_iterating_kind ? iter_nominal[here*32+:32] : other_here;
+                           is_iterating_kind ? iter_nominal[here*32+:32] :
+                           (kind == RTM_PASS_GRAD) ? grad_nominal[here*32+:32] : other_here;
   wire [31:0] dl_rest = (leaves_du || (kind == RTM_PASS_GRAD && !coarsest_here)) ?
                         other_here : 32'd0;
   wire [31:0] dl_zero_below = grad_at_top ? 32'd0 : zero_below[here*32+:32];

@@ -32,6 +32,7 @@ module rtm_seq_layout #(
     output wire [4*32-1:0] iter_nominal,
     output wire [4*32-1:0] solve_nominal,
     output wire [4*32-1:0] other_nominal,
+    output wire [4*32-1:0] grad_nominal,
     output wire [4*32-1:0] stripe_nominal,
     output wire [4*32-1:0] zero_below,
     output wire [   3:0] level_striped,
@@ -57,6 +58,7 @@ module rtm_seq_layout #(
   localparam [31:0] PASS_FIXED = 32'd1024;
   localparam [11:0] FILL_EXTRA = 12'd17;
   localparam integer ROW_SHIFT = 6;
+  localparam integer WARP_ROWS = RTM_WARP_BELOW + 1;
   localparam [11:0] STRIPE_LINE = STRIPE_W[11:0];
   localparam [31:0] SPAD_BYTES = SPAD_KIB * 1024;
   localparam CORE_RAW = STRIPE_W - 2 * STAGES;
@@ -109,6 +111,7 @@ module rtm_seq_layout #(
   reg  [31:0] iter_nominal_reg  [0:LEVELS-1];
   reg  [31:0] solve_nominal_reg [0:LEVELS-1];
   reg  [31:0] other_nominal_reg [0:LEVELS-1];
+  reg  [31:0] grad_nominal_reg  [0:LEVELS-1];
   reg  [31:0] stripe_nominal_reg[0:LEVELS-1];
   reg  [31:0] zero_below_reg    [0:LEVELS-1];
   reg  [ 3:0] striped_reg;
@@ -163,6 +166,29 @@ module rtm_seq_layout #(
       .b      (mul_b),
       .busy   (mul_busy),
       .product(mul_product)
+  );
+
+  // Warp cache fill of a level, min(H, 34) rows at two pixels a clock. The
+  // product is taken at ST_SUM, long after the few steps of this multiplier.
+  wire [5:0] fill_rows = (height_reg[index_reg] > WARP_ROWS[11:0]) ? WARP_ROWS[5:0] :
+      height_reg[index_reg][5:0];
+  wire [11:0] fill_pairs = {1'b0, width_reg[index_reg][11:1]} + {11'd0, width_reg[index_reg][0]};
+  wire [17:0] warp_fill;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire warp_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rtm_seq_mul #(
+      .A_W(12),
+      .B_W(6)
+  ) u_warp_mul (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (issue_reg && (state_reg == ST_PYR)),
+      .a      (fill_pairs),
+      .b      (fill_rows),
+      .busy   (warp_busy),
+      .product(warp_fill)
   );
 
   // Halve with rounding up
@@ -449,6 +475,7 @@ module rtm_seq_layout #(
       end
       ST_SUM: begin
         iter_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
+        grad_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + {14'd0, warp_fill};
         next_zero_reg               <= zero_below_reg[index_reg] + other_nominal_reg[index_reg];
         striped_reg[index_reg]      <= level_wide;
         solve_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
@@ -572,6 +599,7 @@ module rtm_seq_layout #(
       assign iter_nominal[level*32+:32]   = iter_nominal_reg[level];
       assign solve_nominal[level*32+:32]  = solve_nominal_reg[level];
       assign other_nominal[level*32+:32]  = other_nominal_reg[level];
+      assign grad_nominal[level*32+:32]   = grad_nominal_reg[level];
       assign zero_below[level*32+:32]     = zero_below_reg[level];
       assign reserve_run[level*32+:32]    = reserve_run_reg[level];
       assign reserve_end[level*32+:32]    = reserve_end_reg[level];

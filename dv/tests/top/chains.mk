@@ -36,10 +36,6 @@ TOP_PARAMS_chain_striped := -GCHAINS=2 -GSTAGES=8 -GLINE_W=960 -GCHAIN_W=60 -GSP
 TOP_TESTS_chain_striped := chain_stripe_vs_unstriped chain_stripe_levels pass_lengths
 $(addprefix $(TOP_DIR)/chain_striped/,$(addsuffix .run,$(TOP_TESTS_chain_striped))): \
   $(TOP_DIR)/cases/.directed
-# The GRAD passes of its 200-column striped levels run past their nominal
-# length, in the one-chain build as well (known issue in the README)
-TOP_KNOWN_FAIL += chain_striped/pass_lengths
-
 # A split SOLVE0 at a level of 300 x 50 runs past its one-pixel nominal
 # length (known issue in the README)
 TOP_KNOWN_FAIL += no_spad/pass_lengths

@@ -205,7 +205,8 @@ class rtm_test_directed extends rtm_test_record_base;
   function longint longest_level1_pass(rtm_job job);
     rtm_plan plan = new(env.stages, job, env.chain_w);
     longint later = plan.nominal(RTM_PASS_SOLVE, 1);
-    longint first = plan.striped(1) ? 0 : plan.nominal(RTM_PASS_SOLVE0, 1);
+    longint first = plan.striped(1) ? plan.nominal(RTM_PASS_GRAD, 1) :
+        plan.nominal(RTM_PASS_SOLVE0, 1);
     return later > first ? later : first;
   endfunction
 

@@ -1165,6 +1165,8 @@ module tb_seq #(
       return total;
     end
     if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + 64 * h + STAGES * (w + 1 + 16) + 1024;
+    // GRAD waits for the warp cache to hold min(H, 34) rows, loaded two pixels a clock
+    if (kind == K_GRAD) return w * h + 64 * h + (h < 34 ? h : 34) * ((w + 1) / 2) + 1024;
     return w * h + 64 * h + 1024;
   endfunction
 

@@ -345,7 +345,6 @@ weakness found in review.
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
-| GRAD passes at wide striped levels | `pass_lengths` of the `chain_striped` build (a known failure of `make test-top`) times GRAD passes at striped levels 200 columns wide, which take up to 6,738 cycles from launch to the next launch against their nominal 6,304 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. The same job on a one-chain build with the same stripes fails alike, so this is not caused by the second chain. The earlier striped builds timed only narrower striped levels. The per-row term of the GRAD nominal length has not been characterized and raised yet. |
 | SOLVE0 of two chains at a narrow, short level | `pass_lengths` of the build without the scratchpad (a known failure of `make test-top`) times a split SOLVE0 pass at a level of 300 x 50, which takes up to 31,708 cycles from launch to the next launch against its nominal 29,368 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. At full size the same pass stays within its nominal length (`make target-default`). A second output FIFO of a whole row for chain 1 was tried and did not change the length, so the cause has not been found. |
 | Chain fill in the nominal lengths | The nominal lengths count a stage pipeline of 16 enables a stage, while the stage of the microarchitecture chapter takes 20, so a pass's fill runs about `4 * STAGES + 17` cycles (145 at 32 stages) longer than the formula's fill term. The 1,024 cycles of every nominal length cover it, and no pass of the top-level tests has run past its nominal length for this reason. `test-iter-pair` checks each whole pass against the formula's fill plus 32 cycles of its own, and five such cases (`rate_solve_limit_fill`, `rate_solve_unequal_fill`, `rate_chain0_alone_fill` in build `s8w60`, and two in `s4w20`) miss by 4 to 38 cycles; they are listed as known failures of that target. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. The invariant that stage k of each chain holds k iterations is not proved for the pair as a whole: it rests on the feed check of each chain's input, the one-chain stage proofs and the place of each record's G. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |

@@ -349,7 +349,9 @@ of the two column ranges, summed over the stripes.
      - on the build without the scratchpad, which now has two chains, the
        sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
        split levels have ranges of unequal width. On the striped two-chain
-       build it runs 400 x 40 and 328 x 40 pictures of one and two levels
+       build it runs 400 x 40 and 328 x 40 pictures of one and two levels,
+       and a 600 x 100 picture of one level, whose GRAD pass at 300 x 50
+       waits for 34 cache rows of the warp unit before its first pixel
    * - ``pair_limit``
      - level-1 widths of 16 columns (32 x 40 and 31 x 40, two and three
        levels) run to their caps, and 17 columns (33 x 40) and the widest

@@ -39,6 +39,8 @@ class rtm_test_pass_lengths extends rtm_test_directed;
       list.push_back('{328, 40, 2, 1});
       list.push_back('{400, 40, 1, 1});
       list.push_back('{328, 40, 2, 0});
+      // A striped level taller than the rows the warp cache loads before its first pixel
+      list.push_back('{600, 100, 1, 1});
       return;
     end
     if (striped_build()) begin

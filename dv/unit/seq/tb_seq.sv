@@ -278,6 +278,7 @@ module tb_seq #(
   int seen_unsplit_stripe;
   int seen_split_stripe;
   int seen_nominal;
+  int seen_grad_nominal;
   int seen_pair_limit;
   longint cycle;
 
@@ -3695,6 +3696,7 @@ module tb_seq #(
                       nominal(current_job, int'(dut.g_ctx[0].u_ctx.kind),
                               int'(dut.g_ctx[0].u_ctx.level))));
       seen_nominal++;
+      if (dut.g_ctx[0].u_ctx.kind == 3'(K_GRAD)) seen_grad_nominal++;
     end
     end
 
@@ -3815,6 +3817,8 @@ module tb_seq #(
             "divided stripes and undivided narrow stripes");
     end
     if (case_on("deadline")) check(seen_nominal > 0, "nominal lengths were compared");
+    $display("scenarios: nominal checks before GRAD %0d", seen_grad_nominal);
+    if (STRIPED_BUILD && cases == "") check(seen_grad_nominal > 0, "GRAD nominal lengths were compared");
     if (cases == "") begin
       check(
           seen_seq_start > 0 && seen_early > 0 && seen_deadline > 0 &&

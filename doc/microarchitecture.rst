@@ -127,6 +127,14 @@ A GRAD pass (striped levels only) runs the units as SOLVE0 does, at the full
 level width, except that ``rtm_iter`` passes G through with du = 0 without
 touching the chain, and ``rtm_post`` writes G alone on WR0.
 
+The line caches of ``rtm_warp`` load two pixels a clock, and the first pixel
+of a pass that warps issues once rows 0 to ``min(H - 1, 33)`` are loaded. Its
+output therefore starts about ``min(H, 34) * ceil(W / 2)`` cycles after the
+first beat of RD1, and then runs at one pixel a clock. The GRAD nominal length
+of the interface specification counts this wait as a term of its own. SOLVE0
+waits alike, but its nominal length has no such term, so the wait must fit in
+the room that its per-row term and its fill leave.
+
 Unit behaviour by pass kind
 ---------------------------
 

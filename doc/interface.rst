@@ -1538,9 +1538,9 @@ line caches to it.
 A pass that warps issues its first pixel only when the line cache holds every
 row that the first output row can sample, rows 0 to ``min(H - 1, 33)`` (the
 window ``bot`` of the datapath chapter, section Warp), and the cache loads two
-pixels a clock. GRAD has no chain lag in which this load could hide, so its
-fill counts ``min(H, 34) * ceil(W / 2)`` cycles for it, 2,000 cycles at a
-level of 200 x 20.
+pixels a clock. The fill of GRAD counts this wait as
+``min(H, 34) * ceil(W / 2)`` cycles, 2,000 cycles at a level of 200 x 20.
+After the wait its rows run at one pixel a clock.
 
 A divided SOLVE pass runs at up to two pixels a clock, so its length is set
 by the wider of the two column ranges or by its reads. Wm is the wider range,

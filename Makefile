@@ -14,6 +14,13 @@ PYTHON ?= python3
 # -O in -CFLAGS would apply to both.
 VL_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
+# Delete the generated sources and objects of a Verilator build once its
+# executable is linked, keeping only the files named. CI does this (CI=true)
+# because nothing after the link reads them, and the compile cache holds the
+# objects that a later build of the same files needs.
+VL_PRUNE ?= $(if $(filter true,$(CI)),1,0)
+vl_prune = $(if $(filter 1,$(VL_PRUNE)),@find $(1) -type f $(foreach keep,$(2),! -name $(keep)) -delete)
+
 # Cache the C++ compiles of the Verilator builds, so that a mutant's build,
 # which changes one line, recompiles only the files that the line touches.
 # The base folder turns the absolute paths of the compiles into relative ones,
@@ -179,6 +186,7 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS))
+	$(call vl_prune,$(TOP_DIR)/$*/obj,Vrtm_tb)
 
 # Run one test of one variant into its own log and result file. A run that
 # TOP_TIMEOUT stops is named as such in its log and in the output, because a

@@ -10,6 +10,14 @@ shift 3
 
 mkdir -p "$build_dir"
 
+# Remove the model of a passed task once its result is written, because
+# each one takes up to 200 MB. A failed task keeps all of its folder.
+prune() {
+  if grep -q '^PASS' "$1.result"; then
+    rm -rf "$1/model"
+  fi
+}
+
 run_one() {
   local run=$1
   local proof=${run%%:*}
@@ -37,9 +45,15 @@ run_one() {
 
   echo "formal: $proof $task ($mode) started"
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$work_dir" "$sby_file" "$task" >"$log" 2>&1
+
+  # Time the task with the shell keyword, which counts the CPU time of sby
+  # and of the solvers it starts
+  local TIMEFORMAT='%0U %0S' user system cpu
+  { time timeout "$limit" sby -f -d "$work_dir" "$sby_file" "$task" >"$log" 2>&1; } 2>"$work_dir.time"
   code=$?
   seconds=$(($(date +%s) - start))
+  read -r user system <"$work_dir.time"
+  cpu=$((user + system))
 
   # Count only a PASS status, a missing one fails
   status=MISSING
@@ -56,16 +70,17 @@ run_one() {
     trace=$(grep -oE "failed assertion [^ ]+ .* step [0-9]+" "$log" | sed 's/ at [^ ]* / /' | head -n 1)
     if [ "$code" -eq 0 ] && [ "$expect" = fail ] && [ "$status" = FAIL ] && [ -n "$trace" ] &&
       ls "$work_dir"/engine_*/trace*.vcd >/dev/null 2>&1; then
-      echo "PASS $proof $task: failed as expected, $trace (${seconds} s)" >"$work_dir.result"
+      echo "PASS $proof $task: failed as expected, $trace (${seconds} s, ${cpu} s CPU)" >"$work_dir.result"
     elif [ "$code" -eq 0 ] && [ "$expect" = error ] && [ "$status" = ERROR ] &&
       grep -qs "Assertion failed: selection is not empty" "$work_dir/model/design.log"; then
       trace=$(sed -n '/^Selection contains:/{n;p;q}' "$work_dir/model/design.log")
-      echo "PASS $proof $task: rejected as expected by the flop list check, $trace (${seconds} s)" \
+      echo "PASS $proof $task: rejected as expected by the flop list check, $trace (${seconds} s, ${cpu} s CPU)" \
         >"$work_dir.result"
     else
-      echo "FAIL $proof $task: expected $expect, got status $status, exit $code (${seconds} s)" \
+      echo "FAIL $proof $task: expected $expect, got status $status, exit $code (${seconds} s, ${cpu} s CPU)" \
         >"$work_dir.result"
     fi
+    prune "$work_dir"
     echo "formal: $(cat "$work_dir.result")"
     return
   fi
@@ -78,13 +93,14 @@ run_one() {
       cover) result="every cover reached within depth $depth" ;;
       *) result="passed" ;;
     esac
-    echo "PASS $proof $task: $result (${seconds} s)" >"$work_dir.result"
+    echo "PASS $proof $task: $result (${seconds} s, ${cpu} s CPU)" >"$work_dir.result"
   else
-    result="status $status, exit $code (${seconds} s)"
+    result="status $status, exit $code (${seconds} s, ${cpu} s CPU)"
     result="$result$(grep -oE "failed assertion [^ ]+ .* step [0-9]+|unreached cover statement [^ ]+" "$log" |
       sed 's/ at [^ ]* / /' | sort -u | sed 's/^/; /' | tr -d '\n')"
     echo "FAIL $proof $task: $result" >"$work_dir.result"
   fi
+  prune "$work_dir"
   echo "formal: $(cat "$work_dir.result")"
 }
 

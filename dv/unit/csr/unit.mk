@@ -28,6 +28,7 @@ $(CSR_DIR)/%/Vtb_csr: $(CSR_SRCS) dv/unit/csr/unit.mk rtl/rtm_defs.vh
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_csr -Mdir $(CSR_DIR)/$* -o Vtb_csr +incdir+rtl \
 	  $(CSR_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(CSR_SRCS)
+	$(call vl_prune,$(CSR_DIR)/$*,Vtb_csr)
 
 # Run every build and total the cases
 test-csr: $(addprefix $(CSR_DIR)/,$(addsuffix /Vtb_csr,$(CSR_BUILDS)))

@@ -38,6 +38,7 @@ $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f 
 	  --top-module rtm_dma_tb -Mdir $(DMA_UNIT_DIR)/obj -o Vrtm_dma_tb \
 	  +incdir+rtl $(DMA_UNIT_DEFINES) $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \
 	  -CFLAGS -O0
+	$(call vl_prune,$(DMA_UNIT_DIR)/obj,Vrtm_dma_tb)
 
 # Run the simulation and report its counts
 test-dma: $(DMA_UNIT_BIN)

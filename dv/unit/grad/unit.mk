@@ -36,6 +36,7 @@ $(GRAD_DIR)/%/Vtb_grad: $(GRAD_SRCS) dv/unit/grad/grad_dpi.cpp $(wildcard dv/mod
 	  $(GRAD_PARAMS_$*) $(GRAD_SRCS) \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(GRAD_CPP))
+	$(call vl_prune,$(GRAD_DIR)/$*,Vtb_grad)
 
 # Run every build and total the cases
 test-grad: $(addprefix $(GRAD_DIR)/,$(addsuffix /Vtb_grad,$(GRAD_BUILDS)))

@@ -45,6 +45,7 @@ $(ITER_BIN): $(ITER_DEPS)
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(ITER_OUT)/build.log; exit 1; }
+	$(call vl_prune,$(ITER_OUT)/obj)
 
 # Run the simulation and report its counts
 test-iter: $(ITER_BIN)
@@ -98,6 +99,7 @@ $(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_PAIR_OUT)/$*.build.log 2>&1 \
 	  || { tail -n 40 $(ITER_PAIR_OUT)/$*.build.log; exit 1; }
+	$(call vl_prune,$(ITER_PAIR_OUT)/$*,Vrtm_iter_pair_tb)
 
 # Run every build and total the cases
 test-iter-pair: $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix /Vrtm_iter_pair_tb,$(ITER_PAIR_BUILDS)))

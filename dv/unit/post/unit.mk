@@ -38,6 +38,7 @@ $(POST_DIR)/%/Vtb_post: $(POST_SRCS) dv/unit/post/post_dpi.cpp $(wildcard dv/mod
 	  $(POST_PARAMS_$*) $(POST_SRCS) \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(POST_CPP))
+	$(call vl_prune,$(POST_DIR)/$*,Vtb_post)
 
 # Run every build and total the cases
 test-post: $(addprefix $(POST_DIR)/,$(addsuffix /Vtb_post,$(POST_BUILDS)))

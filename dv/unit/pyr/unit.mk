@@ -38,6 +38,7 @@ $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.
 	  $(PYR_PARAMS_$*) $(PYR_SRCS) \
 	  -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
 	  $(addprefix $(CURDIR)/,$(PYR_CPP))
+	$(call vl_prune,$(PYR_DIR)/$*,Vtb_pyr)
 
 # Run every build and total the cases
 test-pyr: $(addprefix $(PYR_DIR)/,$(addsuffix /Vtb_pyr,$(PYR_BUILDS)))

@@ -38,6 +38,7 @@ $(SEQ_DIR)/%/Vtb_seq: $(SEQ_SRCS) dv/unit/seq/unit.mk rtl/rtm_defs.vh
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_seq -Mdir $(SEQ_DIR)/$* -o Vtb_seq +incdir+rtl \
 	  $(SEQ_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SEQ_SRCS)
+	$(call vl_prune,$(SEQ_DIR)/$*,Vtb_seq)
 
 # Run every build and total the cases
 test-seq: $(addprefix $(SEQ_DIR)/,$(addsuffix /Vtb_seq,$(SEQ_BUILDS)))

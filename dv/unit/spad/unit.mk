@@ -26,6 +26,7 @@ $(SPAD_DIR)/%/Vtb_spad: $(SPAD_SRCS) dv/unit/spad/unit.mk rtl/rtm_defs.vh rtl/sp
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_spad -Mdir $(SPAD_DIR)/$* -o Vtb_spad +incdir+rtl \
 	  $(SPAD_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SPAD_SRCS)
+	$(call vl_prune,$(SPAD_DIR)/$*,Vtb_spad)
 
 # Run every build and total the cases
 test-spad: $(addprefix $(SPAD_DIR)/,$(addsuffix /Vtb_spad,$(SPAD_BUILDS)))

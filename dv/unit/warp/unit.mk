@@ -41,6 +41,7 @@ $(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
 	  $(WARP_RTL) -f rtl/warp/files.f -f rtl/warp/sva.f $(WARP_TB) \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(WARP_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS))
+	$(call vl_prune,$(WARP_DIR)/$*,Vrtm_warp_tb)
 
 # Run every build and total the cases
 test-warp: $(foreach b,$(WARP_BUILDS),$(WARP_DIR)/$(b)/Vrtm_warp_tb)

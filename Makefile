@@ -21,16 +21,24 @@ VL_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=
 VL_PRUNE ?= $(if $(filter true,$(CI)),1,0)
 vl_prune = $(if $(filter 1,$(VL_PRUNE)),@find $(1) -type f $(foreach keep,$(2),! -name $(keep)) -delete)
 
+# Compile each generated file of a unit build on its own. Verilator would
+# otherwise join them into one file per build job, and the build of a mutant,
+# which changes one line, would compile a whole joined file again (half of the
+# model on two cores).
+VL_UNIT_GROUPS := --output-groups 0
+
 # Cache the C++ compiles of the Verilator builds, so that a mutant's build,
 # which changes one line, recompiles only the files that the line touches.
 # The base folder turns the absolute paths of the compiles into relative ones,
 # so that the copies of the tree under the mutant folder hit the entries of
-# the unit test builds.
+# the unit test builds. CI builds each top-level variant once and runs no
+# mutant on it, so those compiles bypass the cache there.
 ifneq ($(shell command -v ccache 2> /dev/null),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
+TOP_CACHE_OFF := $(if $(filter true,$(CI)),CCACHE_DISABLE=1)
 
 UNIT_TESTS :=
 
@@ -179,7 +187,7 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	@if [ -z "$(RTM_MODEL_SRCS)" ]; then echo "ERROR: dv/model/model.mk is missing or defines no RTM_MODEL_SRCS"; exit 1; fi
 	@if [ -z "$(TOP_PARAMS_$*)" ]; then echo "ERROR: no testbench variant $*"; exit 1; fi
 	@mkdir -p $(TOP_DIR)/$*
-	$(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
+	$(TOP_CACHE_OFF) $(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique $(COVERAGE_TOP_FLAGS) \
 	  --top-module rtm_tb -Mdir $(TOP_DIR)/$*/obj -o Vrtm_tb \
 	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$*) \

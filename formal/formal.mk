@@ -13,18 +13,20 @@ FORMAL_JOBS ?= 2
 # pair under free stalls, take 10 to 16 minutes each and are among them, and
 # the pair's covers, routing checks and passes at each width, about 9
 # CPU-minutes together, run there too to keep CI on two cores within its limit.
-# spad:prove_full and
+# So do the larger sizes of the stage and chain control proofs
+# (iter_stage:w6h3 and w5h4, iter_chain:w8h2), because make formal proves the
+# same properties at 4 x 2 and 4 x 3 pixels. spad:prove_full and
 # spad:cover_full, the request order at the eleven channels of the design, do not
 # finish within FORMAL_TIMEOUT and are left out.
 FORMAL_RUNS := \
   sched:bug_spill \
   dma:copy_cover dma:copy_restore dma:copy_spill \
-  dma:limit_cover dma:route dma:window dma:window_wr4 iter_stage:centre iter_stage:w6h3 iter_stage:w5h4 \
+  dma:limit_cover dma:route dma:window dma:window_wr4 iter_stage:centre \
   dma:copy_axi dma:limit_context_cover dma:limit_context dma:copy_drain dma:copy_hidden \
   dma:cover seq:windows_nopost seq:windows csr:fields csr:queues csr:fields_ctx1 csr:queues_ctx1 \
   pack:prove pack:bmc_wide dma:write dma:write_wr4 dma:read dma:walk_wr_long dma:read_legal \
   dma:walk_rd dma:walk_wr dma:walk_wr4 dma:write_legal dma:ready \
-  iter_chain:w8h2 iter_chain:w4h3 iter_chain:w4h2 \
+  iter_chain:w4h3 iter_chain:w4h2 \
   iter_chain:cover iter_chain:bug_count \
   iter_pair:final_tall iter_pair:solve_skew iter_pair:final_skew iter_pair:solve_tall \
   iter_pair:bug_depth \
@@ -43,7 +45,8 @@ FORMAL_LONG_RUNS := sched:image sched:restore sched:cover_image \
   iter_chain:stall iter_chain:stall_cover iter_chain:bug_shift dma:copy_switch_cover \
   iter_pair:final iter_pair:solve iter_pair:cover iter_pair:route_final iter_pair:route_solve \
   iter_pair:final_w16 iter_pair:final_w15 iter_pair:final_w13 iter_pair:final_w12 \
-  iter_pair:final_w11 iter_pair:final_w10
+  iter_pair:final_w11 iter_pair:final_w10 \
+  iter_stage:w6h3 iter_stage:w5h4 iter_chain:w8h2
 
 .PHONY: formal formal-long
 formal:

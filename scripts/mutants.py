@@ -370,14 +370,14 @@ def target_folder(text):
     return "%s-%s" % (slug, hashlib.sha1(text.encode()).hexdigest()[:8])
 
 
-def run_target(tree, text, timeout, log_path, make_args=()):
+def run_target(tree, text, timeout, log_path, make_args=(), env=None):
     target, variables = split_target(text)
     start = time.time()
     command = ["make", "--no-print-directory", "-C", tree, target, "BUILD=build"] + variables + \
         list(make_args)
     try:
         result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=timeout)
+                                text=True, timeout=timeout, env=env)
         output, code, timed_out = result.stdout, result.returncode, False
     except subprocess.TimeoutExpired as expired:
         output = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
@@ -481,8 +481,12 @@ def run_one(row, build, timeout, make_args, keep_tree):
     lines[number - 1] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    # Read the compile cache without adding to it, because no other build
+    # compiles the mutated files again
+    env = dict(os.environ, CCACHE_READONLY="1")
     code, timed_out, output, seconds = run_target(tree, row["target"], timeout,
-                                                  os.path.join(build, row["id"] + ".log"), make_args)
+                                                  os.path.join(build, row["id"] + ".log"), make_args,
+                                                  env)
     result = classify(code, timed_out, output)
     # Remove the copy after its run, because each one holds a full testbench build
     if not keep_tree:

@@ -24,7 +24,7 @@ COVERAGE_FILES += $(addprefix $(CSR_DIR)/,$(addsuffix .dat,$(CSR_BUILDS)))
 # Compile at -O0: a run takes under a second, so the C++ compile dominates
 $(CSR_DIR)/%/Vtb_csr: $(CSR_SRCS) dv/unit/csr/unit.mk rtl/rtm_defs.vh
 	@mkdir -p $(CSR_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_csr -Mdir $(CSR_DIR)/$* -o Vtb_csr +incdir+rtl \
 	  $(CSR_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(CSR_SRCS)

@@ -33,7 +33,7 @@ COVERAGE_FILES += $(DMA_UNIT_DIR)/$(DMA_UNIT_BUILD).dat
 # slower simulation still ends within two minutes.
 $(DMA_UNIT_BIN): $(DMA_UNIT_RTL) $(DMA_UNIT_TB) rtl/rtm_defs.vh rtl/dma/files.f rtl/dma/sva.f
 	@mkdir -p $(DMA_UNIT_DIR)
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_dma_tb -Mdir $(DMA_UNIT_DIR)/obj -o Vrtm_dma_tb \
 	  +incdir+rtl $(DMA_UNIT_DEFINES) $(DMA_UNIT_RTL) $(DMA_UNIT_TB) \

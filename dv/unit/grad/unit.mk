@@ -30,7 +30,7 @@ COVERAGE_FILES += $(addprefix $(GRAD_DIR)/,$(addsuffix .dat,$(GRAD_BUILDS)))
 $(GRAD_DIR)/%/Vtb_grad: $(GRAD_SRCS) dv/unit/grad/grad_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/grad/unit.mk rtl/rtm_defs.vh
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(GRAD_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_grad -Mdir $(GRAD_DIR)/$* -o Vtb_grad +incdir+rtl \
 	  $(GRAD_PARAMS_$*) $(GRAD_SRCS) \

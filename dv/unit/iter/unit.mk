@@ -37,7 +37,7 @@ $(ITER_BIN): $(ITER_DEPS)
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(ITER_OUT)
 	@echo "test-iter: building"
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_iter_tb -Mdir $(ITER_OUT)/obj -o ../Vrtm_iter_tb \
 	  +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/common/rtm_stream_sva.sv \
@@ -91,7 +91,7 @@ $(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(ITER_PAIR_OUT)/$*
 	@echo "test-iter-pair: building $*"
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_iter_pair_tb -Mdir $(ITER_PAIR_OUT)/$* -o Vrtm_iter_pair_tb \
 	  $(ITER_PAIR_PARAMS_$*) +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v \

@@ -32,7 +32,7 @@ COVERAGE_FILES += $(addprefix $(POST_DIR)/,$(addsuffix .dat,$(POST_BUILDS)))
 $(POST_DIR)/%/Vtb_post: $(POST_SRCS) dv/unit/post/post_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/post/unit.mk rtl/rtm_defs.vh
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(POST_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_post -Mdir $(POST_DIR)/$* -o Vtb_post +incdir+rtl \
 	  $(POST_PARAMS_$*) $(POST_SRCS) \

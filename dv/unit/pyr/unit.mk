@@ -32,7 +32,7 @@ COVERAGE_FILES += $(addprefix $(PYR_DIR)/,$(addsuffix .dat,$(PYR_BUILDS)))
 $(PYR_DIR)/%/Vtb_pyr: $(PYR_SRCS) dv/unit/pyr/pyr_dpi.cpp $(wildcard dv/model/*.cpp dv/model/*.h) dv/unit/pyr/unit.mk rtl/rtm_defs.vh
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(PYR_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(COVERAGE_UNIT_FLAGS) \
 	  --top-module tb_pyr -Mdir $(PYR_DIR)/$* -o Vtb_pyr +incdir+rtl \
 	  $(PYR_PARAMS_$*) $(PYR_SRCS) \

@@ -34,7 +34,7 @@ COVERAGE_FILES += $(addprefix $(SEQ_DIR)/,$(addsuffix .dat,$(SEQ_BUILDS)))
 
 $(SEQ_DIR)/%/Vtb_seq: $(SEQ_SRCS) dv/unit/seq/unit.mk rtl/rtm_defs.vh
 	@mkdir -p $(SEQ_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_seq -Mdir $(SEQ_DIR)/$* -o Vtb_seq +incdir+rtl \
 	  $(SEQ_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SEQ_SRCS)

@@ -22,7 +22,7 @@ COVERAGE_FILES += $(addprefix $(SPAD_DIR)/,$(addsuffix .dat,$(SPAD_BUILDS)))
 
 $(SPAD_DIR)/%/Vtb_spad: $(SPAD_SRCS) dv/unit/spad/unit.mk rtl/rtm_defs.vh rtl/spad/files.f rtl/spad/sva.f
 	@mkdir -p $(SPAD_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --top-module tb_spad -Mdir $(SPAD_DIR)/$* -o Vtb_spad +incdir+rtl \
 	  $(SPAD_PARAMS_$*) -CFLAGS -O0 $(COVERAGE_UNIT_FLAGS) $(SPAD_SRCS)

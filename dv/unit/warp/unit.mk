@@ -34,7 +34,7 @@ $(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then \
 	  echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(WARP_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_warp_tb -Mdir $(WARP_DIR)/$* -o Vrtm_warp_tb \
 	  +incdir+rtl $(WARP_PARAMS_$*) \

@@ -1037,7 +1037,7 @@ a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
 
-``make formal`` runs every task of the table below but twenty-two, which
+``make formal`` runs every task of the table below but twenty-five, which
 ``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
 cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
@@ -1048,7 +1048,10 @@ minutes, and ``sched:return``, which proves in 44 s when run alone, did not
 finish within the 30-minute limit in one CI run. The last nine,
 ``iter_pair:cover``, ``iter_pair:route_final``, ``iter_pair:route_solve`` and
 ``iter_pair:final_w10`` to ``final_w16``, take about a minute each and run
-there only to keep the CPU time of CI on two cores within its limit. Run
+there only to keep the CPU time of CI on two cores within its limit. So do
+``iter_stage:w6h3``, ``iter_stage:w5h4`` and ``iter_chain:w8h2``, the larger
+sizes of the control proofs, whose properties ``make formal`` proves at
+4 x 2 and 4 x 3 pixels. Run
 ``make formal-long``
 after every change of the scheduler, the solver stage or chains or the DMA
 copy path.
@@ -1084,7 +1087,8 @@ copy path.
        pixels, rows of 1 to 11 pixels, covers at 24 steps
    * - ``iter_stage:w4h2`` to ``w6h3``, ``centre``
      - rows leave a stage in order, once each, after the row below entered
-     - unbounded, at four fixed sizes
+     - unbounded, at four fixed sizes (``w5h4`` and ``w6h3`` in
+       ``make formal-long``)
    * - ``dma:window``
      - every AW burst of a write channel lies inside the window of its
        command (base, row bytes, rows, stride), and every scratchpad write
@@ -1233,8 +1237,9 @@ copy path.
        both have emitted the frame within two stage lags of flush enables.
        The first stage's updated value is cut to a free value, because the
        hand-off must hold for any value and the cut removes the multipliers.
-     - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, cover
-       at 90 steps (a whole 4 x 2 frame leaves the second stage at step 57)
+     - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels
+       (``w8h2`` in ``make formal-long``), cover at 90 steps (a whole 4 x 2
+       frame leaves the second stage at step 57)
    * - ``iter_chain:stall``, ``iter_chain:stall_cover``
      - the same with the enable of both stages free in every clock, so the
        chain can stall at any time. The value handed over is marked, a one
@@ -2550,7 +2555,12 @@ afterwards, so every mutant builds its unit testbench once, in the variant its
 target names. Where ccache is installed, the copies share the compile cache
 of the tree, whose base folder is the top of the tree, so a mutant's build
 compiles only the files that its line changes and takes every other object
-from the unit test build of the same variant. The baselines and the mutants
+from the unit test build of the same variant. The unit builds compile each
+file that Verilator writes on its own (``--output-groups 0``), because
+Verilator would otherwise join the files into one per build job, and a
+mutant would compile half of its model again on two cores. The copies read
+the cache without adding to it, because no later build needs their objects.
+The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
 is not a kill. Nor is a run that a unit test wrapper reports as ended without

@@ -113,7 +113,15 @@ register header check, `make test-top`, `make coefficients`, `make accuracy`,
 `make formal`, `make mutants` and `make coverage`, and ends with a summary
 line. The unit and top-level tests are built with Verilator's line and branch
 coverage, and `make coverage` merges their data at the end. `.ci/run` is
-the same command with the tool checks that CI needs. `make help` lists the
+the same command with the tool checks that CI needs. It sets `CI=true`, which
+makes the build keep less on disk: every Verilator build deletes its
+generated sources and objects once its executable is linked, the top-level
+builds bypass the compile cache, and the mutant builds read the cache without
+adding to it. `make formal` deletes the model folder of every task that
+passed, in CI and outside it, and a failed task keeps its whole folder.
+`make formal` runs 89 proof and cover tasks, and `make formal-long` runs 25
+more outside CI (they are listed in the Formal proofs section of the
+verification chapter). `make help` lists the
 other targets, among them `make target-default` (the full-size default job
 on the two-chain default build) and `make target-default-one-chain` (the same
 job on one chain),

@@ -2675,11 +2675,16 @@ and ``clear`` are both high, so the slice leaves reset with random occupancy,
 and the testbench sees beats on RD0 to RD3 that no transfer delivered.
 ``make mutants MUTANT_UNITS="dma warp"`` killed all eleven rows of the two
 units, M67 and M68 included, in about 21 minutes of wall time.
+Their rows now name the case ``random_light`` alone, which is cheaper than
+every case of the testbench, and a run of both rows on it showed
+``a_route_data`` catching M67 and ``a_reset_streams`` catching M68.
 
 The rows M69 and M70 were drawn with ``make mutants-draw MUTANT_COUNT=2
 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=9f48401`` from the 20 unique candidate
 lines that the request slots and the request order added to the scratchpad.
 ``make mutants MUTANT_UNITS=spad`` killed both, and M45 after its move.
+The rows now name the ``kib32`` build alone, where ``a_in_flight`` catches
+M69 and ``a_one_grant`` catches M70.
 
 .. list-table::
    :header-rows: 1
@@ -2809,6 +2814,9 @@ negative digit in the high part. Neither the default kernel nor the impulse
 kernel has one, and a random kernel has one only by chance, so the pyr
 testbench runs ``kernel_negative_digits`` with the kernel 160, 40, 8. ``make mutants MUTANT_UNITS=pyr`` kills all eight pyr rows
 in 8 min 12 s of wall time.
+M12 and M47 name the 240-pixel build alone (``PYR_BUILDS=line240``), so that
+their mutants build one testbench instead of two. A run of both rows on it
+killed M12 in the case ``after_reset`` and M47 in ``default_64x48``.
 
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,

@@ -14,16 +14,31 @@ PYTHON ?= python3
 # -O in -CFLAGS would apply to both.
 VL_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
+# Delete the generated sources and objects of a Verilator build once its
+# executable is linked, keeping only the files named. CI does this (CI=true)
+# because nothing after the link reads them, and the compile cache holds the
+# objects that a later build of the same files needs.
+VL_PRUNE ?= $(if $(filter true,$(CI)),1,0)
+vl_prune = $(if $(filter 1,$(VL_PRUNE)),@find $(1) -type f $(foreach keep,$(2),! -name $(keep)) -delete)
+
+# Compile each generated file of a unit build on its own. Verilator would
+# otherwise join them into one file per build job, and the build of a mutant,
+# which changes one line, would compile a whole joined file again (half of the
+# model on two cores).
+VL_UNIT_GROUPS := --output-groups 0
+
 # Cache the C++ compiles of the Verilator builds, so that a mutant's build,
 # which changes one line, recompiles only the files that the line touches.
 # The base folder turns the absolute paths of the compiles into relative ones,
 # so that the copies of the tree under the mutant folder hit the entries of
-# the unit test builds.
+# the unit test builds. CI builds each top-level variant once and runs no
+# mutant on it, so those compiles bypass the cache there.
 ifneq ($(shell command -v ccache 2> /dev/null),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
+TOP_CACHE_OFF := $(if $(filter true,$(CI)),CCACHE_DISABLE=1)
 
 UNIT_TESTS :=
 
@@ -172,13 +187,14 @@ $(TOP_DIR)/%/obj/Vrtm_tb: $(TB_DEPS) $(RTM_MODEL_SRCS) rtl/rtm.f rtl/sva.f $(wil
 	@if [ -z "$(RTM_MODEL_SRCS)" ]; then echo "ERROR: dv/model/model.mk is missing or defines no RTM_MODEL_SRCS"; exit 1; fi
 	@if [ -z "$(TOP_PARAMS_$*)" ]; then echo "ERROR: no testbench variant $*"; exit 1; fi
 	@mkdir -p $(TOP_DIR)/$*
-	$(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
+	$(TOP_CACHE_OFF) $(VERILATOR) --binary --timing --assert $(TB_WARN) -j $(VL_JOBS) \
 	  --x-assign unique --x-initial unique $(COVERAGE_TOP_FLAGS) \
 	  --top-module rtm_tb -Mdir $(TOP_DIR)/$*/obj -o Vrtm_tb \
 	  -Idv/tb -Idv/tests/top $(TOP_PARAMS_$*) \
 	  -f rtl/rtm.f -f rtl/sva.f $(TB_SRCS) \
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/include" $(VL_OPT) \
 	  $(addprefix $(CURDIR)/,$(RTM_MODEL_SRCS) $(COVERAGE_TOP_SRCS))
+	$(call vl_prune,$(TOP_DIR)/$*/obj,Vrtm_tb)
 
 # Run one test of one variant into its own log and result file. A run that
 # TOP_TIMEOUT stops is named as such in its log and in the output, because a

@@ -1056,8 +1056,10 @@ finish within the 30-minute limit in one CI run. The last twelve,
 ``iter_pair:final_w10`` to ``final_w16``, ``iter_pair:stages_final``,
 ``iter_pair:stages_solve`` and ``iter_chain:w10h3``, take about a minute each
 and run there only to keep the CPU time of CI on two cores within its limit.
-Run ``make formal-long`` after every change of the scheduler, the solver
-stage or chains or the DMA copy path.
+So do ``iter_stage:w6h3``, ``iter_stage:w5h4`` and ``iter_chain:w8h2``, the
+larger sizes of the control proofs, whose properties ``make formal`` proves at
+4 x 2 and 4 x 3 pixels. Run ``make formal-long`` after every change of the
+scheduler, the solver stage or chains or the DMA copy path.
 
 .. list-table::
    :header-rows: 1
@@ -1090,7 +1092,8 @@ stage or chains or the DMA copy path.
        pixels, rows of 1 to 11 pixels, covers at 24 steps
    * - ``iter_stage:w4h2`` to ``w6h3``, ``centre``
      - rows leave a stage in order, once each, after the row below entered
-     - unbounded, at four fixed sizes
+     - unbounded, at four fixed sizes (``w5h4`` and ``w6h3`` in
+       ``make formal-long``)
    * - ``dma:window``
      - every AW burst of a write channel lies inside the window of its
        command (base, row bytes, rows, stride), and every scratchpad write
@@ -1243,8 +1246,8 @@ stage or chains or the DMA copy path.
      - bounded, 64, 72 and 80 steps at 4 x 2, 4 x 3 and 8 x 2 pixels, and
        90 and 100 steps at 8 x 3 and 10 x 3 pixels with ``LINE_W=10``, the
        chain ranges of the 14 x 3 ``iter_pair`` tasks (43 s and 61 s of CPU
-       time, ``w10h3`` in ``make formal-long``). Cover at 90 steps (a whole
-       4 x 2 frame leaves the second stage at step 57)
+       time; ``w8h2`` and ``w10h3`` in ``make formal-long``). Cover at 90
+       steps (a whole 4 x 2 frame leaves the second stage at step 57)
    * - ``iter_chain:stall``, ``iter_chain:stall_cover``
      - the same with the enable of both stages free in every clock, so the
        chain can stall at any time. The value handed over is marked, a one
@@ -2640,7 +2643,12 @@ afterwards, so every mutant builds its unit testbench once, in the variant its
 target names. Where ccache is installed, the copies share the compile cache
 of the tree, whose base folder is the top of the tree, so a mutant's build
 compiles only the files that its line changes and takes every other object
-from the unit test build of the same variant. The baselines and the mutants
+from the unit test build of the same variant. The unit builds compile each
+file that Verilator writes on its own (``--output-groups 0``), because
+Verilator would otherwise join the files into one per build job, and a
+mutant would compile half of its model again on two cores. The copies read
+the cache without adding to it, because no later build needs their objects.
+The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
 is not a kill. Nor is a run that a unit test wrapper reports as ended without
@@ -2755,11 +2763,16 @@ and ``clear`` are both high, so the slice leaves reset with random occupancy,
 and the testbench sees beats on RD0 to RD3 that no transfer delivered.
 ``make mutants MUTANT_UNITS="dma warp"`` killed all eleven rows of the two
 units, M67 and M68 included, in about 21 minutes of wall time.
+Their rows now name the case ``random_light`` alone, which is cheaper than
+every case of the testbench, and a run of both rows on it showed
+``a_route_data`` catching M67 and ``a_reset_streams`` catching M68.
 
 The rows M69 and M70 were drawn with ``make mutants-draw MUTANT_COUNT=2
 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=9f48401`` from the 20 unique candidate
 lines that the request slots and the request order added to the scratchpad.
 ``make mutants MUTANT_UNITS=spad`` killed both, and M45 after its move.
+The rows now name the ``kib32`` build alone, where ``a_in_flight`` catches
+M69 and ``a_one_grant`` catches M70.
 
 .. list-table::
    :header-rows: 1
@@ -2889,6 +2902,9 @@ negative digit in the high part. Neither the default kernel nor the impulse
 kernel has one, and a random kernel has one only by chance, so the pyr
 testbench runs ``kernel_negative_digits`` with the kernel 160, 40, 8. ``make mutants MUTANT_UNITS=pyr`` kills all eight pyr rows
 in 8 min 12 s of wall time.
+M12 and M47 name the 240-pixel build alone (``PYR_BUILDS=line240``), so that
+their mutants build one testbench instead of two. A run of both rows on it
+killed M12 in the case ``after_reset`` and M47 in ``default_64x48``.
 
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,

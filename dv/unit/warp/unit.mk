@@ -34,13 +34,14 @@ $(WARP_DIR)/%/Vrtm_warp_tb: $(WARP_DEPS)
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then \
 	  echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
 	@mkdir -p $(WARP_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_warp_tb -Mdir $(WARP_DIR)/$* -o Vrtm_warp_tb \
 	  +incdir+rtl $(WARP_PARAMS_$*) \
 	  $(WARP_RTL) -f rtl/warp/files.f -f rtl/warp/sva.f $(WARP_TB) \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(WARP_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS))
+	$(call vl_prune,$(WARP_DIR)/$*,Vrtm_warp_tb)
 
 # Run every build and total the cases
 test-warp: $(foreach b,$(WARP_BUILDS),$(WARP_DIR)/$(b)/Vrtm_warp_tb)

@@ -26,10 +26,13 @@ export VERILOG_FILES = $(addprefix $(RTM_ROOT)/,$(RTM_SOURCES) \
 export VERILOG_INCLUDE_DIRS = $(RTM_ROOT)/rtl
 export SDC_FILE = $(RTM_ROOT)/syn/constraints.sdc
 
-# Layout size: 8 stages, 240-pixel lines and a 32 KiB scratchpad. A unit
-# too large for one run at this size changes RTM_LINE_W or adds its own below.
+# Layout size: two chains of 8 stages, 240-pixel lines and a 32 KiB
+# scratchpad. A chain takes 128 columns, so the pair takes
+# 2 * floor8(128 - 8) = 240. A unit too large for one run at this size
+# changes RTM_LINE_W or adds its own below.
 RTM_LINE_W = 240
-export VERILOG_TOP_PARAMS = CHAINS 1 STAGES 8 LINE_W $(RTM_LINE_W) CHAIN_W 240 SPAD_EN 1 SPAD_KIB 32 POST_EN 1 TRI_EN 1
+RTM_CHAIN_W = 128
+export VERILOG_TOP_PARAMS = CHAINS 2 STAGES 8 LINE_W $(RTM_LINE_W) CHAIN_W $(RTM_CHAIN_W) SPAD_EN 1 SPAD_KIB 32 POST_EN 1 TRI_EN 1
 
 # The two samplers and the output FIFO of rtm_warp do not shrink with the
 # line, and its upsampler lines are flops at 240 pixels, so it uses 32

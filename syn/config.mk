@@ -66,19 +66,30 @@ export ADDITIONAL_LEFS = $(foreach macro,$(RTM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(RTM_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Lay out the solver stage once and place it eight times as a hard block.
-# The flow adds the block's abstract and its _typ model, which synthesis
-# reads, and the timing reads the model of each corner instead.
-ifeq ($(DESIGN_NAME),rtm_iter)
+# Lay out the solver in three levels: the stage once as a hard block, the
+# chain once with eight stage blocks, and rtm_iter with two chain blocks.
+# The flow adds each block's abstract and its _typ model, which synthesis
+# reads, and the timing reads the model of each corner instead. A parent
+# reads its block from the model, not from its source, and instantiates it
+# without parameters (the block is laid out at its own).
+ifeq ($(DESIGN_NAME),rtm_iter_chain)
   export BLOCKS = rtm_iter_stage
-  # The parent reads the stage from the block's model, not from its source,
-  # and instantiates it without parameters (the block is laid out at its own)
   export VERILOG_FILES := $(filter-out %/rtm_iter_stage.v,$(VERILOG_FILES))
   export VERILOG_DEFINES += -D RTM_ITER_STAGE_BLOCK
   RTM_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_rtm_iter_stage/$(FLOW_VARIANT)
   RTM_BLOCK_WC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_WC.lib
   RTM_BLOCK_BC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_stage_BC.lib
   export PDN_TCL = $(RTM_ROOT)/syn/pdn_blocks.tcl
+endif
+ifeq ($(DESIGN_NAME),rtm_iter)
+  export BLOCKS = rtm_iter_chain
+  export VERILOG_FILES := $(filter-out %/rtm_iter_chain.v %/rtm_iter_stage.v %/rtm_iter_gdelay.v,$(VERILOG_FILES))
+  export VERILOG_DEFINES += -D RTM_ITER_CHAIN_BLOCK
+  RTM_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_rtm_iter_chain/$(FLOW_VARIANT)
+  RTM_BLOCK_WC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_chain_WC.lib
+  RTM_BLOCK_BC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_chain_BC.lib
+  export PDN_TCL = $(RTM_ROOT)/syn/pdn_blocks.tcl
+  export RTM_BLOCK_GRID = M6
 endif
 
 # Lay out one read and one write channel and place them ten times as hard
@@ -122,9 +133,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-# The hard blocks stop at M5, and their parents keep wider channels between
-# them for the routing on the lower layers
-ifneq ($(filter rtm_iter rtm_dma,$(DESIGN_NAME)),)
+# The hard blocks stop at M5 or M6, and their parents keep wider channels
+# between them for the routing on the lower layers
+ifneq ($(filter rtm_iter rtm_iter_chain rtm_dma,$(DESIGN_NAME)),)
   export MACRO_PLACE_HALO = 10 10
 else
   export MACRO_PLACE_HALO = 2 2
@@ -143,12 +154,24 @@ ifneq ($(filter rtm_dma_rd_chan rtm_dma_wr_chan rtm_spad,$(DESIGN_NAME)),)
 endif
 
 # The macro placer finds no balanced partition of eight equal blocks, so the
-# solver's stages are placed by a script in a die sized for them
-ifeq ($(DESIGN_NAME),rtm_iter)
+# chain's stages are placed by a script in a die sized for them. The chain
+# takes its ports on the left side only, where rtm_iter keeps its own logic.
+ifeq ($(DESIGN_NAME),rtm_iter_chain)
   export CORE_UTILIZATION =
   export DIE_AREA = 0 0 660 450
   export CORE_AREA = 2 2 658 448
+  export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/chain_macros.tcl
+  export PLACE_PINS_ARGS = -exclude right:* -exclude top:* -exclude bottom:*
+endif
+
+# Stack the two chains at the right of a column that holds the logic of
+# rtm_iter, with its ports on the left side
+ifeq ($(DESIGN_NAME),rtm_iter)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 780 960
+  export CORE_AREA = 2 2 778 958
   export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/iter_macros.tcl
+  export PLACE_PINS_ARGS = -exclude right:* -exclude top:* -exclude bottom:*
 endif
 
 # A hard block stops at M5, where its supply pins are, so that its parent
@@ -158,4 +181,11 @@ ifeq ($(RTM_HARD_BLOCK),1)
   export MAX_ROUTING_LAYER = M5
   export PDN_TCL = $(RTM_ROOT)/syn/pdn_block.tcl
   export CORE_UTILIZATION = 30
+endif
+
+# The chain is a hard block with hard blocks of its own. It routes up to M6,
+# over its stages on M6 only, and brings its grid out as M6 pins, so that
+# rtm_iter routes over it on M7 and lands M7 stripes on it.
+ifeq ($(DESIGN_NAME),rtm_iter_chain)
+  export MAX_ROUTING_LAYER = M6
 endif

@@ -1,9 +1,8 @@
 # Macro placement of the solver
 
-# Place the eight stages as a loop of two rows of four, stage 0 at the lower
-# left and stage 4 above stage 3, so that each hand-off is to a neighbour.
-# The three gradient delay macros of a stage sit in the band between the
-# rows, beside the stage that reads them.
+# Stack the two chain blocks at the right side of the core, chain 0 below,
+# so that their ports on the left face a column for the logic of rtm_iter.
+# The macros of the pair FIFOs sit in that column, level with chain 0.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_x0 [ord::dbu_to_microns [$core xMin]]
@@ -25,30 +24,53 @@ proc rtm_master_size { block name } {
   return [list [ord::dbu_to_microns [$master getWidth]] [ord::dbu_to_microns [$master getHeight]]]
 }
 
-lassign [rtm_master_size $block {g_stage[0].u_stage}] stage_w stage_h
-lassign [rtm_master_size $block {u_delay.u_ram.g_macro.g_row[0].g_col[0].g_128x64.u_macro}] ram_w ram_h
-
-# Spread the columns evenly and keep a margin above and below the rows
-set margin 15
-set ram_gap 12
-set pitch_x [expr { ($core_w - 4 * $stage_w) / 5.0 }]
-set row_y [list [expr { $core_y0 + $margin }] [expr { $core_y0 + $core_h - $margin - $stage_h }]]
-if { $pitch_x < 20 || [lindex $row_y 1] - [lindex $row_y 0] - $stage_h < 2 * ($margin + $ram_h) + 30 } {
-  error "iter_macros.tcl: the core ($core_w x $core_h um) is too small for the stage loop"
+proc rtm_place { name x y } {
+  place_macro -macro_name [rtm_macro $name] -location [list $x $y] -orientation R0
 }
 
-for { set stage 0 } { $stage < 8 } { incr stage } {
-  set column [expr { $stage < 4 ? $stage : 7 - $stage }]
-  set row [expr { $stage < 4 ? 0 : 1 }]
-  set x [expr { $core_x0 + $pitch_x + $column * ($stage_w + $pitch_x) }]
-  set y [lindex $row_y $row]
-  place_macro -macro_name [rtm_macro "g_stage\[$stage\].u_stage"] -location [list $x $y] -orientation R0
+set chains {u_chain0 g_two.u_chain1}
+set pair_ram {g_two.u_pair%d.g_bank[%d].u_fifo.g_ram.u_ram.g_macro.g_row[0].g_col[%d].g_128x64.u_macro}
 
-  # Gradient delay macros of this stage, centred under or over it
-  set ram_x [expr { $x + ($stage_w - 3 * $ram_w - 2 * $ram_gap) / 2.0 }]
-  set ram_y [expr { $row == 0 ? $y + $stage_h + $margin : $y - $margin - $ram_h }]
-  for { set part 0 } { $part < 3 } { incr part } {
-    place_macro -macro_name [rtm_macro "u_delay.u_ram.g_macro.g_row\[$part\].g_col\[$stage\].g_128x64.u_macro"] \
-      -location [list [expr { $ram_x + $part * ($ram_w + $ram_gap) }] $ram_y] -orientation R0
+lassign [rtm_master_size $block [lindex $chains 0]] chain_w chain_h
+
+# Leave a margin at the right, top and bottom and the column at the left
+set margin 15
+set chain_x [expr { $core_x0 + $core_w - $margin - $chain_w }]
+set column_w [expr { $chain_x - $core_x0 }]
+set gap [expr { $core_h - 2 * $margin - 2 * $chain_h }]
+if { $column_w < 60 || $gap < 20 } {
+  error "iter_macros.tcl: the core ($core_w x $core_h um) is too small for the two chains"
+}
+
+rtm_place [lindex $chains 0] $chain_x [expr { $core_y0 + $margin }]
+rtm_place [lindex $chains 1] $chain_x [expr { $core_y0 + $core_h - $margin - $chain_h }]
+
+# Place the pair macros in rows of two, in the middle of the column
+set rams {}
+foreach pair {0 1} {
+  foreach bank {0 1} {
+    for { set col 0 } { [$block findInst [rtm_macro [format $pair_ram $pair $bank $col]]] != "NULL" } { incr col } {
+      lappend rams [format $pair_ram $pair $bank $col]
+    }
+  }
+}
+if { [llength $rams] > 0 } {
+  lassign [rtm_master_size $block [lindex $rams 0]] ram_w ram_h
+  set ram_gap 12
+  set ram_x [expr { $core_x0 + ($column_w - 2 * $ram_w - $ram_gap) / 2.0 }]
+  set ram_y [expr { $core_y0 + $margin + ($chain_h - 2 * $ram_h - $ram_gap) / 2.0 }]
+  set index 0
+  foreach ram $rams {
+    set x [expr { $ram_x + ($index % 2) * ($ram_w + $ram_gap) }]
+    set y [expr { $ram_y + ($index / 2) * ($ram_h + $ram_gap) }]
+    rtm_place $ram $x $y
+    incr index
+  }
+}
+
+# Stop if the macro placer would be left any macro
+foreach inst [$block getInsts] {
+  if { [$inst isBlock] && ![$inst isPlaced] } {
+    error "iter_macros.tcl: macro [$inst getName] is not placed"
   }
 }

@@ -172,7 +172,7 @@ synth-ram-check:
 	@$(RAM_CHECK_DIR)/obj/Vrtm_ram_map_tb +verilator+rand+reset+2 +verilator+seed+1
 
 # Count the macros of every unit at the layout sizes
-PNR_PARAMS ?= CHAINS=1 STAGES=8 LINE_W=240 CHAIN_W=240 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1
+PNR_PARAMS ?= CHAINS=2 STAGES=8 LINE_W=240 CHAIN_W=128 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1
 PNR_MACRO_DIR := $(BUILD)/pnr-macros
 
 pnr-macros: synth-tools
@@ -206,12 +206,17 @@ PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk NUM_CORES=
 PNR_DESIGN = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_ONE)
 PNR_CORNERS = RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 
-# Hard blocks of a top, each with its own config.mk under syn/
-pnr_blocks = $(if $(filter rtm_iter,$(1)),rtm_iter_stage) \
+# Hard blocks of a top, each with its own config.mk under syn/, in the
+# order of their layout. The solver's stage is a block of its chain.
+pnr_blocks = $(if $(filter rtm_iter,$(1)),rtm_iter_stage rtm_iter_chain) \
   $(if $(filter rtm_dma,$(1)),rtm_dma_rd_chan rtm_dma_wr_chan)
 
+# Flow folder of a block, whose nickname is its parent's followed by the
+# block name
+pnr_block_run = rotuma_$(patsubst rtm_%,%,$(1))_$(if $(filter rtm_iter_stage,$(2)),rtm_iter_chain_)$(2)
+
 # Flow folders of a top, its blocks first
-pnr_runs = $(foreach block,$(call pnr_blocks,$(1)),rotuma_$(patsubst rtm_%,%,$(1))_$(block)) \
+pnr_runs = $(foreach block,$(call pnr_blocks,$(1)),$(call pnr_block_run,$(1),$(block))) \
   rotuma_$(patsubst rtm_%,%,$(1))
 
 pnr: synth-tools
@@ -251,7 +256,7 @@ pnr-report:
 PNR_STA_WORK ?= $(PNR_DIR)
 PNR_STA_CORES ?= 2
 PNR_STA_TOPS = $(or $(PNR_TOP),rtm_iter_stage $(filter-out rtm_iter,$(PNR_TOPS)))
-pnr_sta_run = $(if $(filter rtm_iter_stage,$(1)),rotuma_iter_rtm_iter_stage,rotuma_$(patsubst rtm_%,%,$(1)))
+pnr_sta_run = $(if $(filter rtm_iter_stage,$(1)),$(call pnr_block_run,rtm_iter,$(1)),rotuma_$(patsubst rtm_%,%,$(1)))
 pnr_sta_config = $(CURDIR)/syn/$(if $(filter rtm_iter_stage,$(1)),rtm_iter_stage/)config.mk
 
 pnr-sta:

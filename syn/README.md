@@ -107,12 +107,13 @@ At the reduced size of `SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1 SP
 
 ## Layout
 
-`make pnr` takes the design through the OpenROAD flow of `FLOW_HOME` to a routed layout, one block at a time, and then prints the layout report (`make pnr-report`). The whole top is well past 40,000 cells at any size, so it is laid out unit by unit. Every run reads the same `config.mk` and `constraints.sdc` at the layout size: 8 solver stages, 240-pixel lines and a 32 KiB scratchpad (`SPAD_KIB=32`), with the scratchpad, post stage and three-frame mode built in. The unit is chosen with `DESIGN_NAME=rtm_<unit>`, and a parameter that the unit does not declare is ignored.
+`make pnr` takes the design through the OpenROAD flow of `FLOW_HOME` to a routed layout, one block at a time, and then prints the layout report (`make pnr-report`). The whole top is well past 40,000 cells at any size, so it is laid out unit by unit. Every run reads the same `config.mk` and `constraints.sdc` at the layout size: two solver chains of 8 stages and 128 columns each (`CHAINS=2`, `CHAIN_W=128`), 240-pixel lines and a 32 KiB scratchpad (`SPAD_KIB=32`), with the scratchpad, post stage and three-frame mode built in. The pair of chains then takes 2 * floor8(128 - 8) = 240 columns, the whole line. The unit is chosen with `DESIGN_NAME=rtm_<unit>`, and a parameter that the unit does not declare is ignored.
 
 | Run | Top | Organisation |
 |---|---|---|
-| Solver stage | `rtm_iter_stage` | Whole, then written out as an abstract (LEF and one Liberty model per corner) |
-| Solver | `rtm_iter` | Its own logic (head, shared gradient delay, accumulator) with the eight stages placed as hard blocks (`BLOCKS`) |
+| Solver stage | `rtm_iter_stage` | Whole, with the 128-pixel line of its chain, then written out as an abstract (LEF and one Liberty model per corner) |
+| Solver chain | `rtm_iter_chain` | Its own logic (input and output FIFOs, shared gradient delay, tail counters, accumulator) with the eight stages placed as hard blocks (`BLOCKS`), then written out as an abstract |
+| Solver | `rtm_iter` | Its own logic (divider, pair FIFOs, joiner, bypass FIFO, sum of the two accumulators) with the two chains placed as hard blocks |
 | DMA channels | `rtm_dma_rd_chan`, `rtm_dma_wr_chan` | Whole, then written out as abstracts like the solver stage |
 | DMA | `rtm_dma` | Its own logic (address, write data and response paths, the output slices of RD0 to RD3) with the six read and four write channels placed as hard blocks |
 | Warp | `rtm_warp` | Whole, with 32-pixel lines |
@@ -129,7 +130,21 @@ A run of about 30,000 cells routes in an hour, and at the layout size three unit
 
 `rtm_warp` stays above 30,000 cells at any line width, because its two samplers hold about half of its cells at 32 pixels. The samplers could be one hard block only if they took the same parameters, and today they differ in `NEGATE` and `TAG_W`. The pyramid run omits levels three and four, which are built like level two with narrower lines.
 
-Every hard block has its own folder beside `config.mk` (`rtm_iter_stage`, `rtm_dma_rd_chan`, `rtm_dma_wr_chan`), whose `config.mk` includes `config.mk` and changes only the design name, as the flow's `BLOCKS` option expects. The parent reads each block from its timing model rather than from its source, and it instantiates the block without parameter overrides, because the model has no parameters (`RTM_ITER_STAGE_BLOCK`, `RTM_DMA_CHAN_BLOCK`). The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path, which are also those of `rtm_dma`. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0 to RD3 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. In the simulation and synthesis builds `rtm_iter` passes `CHAIN_W` to the stage's `LINE_W`, and the block is built with `LINE_W` 240, the `CHAIN_W` of its instances, from `VERILOG_TOP_PARAMS`. The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of `rtm_iter` reads. The timing of `rtm_iter` reads the model of each corner. The DMA channels follow the same steps. Every block is routed up to M5 only, with its power grid (`pdn_block.tcl`) brought out as M5 pins, so that the parent routes over the blocks on M6 and M7 and lands its M6 stripes on the blocks' M5 grid (`pdn_blocks.tcl`, which connects the RAM macros on M4 and M5). The blocks are laid out at 30 % utilization to make up for the two layers they give up. `rtm_iter` and `rtm_dma` keep a 10 um halo around their macros for the routing channels. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `iter_macros.tcl` places them in a fixed 660 x 450 um die, as a loop of two rows of four (stage 4 above stage 3), with the three gradient delay macros of each stage beside it in the band between the rows.
+Every hard block has its own folder beside `config.mk` (`rtm_iter_stage`, `rtm_iter_chain`, `rtm_dma_rd_chan`, `rtm_dma_wr_chan`), whose `config.mk` includes `config.mk` and changes only the design name and the nickname, as the flow's `BLOCKS` option expects. The flow looks for a block's results in the folder named by its parent's nickname and the block name, so the stage is named `rotuma_iter_rtm_iter_chain_rtm_iter_stage`, below the chain's `rotuma_iter_rtm_iter_chain`. The parent reads each block from its timing model rather than from its source, and it instantiates the block without parameter overrides, because the model has no parameters (`RTM_ITER_STAGE_BLOCK`, `RTM_ITER_CHAIN_BLOCK`, `RTM_DMA_CHAN_BLOCK`). The flow writes the block's timing model once per corner (`rtm_iter_stage_WC.lib`, `rtm_iter_stage_BC.lib`), and `make pnr` writes it once more without corners as `rtm_iter_stage_typ.lib`, the name that the flow's synthesis of the parent reads. The timing of the parent reads the model of each corner. The chain and the DMA channels follow the same steps.
+
+The solver is laid out in three levels, one after the other:
+
+| Level | Parameters | Routing layers | Supply pins | Placement of the macros |
+|---|---|---|---|---|
+| Stage | `LINE_W` 128, the `CHAIN_W` of its instances | M2 to M5 at 30 % utilization (`pdn_block.tcl`) | M5 | the flow's macro placer |
+| Chain | `STAGES` 8, `CHAIN_W` 128, its defaults for the FIFOs | M2 to M6, over the stages on M6 only (`pdn_blocks.tcl`) | M6 | `chain_macros.tcl` in a 660 x 450 um die |
+| Solver | `CHAINS` 2, `STAGES` 8, `CHAIN_W` 128 | M2 to M7, over the chains on M7 only (`pdn_blocks.tcl` with `RTM_BLOCK_GRID=M6`) | | `iter_macros.tcl` in a 780 x 960 um die |
+
+Each level lands its own stripes on the grid of the blocks below it, M6 on the M5 grid of a stage and M7 on the M6 grid of a chain, and connects the RAM macros on M4 and M5. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `chain_macros.tcl` places them as a loop of two rows of four (stage 4 above stage 3), with the two gradient delay macros of each stage beside it in the band between the rows and the two macros of the output FIFO at the left end of that band. The chain takes its ports on the left side only. `iter_macros.tcl` stacks the two chains at the right of the core, chain 0 below, and leaves a column of about 100 um at the left for the logic of `rtm_iter`, the four macros of pair FIFO 0 and the ports of `rtm_iter`, which also go on the left side only. Both scripts stop when a macro is left unplaced. The solver, the chain and `rtm_dma` keep a 10 um halo around their macros for the routing channels.
+
+One chain block serves as both chains, so the layout of chain 1 has the output FIFO of chain 0, which holds a whole core row (124 records in two macros), where the RTL of chain 1 has 4 records in flops. In the RTL at these parameters `rtm_iter` holds 54 `fakeregfile_128x64` (26 in chain 0, 24 in chain 1 and 4 in pair FIFO 0), and its layout 56.
+
+The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path. With two chains `rtm_dma` gives RD4 and RD5 80-beat and 128-beat FIFOs, so its layout build, whose read channel block serves all six read channels, still has 64 beats on them. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0 to RD3 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. Every DMA channel block is routed up to M5 only at 30 % utilization, with its power grid brought out as M5 pins like the stage, and `rtm_dma` routes over them on M6 and M7.
 
 The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The gradient unit is repaired to 40 ps as well, because its global routing left a macro data pin at -0.0 ps at the fast corner with the 5 ps setting. In the DMA channel blocks and the scratchpad the macro placer had left RAM macros between the logic and the pins of other macros, and the blocks overflowed in global routing around them. `edge_macros.tcl` places their macros instead, half in a column at the left side of the core, mirrored so that their pins (all on one edge of every platform RAM) face the logic, and half at the right side, with a 6 um halo on the pin side. Their ports go on the top and bottom sides only (`PLACE_PINS_ARGS`), where no macro stands between a port and the logic. With that placement both channel blocks routed without overflow, and the scratchpad's global routing needed one congestion iteration instead of 30. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 

@@ -80,8 +80,8 @@ Build parameters
 
 The build used by ``make pnr`` has two chains of 8 stages, 128-pixel chains
 and 240-pixel lines (``CHAIN_W = 128``, ``PAIR_W = LINE_W = 240``), so it takes
-inputs up to 480 x 270. You can read
-the parameters of a build from the BUILD registers.
+inputs up to 480 x 270. You can read the parameters of a build from the
+BUILD registers.
 
 With two chains the pair takes levels up to
 ``PAIR_W = 2 * floor8(CHAIN_W - STAGES)`` columns wide, where floor8 rounds

@@ -55,9 +55,9 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
 # Macros the wrappers may choose, make pnr-macros counts them per unit.
-# At the layout size the design holds 110 fakeregfile_128x64 (warp 64,
-# iter 40, grad 4, post 2), 40 fakeregfile_64x64 (dma),
-# 13 fakeregfile_32x46 (csr) and, with SPAD_KIB 32, 4 fakeram7_256x256
+# At the layout size the design holds 135 fakeregfile_128x64 (warp 64,
+# iter 54, dma 8, grad 4, pyr 3, post 2), 36 fakeregfile_64x64 (dma),
+# 26 fakeregfile_32x46 (csr) and, with SPAD_KIB 32, 4 fakeram7_256x256
 # (spad, one per bank).
 RTM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32

@@ -262,12 +262,15 @@ coefficients and checks the register reset values against them.
 
 ## Layout
 
-`make pnr` lays the design out unit by unit at the layout size (8 solver
-stages, 240-pixel lines, `SPAD_KIB=32`), on ASAP7 at 1667 ps with the slow
-(WC) and fast (BC) corners, and `make pnr-report` reads the results. A run
-passes when every net is routed, the router reports no DRC violation and no
-slack is negative at either corner. `syn/README.md` describes the flow, the
-hard blocks and the reduced sizes. Slack is in ps.
+`make pnr` lays the design out unit by unit at the layout size (two solver
+chains of 8 stages and 128 columns, 240-pixel lines, `SPAD_KIB=32`), on ASAP7
+at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
+reads the results. A run passes when every net is routed, the router reports
+no DRC violation and no slack is negative at either corner. `syn/README.md`
+describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
+The rows of the units other than the solver were laid out with one chain of
+240 columns (`CHAINS=1`, `CHAIN_W=240`), the layout size before the second
+chain, and have not been laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|

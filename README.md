@@ -268,12 +268,13 @@ at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
 reads the results. A run passes when every net is routed, the router reports
 no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
-The rows of the units other than the solver were laid out with one chain of
+The rows below the first block of solver rows were laid out with one chain of
 240 columns (`CHAINS=1`, `CHAIN_W=240`), the layout size before the second
 chain, and have not been laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | first with two chains | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min of flow steps on 4 cores, 9.9 GB (five detailed routing iterations: 4,700, 228, 106, 1 and 0 violations) | passed |
 | `rtm_csr`, two contexts | fifth, alone | | | | | no overflow after global routing, 11,483, 1,524 and 932 violations after the first three detailed routing iterations, 702 at 30 % of the fourth | stopped at the end of the round after 1 h 40 min on 2 cores, with about 15 GB of the machine in use | not finished |
 | `rtm_csr`, two contexts | fourth | 46,335 after placement, 26 | 21,454.9 um2, 40 % | +122.1 after global routing | | no overflow after global routing, 11,483 and 1,524 violations after the first two detailed routing iterations | stopped by hand at 20 % of the third detailed routing iteration, 1 h 15 min after the start on 3 cores at 15.6 GB, because the machine's memory was needed by the final CI run | not finished |
 | `rtm_spad` | fifth, with the request slots, macros at the core sides, alone | 33,296 after placement, 4 | 38,265.2 um2, 40.1 % | +291.1 after global routing | | no overflow after global routing, 10,685 violations after the first detailed routing iteration | stopped by the out-of-memory killer at 19.8 GB in the second detailed routing iteration, 52 min after the start on 6 cores | not finished |

@@ -274,6 +274,8 @@ chain, and have not been laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_iter_chain`, hard block of `rtm_iter` (eight stage blocks) | first | 41,713 after global routing (9,189 after synthesis), 26 (8 stage blocks, 18 RAMs) | 292,397.0 um2, 41.6 % of cells and macros | +5.5, +4.9 after global routing | | no overflow after global routing, 1,439 violations at 70 % of the first detailed routing iteration | in detailed routing at 14.7 GB on 4 cores, 1 h 10 min after the start, when this row was written | not finished |
+| `rtm_iter` (two chain blocks) | | | | | | | waits for the chain block | not started |
 | `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | first with two chains | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min of flow steps on 4 cores, 9.9 GB (five detailed routing iterations: 4,700, 228, 106, 1 and 0 violations) | passed |
 | `rtm_csr`, two contexts | fifth, alone | | | | | no overflow after global routing, 11,483, 1,524 and 932 violations after the first three detailed routing iterations, 702 at 30 % of the fourth | stopped at the end of the round after 1 h 40 min on 2 cores, with about 15 GB of the machine in use | not finished |
 | `rtm_csr`, two contexts | fourth | 46,335 after placement, 26 | 21,454.9 um2, 40 % | +122.1 after global routing | | no overflow after global routing, 11,483 and 1,524 violations after the first two detailed routing iterations | stopped by hand at 20 % of the third detailed routing iteration, 1 h 15 min after the start on 3 cores at 15.6 GB, because the machine's memory was needed by the final CI run | not finished |
@@ -299,6 +301,12 @@ chain, and have not been laid out again since.
 | `rtm_dma` (ten channel blocks, slices of RD0 to RD3) | first with the passing blocks | | | | | | still in global routing when the round ended, after 1 h on 3 cores | not finished |
 | `rtm_iter` (eight stage blocks) | second | | 131,331 um2 of cells and blocks, 45 % | +144.3 after global routing | | 2,774 after the first routing iteration | stopped in detailed routing at 15.3 GB | not finished |
 | `rtm_warp` (`LINE_W=32`) | first | 43,215 before the flow, 16 | | | | | stopped by the out-of-memory killer at 13.0 GB in detailed routing | not finished |
+
+The first detailed routing of the stage block at 128 columns was stopped by
+the out-of-memory killer at 9.9 GB, when other builds had filled the machine,
+and the run went on from its global routing. Its flow time leaves out the 16
+minutes of the stopped step. The chain block's estimate after global routing
+leaves only +5.5 ps of setup slack at WC, so its routed timing may fail.
 
 The runs of `rtm_iter` and its stage block, `rtm_warp` and the fifth
 attempt of `rtm_spad` were made one at a time, each with no other layout on

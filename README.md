@@ -303,8 +303,8 @@ chain, and have not been laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
-| `rtm_iter_chain`, hard block of `rtm_iter` (eight stage blocks) | first | 41,713 after global routing (9,189 after synthesis), 26 (8 stage blocks, 18 RAMs) | 292,397.0 um2, 41.6 % of cells and macros | +5.5, +4.9 after global routing | | no overflow after global routing, 1,439 violations at 70 % of the first detailed routing iteration | in detailed routing at 14.7 GB on 4 cores, 1 h 10 min after the start, when this row was written | not finished |
-| `rtm_iter` (two chain blocks) | | | | | | | waits for the chain block | not started |
+| `rtm_iter_chain`, hard block of `rtm_iter` (eight stage blocks) | first | 41,713 after global routing (9,189 after synthesis), 26 (8 stage blocks, 18 RAMs) | 292,397.0 um2, 41.6 % of cells and macros | +5.5, +4.9 after global routing | | no overflow after global routing, 1,439 violations at 70 % of the first detailed routing iteration | stopped by hand 1 h 12 min after the start at 14.9 GB on 4 cores, to leave the machine to the final CI run of the round, because a layout of that size must run alone | not finished |
+| `rtm_iter` (two chain blocks) | | | | | | | not started, because it needs the chain block | not started |
 | `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | first with two chains | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min of flow steps on 4 cores, 9.9 GB (five detailed routing iterations: 4,700, 228, 106, 1 and 0 violations) | passed |
 | `rtm_csr`, two contexts | fifth, alone | | | | | no overflow after global routing, 11,483, 1,524 and 932 violations after the first three detailed routing iterations, 702 at 30 % of the fourth | stopped at the end of the round after 1 h 40 min on 2 cores, with about 15 GB of the machine in use | not finished |
 | `rtm_csr`, two contexts | fourth | 46,335 after placement, 26 | 21,454.9 um2, 40 % | +122.1 after global routing | | no overflow after global routing, 11,483 and 1,524 violations after the first two detailed routing iterations | stopped by hand at 20 % of the third detailed routing iteration, 1 h 15 min after the start on 3 cores at 15.6 GB, because the machine's memory was needed by the final CI run | not finished |
@@ -391,7 +391,7 @@ weakness found in review.
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Nominal chain fill at top level | The chain fill of the nominal lengths was raised from 16 to 20 enables a stage in the sequencer, the interface chapter and the testbench formulas. `make test-iter-pair` and `make test-seq` were run on it, but `make test-top` (whose deadline tests and `pass_lengths` use the nominal lengths) and the target runs have not been run since. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
-| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it misses by 16.4 ps in `rtm_seq`. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to RD5 runs 19 cells in `rtm_iter` and 18 in `rtm_dma` (+306.4 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) still has one chain, and the stage block, the chain block of eight stages and `rtm_iter` with two chain blocks, the divider and the joiner have not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it misses by 16.4 ps in `rtm_seq`. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to RD5 runs 19 cells in `rtm_iter` and 18 in `rtm_dma` (+306.4 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128, and `rtm_seq` (64,897 cells after synthesis with two chains, `make pnr-check`) is past the size that has been laid out flat on this flow. The simulation builds named after the layout size (`spad32`, the gate-level build, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |

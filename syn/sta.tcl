@@ -34,12 +34,6 @@ puts "sta: $unit linked, $buffered modules buffered alone"
 read_sdc $::env(RTM_SDC)
 set_dont_use [get_lib_cells $::env(RTM_DONT_USE)]
 
-# Drop the reset fan-out, which is buffered only after placement
-set reset_ports [get_ports -quiet rst_n]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
-
 # Rebuild the buffering as the layout flow would, without wires
 puts "sta: $unit worst setup slack as synthesized [format %.1f [worst_slack -max]] ps"
 if {$buffered == 0} {
@@ -84,6 +78,13 @@ report_checks -path_delay max -group_path_count $path_count -endpoint_path_count
   -unique_paths_to_endpoint -fields {fanout cap slew input_pins} -digits 1 > $out_dir/setup_paths.txt
 report_checks -path_delay min -group_path_count 1 -endpoint_path_count 1 -digits 1 > $out_dir/hold_paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
+
+# Report the reset paths, timed like every other input
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  report_checks -from $reset_ports -path_delay max -fields {fanout cap slew} -digits 1 > $out_dir/reset_paths.txt
+  report_checks -from $reset_ports -path_delay min -digits 1 >> $out_dir/reset_paths.txt
+}
 
 set wns [worst_slack -max]
 set tns [total_negative_slack -max]

@@ -79,7 +79,7 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 | Output, maximum | 416.75 ps | A quarter of the period outside the block |
 | Output, minimum | -30 ps | Hold time of the receiving register (up to 10 ps) plus the same 20 ps skew budget |
 
-Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is left out of the timing (a false path from `rst_n` in `sta.tcl`), because its tree is built only after placement, and the layout flow times it. Wires are not modelled, so the slack is optimistic against the layout.
+Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is timed like every other input, with a quarter period outside the block, and its tree is part of this buffering. The top places no register or buffer between `rst_n` and the units, so each unit sees the reset at the same quarter period after the clock edge that its own layout assumes at its `rst_n`, and `sta.tcl` writes the worst reset paths of each unit to `reset_paths.txt`. Wires are not modelled, so the slack is optimistic against the layout.
 
 ## Unit boundaries
 
@@ -99,7 +99,7 @@ Each line of the report holds these fields:
 | Capture cells | Cells of the path from that pin on, without the capturing element |
 | Start instance | Kept instance that holds the start point, `top` for a register of the top itself, `port` for an input of the top |
 
-A cell is counted once, by its output pin on the path. A buffer that the repair of the top places between two units lies before the pins of the capturing unit and is counted on the launching side. The capturing side holds every cell after the boundary, including those of a further unit that the path passes through. A bus with no constrained path through it is written as `unconstrained`, followed by the number of its leaf pins, so that an unused bus (no pin) can be told apart from one whose paths are false, such as the reset. If a listed pin is missing from the repaired netlist, the timing run stops before it writes the report.
+A cell is counted once, by its output pin on the path. A buffer that the repair of the top places between two units lies before the pins of the capturing unit and is counted on the launching side. The capturing side holds every cell after the boundary, including those of a further unit that the path passes through. A bus with no constrained path through it is written as `unconstrained`, followed by the number of its leaf pins, so that an unused bus (no pin) can be told apart from one whose paths are all unconstrained. If a listed pin is missing from the repaired netlist, the timing run stops before it writes the report.
 
 The summary lists the buses of every unit in one table sorted by slack, and it flags each bus whose launching or capturing side is more than 8 cells deep. The worst boundary paths of the reduced top below took about 35 ps a cell, so 8 cells together with the clock-to-output delay of the launching register (about 100 ps) already fill most of the quarter period. A flagged bus does not fail the top, but a missing boundary report or a line that cannot be parsed does.
 

@@ -1510,16 +1510,18 @@ height H.
 
    * - Pass
      - Nominal length, cycles
-   * - SOLVE0, FINAL, and SOLVE with one chain
+   * - SOLVE0
+     - ``W * H + 64 * H + STAGES * (W + 21) + (min(H, 34) + 2) * ceil(W / 2) + 1024``,
+       plus ``21 * STAGES`` when the level is divided between two chains
+   * - FINAL, and SOLVE with one chain
      - ``W * H + 64 * H + STAGES * (W + 21) + 1024``
    * - SOLVE at a striped level with one chain
-     - ``1024`` plus, for each stripe of read width Ws,
-       ``Ws * H + 64 * H + STAGES * (Ws + 21)``
+     - for each stripe of read width Ws,
+       ``Ws * H + 64 * H + STAGES * (Ws + 21) + 1024``
    * - SOLVE with two chains
      - ``max(Wm * H + 64 * H, ceil(10 * Bd * H / 7)) + STAGES * (Wm + 21) + 1024``
    * - SOLVE at a striped level with two chains
-     - ``1024`` plus, for each stripe, the same sum without the 1024, with Wm
-       and Bd taken for the stripe
+     - for each stripe, the same sum with Wm and Bd taken for the stripe
    * - PROP, ZERO
      - ``W * H + 64 * H + 1024``
    * - GRAD
@@ -1541,7 +1543,14 @@ row that the first output row can sample, rows 0 to ``min(H - 1, 33)`` (the
 window ``bot`` of the datapath chapter, section Warp), and the cache loads two
 pixels a clock. The fill of GRAD counts this wait as
 ``min(H, 34) * ceil(W / 2)`` cycles, 2,000 cycles at a level of 200 x 20.
-After the wait its rows run at one pixel a clock.
+After the wait its rows run at one pixel a clock. SOLVE0 warps too, and its
+fill counts the same wait plus two rows at two pixels a clock for the
+gradient unit's row delay. When SOLVE0 is divided, chain 1 starts its rows
+behind chain 0, which costs up to 21 more cycles a stage.
+
+Each stripe of a striped SOLVE is launched only after the last write response
+of the stripe before it, so every stripe pays the memory latency and the fill
+of a pass, and each stripe has the 1,024 cycles of fixed fill.
 
 A divided SOLVE pass runs at up to two pixels a clock, so its length is set
 by the wider of the two column ranges or by its reads. Wm is the wider range,

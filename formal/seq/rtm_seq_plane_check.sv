@@ -53,7 +53,7 @@ module rtm_seq_plane_check #(
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Halve the sizes level by level
+  // Halve the sizes level by level, in 13 bits so that 4095 rows give 2048
   wire [11:0] w[0:4];
   wire [11:0] h[0:4];
   wire [15:0] ls[1:4];
@@ -72,8 +72,8 @@ module rtm_seq_plane_check #(
   genvar l;
   generate
     for (l = 1; l <= 4; l = l + 1) begin : g_level
-      assign w[l]   = (w[l-1] + 12'd1) >> 1;
-      assign h[l]   = (h[l-1] + 12'd1) >> 1;
+      assign w[l]   = 12'(({1'b0, w[l-1]} + 13'd1) >> 1);
+      assign h[l]   = 12'(({1'b0, h[l-1]} + 13'd1) >> 1);
       assign ls[l]  = ({3'd0, w[l], 1'b0} + 16'd31) & 16'hFFE0;
       assign fs[l]  = ({2'd0, w[l], 2'b0} + 16'd31) & 16'hFFE0;
       assign gs[l]  = ({1'd0, w[l], 3'b0} + 16'd31) & 16'hFFE0;

@@ -49,14 +49,12 @@ module rtm_pyr_level #(
   localparam [1:0] STATE_FLUSH = 2'd2;
   localparam [ACC_W-1:0] HALF = 27'd128;
 
-  // Row geometry
-  wire [DIM_W-1:0] out_width = (width + 1'b1) >> 1;
-  // The top bit of the halved height is always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DIM_W-1:0] out_height = (height + 1'b1) >> 1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Row geometry. Halve first and add the odd bit, because 4095 + 1 does not
+  // fit DIM_W bits. The row count is one bit wider to reach flush row 4096.
+  wire [DIM_W-1:0] out_width = width[DIM_W-1:1] + {{(DIM_W - 1) {1'b0}}, width[0]};
+  wire [DIM_W-1:0] out_height = height[DIM_W-1:1] + {{(DIM_W - 1) {1'b0}}, height[0]};
   wire [DIM_W-1:0] row_transfers = (LANES > 1) ? (out_width + 1'b1) >> 1 : out_width;
-  wire [DIM_W-1:0] flush_row = {out_height[DIM_W-2:0], 1'b0};
+  wire [DIM_W:0] flush_row = {out_height, 1'b0};
 
   // Horizontal window
   reg h_open_reg;
@@ -83,7 +81,7 @@ module rtm_pyr_level #(
   // Vertical scan
   reg [1:0] v_state_reg;
   reg [DIM_W-1:0] v_col_reg;
-  reg [DIM_W-1:0] v_row_reg;
+  reg [DIM_W:0] v_row_reg;
   reg [6:1] v_valid_reg;
   reg [6:1] v_eol_reg;
   reg [6:1] v_eof_reg;
@@ -129,7 +127,7 @@ module rtm_pyr_level #(
   wire v_take = advance & h_valid_reg & v_running;
   wire v_issue = v_take | (advance & v_flushing);
   wire v_col_last = (v_col_reg == row_transfers - 1'b1);
-  wire v_row_out = v_flushing | (~v_row_reg[0] & (v_row_reg != {DIM_W{1'b0}}));
+  wire v_row_out = v_flushing | (~v_row_reg[0] & (v_row_reg != {(DIM_W + 1) {1'b0}}));
   wire v_odd_last = (LANES > 1) ? out_width[0] : 1'b0;
 
   assign s_ready = advance & h_open_reg;
@@ -331,17 +329,17 @@ module rtm_pyr_level #(
     if (!rst_n || clear) begin
       v_state_reg <= STATE_IDLE;
       v_col_reg   <= {DIM_W{1'b0}};
-      v_row_reg   <= {DIM_W{1'b0}};
+      v_row_reg   <= {(DIM_W + 1) {1'b0}};
     end else if (start) begin
       v_state_reg <= STATE_RUN;
       v_col_reg   <= {DIM_W{1'b0}};
-      v_row_reg   <= {DIM_W{1'b0}};
+      v_row_reg   <= {(DIM_W + 1) {1'b0}};
     end else if (v_issue) begin
       if (v_col_last) begin
         v_col_reg <= {DIM_W{1'b0}};
         if (v_flushing) begin
           v_state_reg <= STATE_IDLE;
-        end else if (v_row_reg == height - 1'b1) begin
+        end else if (v_row_reg == {1'b0, height} - 1'b1) begin
           v_state_reg <= STATE_FLUSH;
           v_row_reg   <= flush_row;
         end else begin
@@ -369,7 +367,7 @@ module rtm_pyr_level #(
       v_eol_reg        <= {v_eol_reg[5:1], v_col_last};
       v_eof_reg        <= {v_eof_reg[5:1], v_col_last & v_flushing};
       v_odd_reg        <= {v_odd_reg[5:1], v_col_last & v_odd_last};
-      v1_first_reg     <= (v_row_reg == {DIM_W{1'b0}});
+      v1_first_reg     <= (v_row_reg == {(DIM_W + 1) {1'b0}});
       v1_flush_reg     <= v_flushing;
       v1_odd_flush_reg <= v_flushing & height[0];
       v1_bypass_reg    <= v1_take_reg & (v1_col_reg == v_col_reg[ADDR_W-1:0]);

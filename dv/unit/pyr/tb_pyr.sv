@@ -445,6 +445,13 @@ module tb_pyr #(
     run_case("two_levels", 50, 9, 2, k0, k1, k2, 20, 20);
     run_case("small_8x8", 8, 8, 4, 102, 63, 14, 0, 0);
     run_case("tiny_5x3", 5, 3, 3, 102, 63, 14, 30, 30);
+    // Run 4095 rows, whose level-1 flush row 4096 needs a thirteenth bit, and
+    // 4094 rows beside them
+    run_case("tall_7x4095", 7, 4095, 1, 102, 63, 14, 10, 10);
+    run_case("tall_7x4094", 7, 4094, 1, 102, 63, 14, 10, 10);
+    random_kernel(k0, k1, k2);
+    run_case("tall_13x4095_two_levels", 13, 4095, 2, k0, k1, k2, 10, 10);
+    run_case("tall_13x4094_two_levels", 13, 4094, 2, k0, k1, k2, 10, 10);
     run_case("impulse_kernel", 40, 12, 4, 256, 0, 0, 10, 10);
     // Recode k0 = 160 with a negative digit in the high part of its products,
     // which neither the default nor the impulse kernel has

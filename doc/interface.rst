@@ -190,7 +190,7 @@ access phase out of reset. Registers are 32 bits wide and decoded on the full
 * An access to an unmapped address returns ``PSLVERR``. A read returns 0 and a
   write is ignored.
 * A write to a read-only register is ignored without error. A read of ``CMD``
-  returns 0.
+  or ``GCMD`` returns 0.
 * ``PSTRB`` selects the byte lanes written in RW and W1C registers. ``CMD``
   acts only when ``PSTRB[0]`` is set.
 * Reserved bits read as 0, and writes to them are ignored.
@@ -597,7 +597,7 @@ reserves time for the copies of a scratchpad image (section Deadline).
 Every other address of page 0 is unmapped. The BUILD reset values are those
 of the default build. Registers from 0x040 to 0x06C are the descriptor
 registers, and registers from 0x080 to 0x0A8 are the job configuration
-registers.
+registers. The base and stride registers hold all 32 bits.
 
 Context pages
 ~~~~~~~~~~~~~
@@ -680,7 +680,8 @@ Global registers
      - abort both contexts
 
 A write of ``SCHED`` takes effect at the next pass boundary (section
-Scheduling), so ``GSTATUS.MODE`` can lag ``SCHED.MODE`` by up to one pass. A
+Scheduling). A write counts at every boundary decided after its access phase,
+so ``GSTATUS.MODE`` can lag ``SCHED.MODE`` by up to one pass. A
 write with ``PSTRB[0]`` set and ``MODE`` equal to 3 is refused with
 ``PSLVERR`` and leaves ``SCHED`` unchanged. ``GCMD.ABORT`` acts exactly as
 ``CMD.ABORT`` written to both pages in the same cycle, and like ``CMD`` it acts
@@ -1393,8 +1394,8 @@ Column division
 In a two-chain build every SOLVE0, SOLVE and FINAL pass is divided between
 the chains at a cut c. W is the read width of the pass (the level width, or
 the stripe's read width), columns are counted from the pass's first read
-column (``SX0``, 0 when not striped), and S is ``STAGES``. The cut is W/2
-rounded up to a multiple of 8 columns, so it falls on a 32-byte beat of flow.
+column (``SX0``, 0 when not striped), and S is ``STAGES``. The cut is
+``c = 8 * ceil(W / 16)``, so it falls on a 32-byte beat of flow.
 Stripe starts are multiples of 8 of the level, so a stripe's cut is one too.
 
 .. list-table::
@@ -1579,10 +1580,10 @@ smallest legal sizes, of odd and narrow tall sizes, and PYR of the widest
 picture, with the required memory model, against this table.
 
 Every launched pass leaves room for its own write-out and for the copies of
-the images on the way, and the only unchecked pass apart from the copies,
-PYR, is shorter than the longest level-1 pass. A job therefore completes
-within ``BUDGET`` plus the longest level-1 pass of engine time for its
-context, as counted in ``CQ_CYCLES``. The longest level-1 pass is 585,376
+the images on the way, and the only unchecked pass apart from the copies is
+PYR. A job therefore completes within ``BUDGET`` plus the longer of PYR and
+the longest level-1 pass of engine time for its context, as counted in
+``CQ_CYCLES``. The longest level-1 pass is 585,376
 cycles at 1920 x 1080 in the default build. For a job that was never
 preempted the bound is also the time from job start, and the time that a
 preempted job waits is given in section Bound of a preempted job. The bound
@@ -1940,7 +1941,7 @@ Bound of a preempted job
 
 The deadline bound of section Deadline holds in the engine time of the job's
 own context. A job with a ``BUDGET`` completes within ``BUDGET`` plus the
-longest level-1 pass as counted in ``CQ_CYCLES``, however often it is
+longer of PYR and the longest level-1 pass as counted in ``CQ_CYCLES``, however often it is
 preempted. Its time from job start to its last write response is
 ``CQ_CYCLES + CQ_PREEMPT_CYCLES``. Each preemption lets the high context run
 at most one batch, which is at most the eight jobs of its descriptor queue
@@ -2092,7 +2093,10 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``, and one cycle low is enough.
 While it is low, ``s_apb_pready``, ``m_axi_arvalid``, ``m_axi_awvalid``,
 ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and both bits of ``irq``
-are low, so no port accepts or offers a transfer. Reset returns every register
+are low, so no port accepts or offers a transfer. These outputs are low from
+the first rising edge of ``clk`` that samples ``rst_n`` low, and the block is
+out of reset, with ``m_axi_rready`` high, from the first edge that samples it
+high. Reset returns every register
 of both pages and the global registers to their reset values, empties the
 queues of both contexts, clears their error state, halt, sticky bits and
 previous-pyramid records, drops any scratchpad image, and stops every job,
@@ -2112,11 +2116,12 @@ page, waits until ``STATUS.BUSY`` is clear, and then writes
 ``CMD.ERR_CLEAR`` if ``STATUS.HALTED`` is set.
 
 As a guard, the engine accepts and discards any R beat or B response whose ID
-has nothing outstanding, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY`` of
+has nothing outstanding, whatever its RRESP or BRESP, and sets ``STICKY.STRAY`` and ``IRQ_RAW.STRAY`` of
 the page that bit 4 of the ID names. A burst counts
 as outstanding from the cycle after its AR or AW handshake, so a response in
 the same cycle as the only handshake of its ID is a stray. A stray response
-never reaches a data buffer or a counter.
+never reaches a data buffer or a counter. A stray response is never an
+error.
 
 Concurrent requests
 -------------------
@@ -2165,6 +2170,8 @@ Concurrent requests
    * - An AXI error during an abort drain
      - The record says aborted. ``ERR_STATUS`` still captures the first
        error, and the engine halts.
+   * - ``CMD.ABORT`` during the drain that follows an AXI error
+     - The record says error, and the context halts.
    * - ``CMD.ABORT`` while idle or halted
      - The descriptor queue is emptied and the pyramid record cleared. No
        record is pushed and ``HALTED`` is unchanged.

@@ -369,7 +369,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: `rtm_iter` with its eight stage blocks, `rtm_iter_stage` and `rtm_warp`, and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_warp`, and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Setup miss in `rtm_seq` | The full-size synthesis of the two-chain default misses timing by 16.4 ps before placement (`make synth`). Start point: a copy of bit 0 of the level index of the second context's memory layout (`u_seq/_108264_`, the same input as `g_ctx[1].u_ctx.u_layout.index_reg[0]`). End point: `u_seq/g_ctx[1].u_ctx.u_layout.next_zero_reg[31]`. 42 cells, 25 of them the buffer chain of the pre-placement repair on the index's fan-out, the rest the operand selection and the 32-bit add. Slack -16.4 ps, the only failing end point. The RTL has not been changed for it. A register stage on the selected operands would shorten the path, but it adds a clock to each step of the layout's sequence and has not been tried. |
 | Timing margin | Apart from the miss above, the worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). Three more end points of the same memory layout in `rtm_seq` lie within 40 ps of zero. |

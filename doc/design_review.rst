@@ -8,7 +8,8 @@ from the review of the plan, R12 to R15 from a second review of the fixed
 plan, R16 to R22 from the review of the plan for two camera contexts, and R23
 to R26 from the review of the plan for the second solver chain. The plan was
 fixed after each review. R27 to R31 were found while the second chain was
-built, and the table gives them in the same form.
+built, and R32 in a later review of the nominal lengths. The table gives them
+in the same form.
 
 The budgets held on recomputation: about 4.8 M cycles for the default job
 against 6.0 M, 57.0 MB of AXI traffic (58.4 MB in three-frame mode) against
@@ -392,16 +393,20 @@ The test or run column names the make target that runs the covering test.
      - passing
    * - R30
      - A split SOLVE0 pass at a level of 300 x 50 takes up to 31,708 cycles
-       from launch to the next launch against its one-pixel nominal length
-       of 29,368 with the required memory model, so at such narrow, short
-       levels the deadline bound can be exceeded by that margin. The same
-       pass at full size stays within its nominal length (568,500 against
-       585,248 cycles). A deeper output FIFO for chain 1 did not change it,
-       so the cause is not yet known.
+       from launch to the next launch against its nominal length of 29,496
+       with the required memory model, and one chain of 8 stages overruns
+       SOLVE0 at 240 x 5 by up to 34 cycles. SOLVE0 warps, so it waits for
+       the warp line cache as GRAD does, but its nominal length had no term
+       for that wait. A chain lag of 32 stages hides the wait on one chain,
+       and 8 stages or two chains do not.
      - Medium
-     - None yet.
-     - ``test-top`` ``pass_lengths`` (build ``no_spad``)
-     - open, a known failure
+     - SOLVE0 has its own nominal length, with
+       ``(min(H, 34) + 2) * ceil(W / 2)`` cycles for the cache wait and the
+       gradient unit's row, and ``21 * STAGES`` more when it is divided, in
+       the interface chapter, the sequencer and the testbench formulas.
+     - ``test-top`` ``pass_lengths`` (build ``no_spad`` and the 8-stage
+       builds), ``test-seq``
+     - passing
    * - R31
      - The chain fill of the nominal lengths counted ``W + 1 + 16`` cycles a
        stage, while a stage emits a pixel 20 enables after the pixel below
@@ -420,3 +425,17 @@ The test or run column names the make target that runs the covering test.
        length of the deadline checks against the testbench's formula).
        ``test-top`` has not been run since.
      - passing in the unit tests
+   * - R32
+     - A striped SOLVE over few rows runs past its nominal length: two chains
+       of 8 stages with 16 core columns a stripe take 7,109 cycles at 120 x 4
+       (8 stripes) against 6,624, and one chain with 24 core columns takes
+       11,088 at 239 x 5 (10 stripes) against 10,883. Each stripe is launched
+       only after the last write response of the stripe before it, so every
+       stripe pays the memory latency and the steps between stripes, while
+       the 1,024 cycles of fixed fill were counted once for the pass.
+     - Medium
+     - Every stripe of a striped SOLVE has its own 1,024 cycles of fixed fill,
+       in the interface chapter, the sequencer and the testbench formulas.
+     - ``test-top`` ``pass_lengths`` (the 8-stage striped builds),
+       ``test-seq``
+     - passing

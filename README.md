@@ -179,7 +179,7 @@ iterating pass's nominal length, and those targets have not been run again.
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 26 min 41 s on 8 cores with nothing else running, 209 CPU-minutes in all (`mutants` 68, `test-top` 57, `formal` 51). This run had the earlier build options and proof list, and left about 16 GB under `build/` | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement | 0 ps or more | -16.4 ps setup (missed, one end point in the memory layout of `rtm_seq`, 42 cells deep), +2.6 ps hold (met), on the present two-chain RTL at full size, table below | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +73.1 ps setup, +2.6 ps hold (met), on the two-chain RTL at full size before the present sequencer and pyramid repairs, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -192,66 +192,62 @@ default two-chain build (`make synth`):
 
 | Unit | Standard cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|---|
-| csr (two register pages) | 42,402 | 8,213 | 26 fakeregfile_32x46 | 8,081.0 | +778.2 | +31.0 |
-| seq (two job states and the scheduler) | 63,783 | 9,409 | none | 8,730.3 | -16.4 (missed) | +73.8 |
-| dma (with the copy path) | 86,488 | 15,937 | 8 fakeregfile_128x64, 36 fakeregfile_64x64 | 22,775.5 | +306.4 | +2.6 |
-| spad | 67,640 | 6,027 | 64 fakeram7_256x256 | 183,865.4 | +820.5 | +100.2 |
-| pyr | 51,687 | 6,480 | 15 fakeregfile_128x64 | 11,217.8 | +364.1 | +69.1 |
-| warp | 74,043 | 5,611 | 260 fakeregfile_128x64 | 79,764.0 | +144.1 | +73.8 |
-| grad | 51,251 | 6,133 | 16 fakeregfile_128x64 | 11,437.6 | +339.6 | +99.4 |
-| iter (two chains of 32 stages) | 1,811,227 | 233,087 | 596 fakeregfile_128x64 | 409,508.9 | +214.2 | +70.0 |
-| prop | 1,453 | 290 | none | 216.4 | +876.2 | +104.2 |
-| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | 5,910.1 | +173.5 | +94.7 |
-| glue and ports | 5,487 | 1,063 | none | 792.8 | +560.1 (outputs +442.5) | +94.8 (outputs +47.3) |
-| whole top | 2,282,718 | 296,199 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 742,299.8 | -16.4 | +2.6 |
+| csr (two register pages) | 42,402 | 8,213 | 26 fakeregfile_32x46 | 8,081.0 | +778.2 | +2.6 (reset) |
+| seq (two job states and the scheduler) | 66,689 | 9,731 | none | 9,121.9 | +73.1 | +13.7 |
+| dma (with the copy path) | 85,989 | 15,937 | 8 fakeregfile_128x64, 36 fakeregfile_64x64 | 22,719.6 | +353.8 | +2.6 |
+| spad | 67,640 | 6,027 | 64 fakeram7_256x256 | 183,865.4 | +699.1 (reset) | +21.2 |
+| pyr | 51,547 | 6,480 | 15 fakeregfile_128x64 | 11,199.3 | +280.9 | +37.9 |
+| warp | 74,043 | 5,611 | 260 fakeregfile_128x64 | 79,764.0 | +144.1 | +22.3 |
+| grad | 51,760 | 6,133 | 16 fakeregfile_128x64 | 11,510.1 | +350.3 | +33.6 |
+| iter (two chains of 32 stages) | 1,813,915 | 233,087 | 596 fakeregfile_128x64 | 410,496.1 | +193.5 | +22.3 |
+| prop | 1,453 | 290 | none | 216.4 | +876.2 | +51.1 |
+| post | 27,257 | 3,949 | 8 fakeregfile_128x64 | 5,910.1 | +173.5 | +42.4 |
+| glue and ports | 5,487 | 1,063 | none | 792.8 | +560.1 (outputs +442.5) | +33.8 (outputs +47.3) |
+| whole top | 2,288,182 | 296,521 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 743,676.7 | +73.1 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. The area is the Liberty area of the
 cells and macros as synthesized, before the buffering of the timing run.
 These are estimates before placement, with ideal clocks and no wires, and
-they move by tens of picoseconds between runs of the same RTL. The second
-chain took `rtm_iter` from 940,805 to 1,811,227 cells and the whole top from
-1,380,341 to 2,282,718 against the one-chain run of the round before. The
-elaboration and mapping took about 12 minutes with two modules mapped at a
-time, and the timing run 37 minutes on a shared 8-core machine, of which the
-repair of the linked top took 29 minutes. The timing run peaked at 9.9 GiB
-of memory. Its first attempt was stopped by the out-of-memory killer beside
-a layout run, and the same netlist was then timed with
-`make -f syn/syn.mk synth-sta SYNTH_UNIT=top`.
+they move by tens of picoseconds between runs of the same RTL. The run
+took 30 minutes on an 8-core machine shared with other builds, with three
+modules mapped at a time: 6 minutes of elaboration and mapping, 12 minutes
+for the repair of the linked top and 4 minutes for the bus report. The timing run of the one-chain build before peaked at 9.9 GiB of
+memory. This run used the RTL before the present sequencer (nominal lengths,
+job count and registered layout operands) and pyramid unit (row count of a
+4095-row picture), and `rtm_seq` was synthesized alone on the present RTL
+(below).
 
-The top misses timing by 16.4 ps on one end point in `rtm_seq`. The path
-starts at bit 0 of the level index of the second context's memory layout
-(`u_seq/g_ctx[1].u_ctx.u_layout.index_reg`, in a copy that synthesis made
-and named `u_seq/_108264_`) and ends at `next_zero_reg[31]` of the same
-layout, 42 cells deep. The index selects both operands of the 32-bit add
-`zero_below_reg[index_reg] + other_nominal_reg[index_reg]`, and 25 of the
-42 cells are the buffer chain that the pre-placement repair builds on the
-fan-out of the index. It is the only failing end point (total negative slack
--16.4 ps), and three more end points of the same layout lie within 40 ps
-of zero (+7.0, +25.4 and +37.4 ps). The constraints were not changed, and the
-miss is listed in the known issues. The worst hold path, +2.6 ps, runs from
-the AXI port `m_axi_bid` into the response logic of `rtm_dma`.
+The worst setup path of the top, +73.1 ps, lies in the memory layout of
+`rtm_seq` (43 cells from a copy of the level index of the first context's
+layout into its multiplier), and the next end points of the same layout lie
+within 45 ps of it. `rst_n` is timed like every other input, with a quarter
+period outside the block. It reaches the units without a cell before
+placement, as the layouts of the units assume, and its worst paths are
++524.2 ps of setup (18 cells into the issue logic of RD5 in `rtm_dma`) and
++2.6 ps of hold (into the R ready of `rtm_dma`, beside the path from
+`m_axi_bid` with the same slack).
 
 `make synth` also reports the worst setup path through every input bus of
 every unit of the top (the "Unit boundaries" table of its summary), with the
 cells of the path before and after the boundary. The launching cells of a
 path that leaves a unit and comes back through another count on its
-launching side. The full-size run timed 137 of the 168 buses. The other 31
-have no constrained path: the reset of each unit (a false path), the APB
-protection bits and 18 row and frame flags that the receiving unit does not
-read, and the row and frame flags of `rtm_post`, whose 4 loads each see no
-constrained path. 65 buses have more than 8 cells on one side, and these
-five on both:
+launching side. The full-size run timed 147 of the 168 buses. The other 21
+have no constrained path: the APB protection bits and 18 row and frame flags
+that the receiving unit does not read, and the row and frame flags of
+`rtm_post`, whose 4 loads each see no constrained path. 66 buses have more
+than 8 cells on one side, and these six on both:
 
 | Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
-| `u_dma` `m_rd_ready` | +306.4 | room of chain 1's pair FIFO in `rtm_iter` | FIFO count of RD5 | 19, 18 |
+| `u_dma` `m_rd_ready` | +353.8 | room of chain 1's pair FIFO in `rtm_iter` | FIFO count of RD4 | 20, 16 |
 | `u_iter` `s_grad_two` | +450.4 | pass configuration register of `rtm_seq` | take counter of the divider | 14, 15 |
 | `u_iter` `s_du_two` | +610.9 | pass configuration register of `rtm_seq` | take counter of the divider | 10, 14 |
 | `u_iter` `m_rec_ready` | +696.4 | output FIFO count of `rtm_post` | read pointer of chain 0's pair FIFO | 13, 15 |
+| `u_csr` `m_desc_ready` | +918.0 | job state of `rtm_seq` | descriptor queue count of `rtm_csr` | 9, 11 |
 | `u_prop` `s_rec_valid` | +919.3 | join flag of `rtm_iter` | output FIFO count of the warp unit's upsampler | 10, 9 |
 
-All five meet timing in the linked top, but each side is deeper than the
+All six meet timing in the linked top, but each side is deeper than the
 quarter period that the layout of a single unit assumes outside its ports.
 The request and ready of the scratchpad, flagged on both sides in the
 one-chain run, now have at most 8 cells on their capturing side in

@@ -1528,7 +1528,7 @@ height H.
    * - GRAD
      - ``W * H + 64 * H + min(H, 34) * ceil(W / 2) + 1024``
    * - PYR
-     - ``ceil(W0 * H0 / 4) + 64 * H0 + 2048``, never checked
+     - ``ceil(W0 * H0 / 4) + 64 * H0 + J + 1200``, never checked
    * - SPILL, RESTORE of an image of B beats
      - ``B + floor(B / 2) + 512``, 0 for an empty image, never checked
 
@@ -1568,12 +1568,27 @@ level is therefore limited by the bursts it reads a row and not by one pixel
 a clock. The slowest is SOLVE0 below the coarsest level in three-frame mode,
 which takes about 61 cycles a row on a level 7 pixels wide.
 
-PYR runs from job start, and its first read request comes about 850 cycles
-after job start. Its fill of 2,048 cycles covers that start, the read latency,
-and the write responses of the last rows of every level. On a narrow picture
-its level-0 rows take about 13 cycles each whatever the width. A level-0 row
-1,920 pixels wide takes about 518 cycles, 38 more than at four pixels a
-clock.
+PYR runs from job start. Before its first read request the engine lays out
+the job, walking all four levels whatever NL is, checks the descriptor and
+sets up the pass. ``ARVALID`` of the first read request of PYR rises J cycles
+after the clock edge at which the engine takes the descriptor.
+
+.. code-block:: text
+
+   J = 848 + j(1) + j(2) + j(3) + j(4)
+
+Level l counts as striped when ``W(l) = ceil(W0 / 2^l)`` is greater than
+the stripe line and the build has one chain or stripes, also in a job whose
+descriptor is then refused. It then has ``n(l) = ceil(W(l) / C)`` stripes
+(section Column stripes), and j(l) is ``n(l) + 69`` with one chain and
+``143 * n(l) + 1`` with two. Otherwise j(l) is 0 with one chain and 143 with
+two. J is therefore 848 in every accepted job of a one-chain build that does
+not stripe and 1,420 in every job of the default build. With two chains of
+28 columns and 8 stages it is 2,852 at W0 = 240 and 4,855 at W0 = 480. The
+fill ``J + 1200`` of PYR covers this start, the read latency, and the write
+responses of the last rows of every level. On a narrow picture its level-0
+rows take about 13 cycles each whatever the width. A level-0 row 1,920 pixels
+wide takes about 518 cycles, 38 more than at four pixels a clock.
 
 The test ``pass_lengths`` of ``make test-top`` times every pass of the
 smallest legal sizes, of odd and narrow tall sizes, and PYR of the widest
@@ -1675,8 +1690,11 @@ with a batch fixed as above. In equal mode a preempted job is ready like any
 other and resumes at a job end by the rule of the table.
 
 A job starts in the cycle the engine takes its descriptor, which begins its
-PYR pass. A descriptor that fails its check starts and ends in that step
-(section Descriptor validation and errors). The engine works for a context
+PYR pass. A job whose descriptor fails its check (section Descriptor
+validation and errors) runs no pass. Its record is pushed ``J - 8`` cycles
+after the clock edge at which the engine takes the descriptor, because the
+check waits for the layout of the job (J as for PYR, section Deadline).
+The engine works for a context
 from the cycle it takes or resumes a job of that context until the job ends
 or is preempted. A job is preempted when it gives up the engine, after its
 SPILL ends, or at the boundary itself when it has no live image or needs no
@@ -1931,7 +1949,7 @@ deadline bound does, and it does not cover the drain after an abort or an
 error of the low job.
 
 For the default job at 1920 x 1080 the largest term is PYR at its nominal
-length, 589,568 cycles with an empty image, and a level-1 pass follows at
+length, 590,140 cycles with an empty image, and a level-1 pass follows at
 585,376 cycles. The largest term with an image is that of a level-2 pass,
 6,587 + 163,936 + 6,587 = 177,110 cycles, and a level-3 pass gives
 20,267 + 50,416 + 20,267 = 90,950 cycles.
@@ -2042,12 +2060,18 @@ completes with outcome error and the code in ``CQ_STATUS.ERR_CODE`` and
      - a B response returned SLVERR or DECERR
 
 On an AXI error ``ERR_STATUS`` also holds the channel and the response, and
-``ERR_ADDR`` holds the start address of the failing burst. The engine issues
-no further AR or AW, accepts every outstanding R beat and B response, sends the
-W beats of every issued AW (with ``WSTRB`` zero where the data is gone),
-clears the datapath and then pushes the record. Every error, a descriptor
-error included, clears the previous-pyramid record of its context and halts
-the context (``STATUS.HALTED``) until ``CMD.ERR_CLEAR`` of its page. While
+``ERR_ADDR`` holds the start address of the failing burst. The engine then
+stops queuing AR and AW requests. No request is queued at an address channel
+more than 2 cycles after the clock edge at which the failing R beat or B
+response is accepted, or at which an abort write completes its access phase
+(section Abort). Requests already queued there, at most the one offered and
+one behind it, are still issued, the second in the cycle after the handshake
+of the first, however long the interconnect holds them off. The engine accepts
+every outstanding R beat and B response, sends the W beats of every issued AW
+(with ``WSTRB`` zero where the data is gone), clears the datapath and then
+pushes the record. Every error, a descriptor error included, clears the
+previous-pyramid record of its context and halts the context
+(``STATUS.HALTED``) until ``CMD.ERR_CLEAR`` of its page. While
 halted, the engine takes no descriptor of the context, but pushes are still
 accepted.
 
@@ -2069,8 +2093,9 @@ of the context depends on where the job is:
 
 * A job that holds the engine, in a pass (its SPILL or RESTORE included) or
   between passes, launches no further pass. ``STATUS.ABORTING`` is set while
-  the DMA drains as it does after an AXI error. The engine then clears the
-  datapath and pushes a record with outcome aborted.
+  the DMA drains as it does after an AXI error, with the abort write in place
+  of the failing response (section Descriptor validation and errors). The
+  engine then clears the datapath and pushes a record with outcome aborted.
 * A preempted job ends at once with a record with outcome aborted, and its
   scratchpad image is dropped. There is no drain and no AXI transfer, and the
   pass of the other context runs on.

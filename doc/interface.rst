@@ -1598,7 +1598,7 @@ Every launched pass leaves room for its own write-out and for the copies of
 the images on the way, and the only unchecked pass apart from the copies is
 PYR. A job therefore completes within ``BUDGET`` plus the longer of PYR and
 the longest level-1 pass of engine time for its context, as counted in
-``CQ_CYCLES``. The longest level-1 pass is 585,376
+``CQ_CYCLES``. The longest level-1 pass is SOLVE0, 603,328
 cycles at 1920 x 1080 in the default build. For a job that was never
 preempted the bound is also the time from job start, and the time that a
 preempted job waits is given in section Bound of a preempted job. The bound
@@ -1948,10 +1948,10 @@ image. The bound assumes that memory sustains the nominal rates, as the
 deadline bound does, and it does not cover the drain after an abort or an
 error of the low job.
 
-For the default job at 1920 x 1080 the largest term is PYR at its nominal
-length, 590,140 cycles with an empty image, and a level-1 pass follows at
-585,376 cycles. The largest term with an image is that of a level-2 pass,
-6,587 + 163,936 + 6,587 = 177,110 cycles, and a level-3 pass gives
+For the default job at 1920 x 1080 the largest term is SOLVE0 at level 1,
+603,328 cycles with an empty image, so W_h is 603,392 cycles, and PYR follows
+at 590,140 cycles. The largest term with an image is that of SOLVE0 at
+level 2, 6,587 + 173,248 + 6,587 = 186,422 cycles, and a level-3 pass gives
 20,267 + 50,416 + 20,267 = 90,950 cycles.
 
 Bound of a preempted job
@@ -1959,8 +1959,8 @@ Bound of a preempted job
 
 The deadline bound of section Deadline holds in the engine time of the job's
 own context. A job with a ``BUDGET`` completes within ``BUDGET`` plus the
-longer of PYR and the longest level-1 pass as counted in ``CQ_CYCLES``, however often it is
-preempted. Its time from job start to its last write response is
+longer of PYR and the longest level-1 pass as counted in ``CQ_CYCLES``,
+however often it is preempted. Its time from job start to its last write response is
 ``CQ_CYCLES + CQ_PREEMPT_CYCLES``. Each preemption lets the high context run
 at most one batch, which is at most the eight jobs of its descriptor queue
 and a preempted job of its own. Between two preemptions the low job launches

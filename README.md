@@ -149,12 +149,12 @@ iterating pass's nominal length, and those targets have not been run again.
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
-| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longest level-1 pass (585,376 cycles) | 3,144,030 cycles with a budget of 3,201,824 (met, measured while the chain fill counted 16 enables a stage, and not run again since it counts 20) | `make target-deadline` |
+| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 3,144,030 cycles with a budget of 3,201,824 (met, measured while the chain fill counted 16 enables a stage, and not run again since it counts 20) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
 | Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 439 cycles (SOLVE0) in the build without the scratchpad, measured when it had one chain, 549 cycles (SOLVE) in the striped build, and 521 cycles (SOLVE0) in the two-chain striped build, whose GRAD passes at striped levels of 164 x 20 to 300 x 50 keep at least 1,572 cycles | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
-| Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 590,204); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
+| Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
 | Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, aborts swept over the cycles after a low pass end, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes in the default build (among them `ctx_abort_batch`, a new high job after an abort of its batch), and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
 | Saved planes of the scratchpad image (second SPILL at one level, preemption with no SPILL, SPILL at the end of a level, abort between preemptions, every boundary of a striped level 3 in the scratchpad), every copy against the rule burst by burst and the byte counters exact | every test passes | every test passes (`ctx_traffic_level3`, `ctx_traffic_tri_level3`, `ctx_saved_level2`, `ctx_saved_new_level`, `ctx_saved_level_start`, `ctx_saved_abort`, and `ctx_saved_striped` on the striped build with 13 preemptions in two runs, 11.6 s of CPU time) | `make test-top` |
 | Default job preempted twice at level 3: the model's traffic of the job alone plus the copies that the saved-plane rule gives | 60 MB | 58,404,256 bytes two-frame, 59,782,464 bytes three-frame (met) | `make test-top` (`ctx_traffic_level3`, `ctx_traffic_tri_level3`) |

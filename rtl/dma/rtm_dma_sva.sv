@@ -221,7 +221,9 @@ module rtm_dma_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out} <= MAX_WR_OUT);
 
   // Reset level at the previous edge. Both start cleared, so the first edge after time zero is
-  // never taken as a second clock of reset or of operation.
+  // never taken as a second clock of reset or of operation. A property that compares with a
+  // past value is disabled while running_reg is low, because at the first edge after a reset
+  // the past sample holds the state from before the reset edge.
   reg running_reg;
   reg resetting_reg;
 
@@ -355,13 +357,14 @@ module rtm_dma_sva #(
   wire copy_free = halt || ((ch_busy & COPY_CHANNELS) == 11'd0 && !cmd_copy);
 
   a_context_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) id_context != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg) id_context != $past(
       id_context
   ) |-> $past(
       context_free
   ));
   a_copy_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) copy != $past(copy) |-> $past(copy_free));
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg)
+      copy != $past(copy) |-> $past(copy_free));
 
   // Every burst carries the context of the pass in the top bit of its ID
   a_ar_context :

@@ -54,6 +54,15 @@ module rtm_seq_sched_sva #(
 
   wire outstanding = !dma_drained || (ch_busy != 11'd0);
 
+  // Note the reset level at the previous edge. A property that compares with
+  // a past value is disabled while it is low, because at the first edge after
+  // a reset the past sample holds the state from before the reset edge.
+  reg running_reg;
+
+  initial running_reg = 1'b0;
+
+  always @(posedge clk) running_reg <= rst_n;
+
   // Follow both contexts from their own steps
   reg [1:0] holding_reg;
   reg [1:0] suspended_reg;
@@ -232,7 +241,7 @@ module rtm_seq_sched_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
           offer[c] |-> !holding_reg[1-c] && !outstanding && open_reg == 2'b00);
       a_yield_boundary :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !running_reg)
           yielded[c] |-> $past(at_bound[c]) && !open_reg[c] && !outstanding);
 
       // Resume a preempted job before a new descriptor
@@ -271,7 +280,7 @@ module rtm_seq_sched_sva #(
   a_hold_one :
   assert property (@(posedge clk) disable iff (!rst_n) holding_reg != 2'b11);
   a_switch_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg)
       !$stable(run_ctx) |-> $past(!outstanding && open_reg == 2'b00));
 
 endmodule

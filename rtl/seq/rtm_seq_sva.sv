@@ -49,6 +49,15 @@ module rtm_seq_sva #(
   `include "rtm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Note the reset level at the previous edge. A property that compares with
+  // a past value is disabled while it is low, because at the first edge after
+  // a reset the past sample holds the state from before the reset edge.
+  reg running_reg;
+
+  initial running_reg = 1'b0;
+
+  always @(posedge clk) running_reg <= rst_n;
+
   // Take a job only when idle and not halted
   a_take_idle_0 :
   assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready[0] |-> !busy[0] && !halted[0]);
@@ -142,9 +151,10 @@ module rtm_seq_sva #(
 
   // Change pcfg only when loading a new pass, never with pass_start
   a_pcfg_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(pcfg) |-> $past(pcfg_load));
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg)
+      !$stable(pcfg) |-> $past(pcfg_load));
   a_pcfg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> $stable(pcfg));
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg) pass_start |-> $stable(pcfg));
 
   // Abort the DMA for one clock
   a_dma_abort_pulse :
@@ -165,9 +175,12 @@ module rtm_seq_sva #(
   ));
 
   // Switch contexts only at a pass boundary with nothing outstanding: after
-  // the owner gave up the engine or ended its job
+  // the owner gave up the engine or ended its job. The owner is indexed two
+  // edges back, so the check also skips the second edge after a reset.
   a_switch_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg) $past(
+      running_reg
+  ) && !$stable(
       run_ctx
   ) |-> $past(
       ch_busy
@@ -207,7 +220,8 @@ module rtm_seq_sva #(
       ch_cmd_channel inside {RTM_COPY_BLOCK_RD, RTM_COPY_BLOCK_WR, RTM_COPY_FLOW_RD,
                              RTM_COPY_FLOW_WR});
   a_copy_no_start :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !$past(dma_copy));
+  assert property (@(posedge clk) disable iff (!rst_n || !running_reg)
+      pass_start |-> !$past(dma_copy));
 
 endmodule
 

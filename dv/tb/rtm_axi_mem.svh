@@ -77,6 +77,7 @@ class rtm_axi_mem;
   int unsigned stray_sent = 0;
 
   bit          in_reset = 0;
+  longint      released_at = -1;
 
   // Outstanding work
   burst_t      rd_q[32][$];
@@ -137,6 +138,7 @@ class rtm_axi_mem;
   function void set_reset(bit active);
     in_reset = active;
     if (active) reset();
+    else released_at = longint'($time);
   endfunction
 
   function bit stall();
@@ -326,7 +328,11 @@ class rtm_axi_mem;
   function void step();
     bit ar_fire, aw_fire, w_fire, r_fire, b_fire;
     now++;
-    if (in_reset) begin
+
+    // Treat the edge at which the reset is released as a reset edge, whether
+    // set_reset runs before or after this step. Otherwise a reset of one clock
+    // leaves the state from before the reset as the previous-edge sample.
+    if (in_reset || longint'($time) == released_at) begin
       drive();
       return;
     end

@@ -189,8 +189,11 @@ Top-level tests
 The directed tests cover the register map, the queues, descriptor
 validation, sequence starts and the pyramid record, settings rewritten
 between pushes, aborts, AXI errors, stray responses and resets in mid-pass,
-the deadline sweep and early stop. The corner cases of the requirements each
-have a test of their own: zero-gradient regions (``zero_gradient``), flow
+the deadline sweep and early stop. Resets of one clock, from power-up and in
+mid-traffic, run on the pair-limit build (``reset_one_cycle_<n>``). Every
+other test holds the power-up reset for 11 clocks. The corner cases of the
+requirements each have a test of their own: zero-gradient regions
+(``zero_gradient``), flow
 pointing off the image with the clamp count (``flow_off_image``), the
 240 x 135 level (``level_135_rows``), and early stop on the first pass, abort
 and reset mid-pass in three-frame mode (``tri_*``). The striped build runs
@@ -313,7 +316,7 @@ of the two column ranges, summed over the stripes.
    * - ``pair_limit``
      - ``STAGES = 8``, ``LINE_W = 32``, ``CHAIN_W = 20``: a pair of 16
        columns that cannot stripe
-     - ``pair_limit``
+     - ``pair_limit``, ``reset_one_cycle_1`` and ``reset_one_cycle_2``
    * - ``chain_striped``
      - ``STAGES = 8``, ``CHAIN_W = 60``: ``CHAIN_W - STAGES`` is not a
        multiple of 8, the pair takes 96 columns and a stripe has 80 core
@@ -360,6 +363,15 @@ of the two column ranges, summed over the stripes.
      - level-1 widths of 16 columns (32 x 40 and 31 x 40, two and three
        levels) run to their caps, and 17 columns (33 x 40) and the widest
        input (64 x 40) are refused with the size error (design review R24)
+   * - ``reset_one_cycle_<n>``
+     - resets of one clock. The power-up reset starts from random register
+       contents, drawn in each run from a Verilator seed of its own
+       (``TOP_SEED`` followed by n). Four more resets cut a job with reads in flight, early
+       in the job and in a split SOLVE, of context 0 and of context 1. In the
+       first cycle after each reset ``STATUS`` must show an idle, drained
+       context with empty queues, and a 32 x 40 job of three levels must then
+       run to its caps against the model. The bound checkers are on
+       throughout
    * - ``chain_stripe_vs_unstriped``
      - the flow and confidence of the striped two-chain build against the
        model of an unstriped one-chain build, byte for byte: 400 x 40 with
@@ -1042,6 +1054,18 @@ copies every signal that a concurrent assertion samples at each time step, so
 a checker that compares with one word of its model queue reads that word
 through a net of its own, marked ``public_flat_rd`` to keep Verilator from
 folding it into the property and copying the whole queue.
+
+At the first edge after a reset of one clock ``rst_n`` is already high, and a
+past sample is the state from before the reset edge, which is the power-up
+contents or the traffic that the reset cut. A checker property that compares
+with a past value at the top of an implication (``$past``, ``$stable``) is
+therefore disabled while ``running_reg``, the level of ``rst_n`` at the
+previous edge, is low. ``a_switch_boundary`` indexes the owner two edges
+back and also skips the second edge. A ``$past`` or ``$stable`` in the
+consequent of ``|=>`` refers to the cycle of the antecedent, and an attempt
+that starts at a reset edge is disabled, so those properties need no such
+guard. The checker registers that keep design state for the next clock are
+cleared or gated by ``rst_n``.
 
 ``make formal`` runs every task of the table below but twenty-five, which
 ``make formal-long`` runs outside ``make ci``, so that CI fits its time on two

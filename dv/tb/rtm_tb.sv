@@ -179,7 +179,7 @@ module rtm_tb #(
     end
 
     env.start();
-    env.reset_block(10);
+    env.reset_block(test.power_up_cycles);
     test.run();
     env.check_build();
     foreach (env.sbs[c]) env.sbs[c].final_checks();

@@ -7,6 +7,9 @@ class rtm_test;
   // Cycles a small job may take before the test gives up on it
   int unsigned job_timeout = 400_000;
 
+  // Clocks of the power-up reset after its first edge
+  int unsigned power_up_cycles = 10;
+
   function new(rtm_env test_env);
     env = test_env;
   endfunction

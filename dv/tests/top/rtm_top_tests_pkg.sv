@@ -50,6 +50,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_abort_batch.svh"
   `include "rtm_test_ctx_abort_race.svh"
   `include "rtm_test_chains.svh"
+  `include "rtm_test_reset_one_cycle.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -320,6 +321,10 @@ package rtm_top_tests_pkg;
       end
       "chain_stripe_levels": begin
         rtm_test_chain_stripe_levels test = new(env);
+        return test;
+      end
+      "reset_one_cycle_1", "reset_one_cycle_2": begin
+        rtm_test_reset_one_cycle test = new(env, name);
         return test;
       end
       default: return null;

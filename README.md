@@ -302,6 +302,7 @@ chain, and have not been laid out again since.
 | `rtm_iter_chain`, hard block of `rtm_iter` (eight stage blocks) | first | 41,713 after global routing (9,189 after synthesis), 26 (8 stage blocks, 18 RAMs) | 292,397.0 um2, 41.6 % of cells and macros | +5.5, +4.9 after global routing | | no overflow after global routing, 1,439 violations at 70 % of the first detailed routing iteration | stopped by hand 1 h 12 min after the start at 14.9 GB on 4 cores, to leave the machine to the final CI run of the round, because a layout of that size must run alone | not finished |
 | `rtm_iter` (two chain blocks) | | | | | | | not started, because it needs the chain block | not started |
 | `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | first with two chains | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min of flow steps on 4 cores, 9.9 GB (five detailed routing iterations: 4,700, 228, 106, 1 and 0 violations) | passed |
+| `rtm_pyr` (`LEVELS=2`), with the row count of a 4095-row picture | second | 28,986, 3 | 11,681.5 um2, 41.3 % | +264.1, +38.4 | +796.3, +3.6 | 0, 0 | 41 min on 4 cores, 9.4 GB, beside unit and top-level test builds | passed |
 | `rtm_csr`, two contexts | fifth, alone | | | | | no overflow after global routing, 11,483, 1,524 and 932 violations after the first three detailed routing iterations, 702 at 30 % of the fourth | stopped at the end of the round after 1 h 40 min on 2 cores, with about 15 GB of the machine in use | not finished |
 | `rtm_csr`, two contexts | fourth | 46,335 after placement, 26 | 21,454.9 um2, 40 % | +122.1 after global routing | | no overflow after global routing, 11,483 and 1,524 violations after the first two detailed routing iterations | stopped by hand at 20 % of the third detailed routing iteration, 1 h 15 min after the start on 3 cores at 15.6 GB, because the machine's memory was needed by the final CI run | not finished |
 | `rtm_spad` | fifth, with the request slots, macros at the core sides, alone | 33,296 after placement, 4 | 38,265.2 um2, 40.1 % | +291.1 after global routing | | no overflow after global routing, 10,685 violations after the first detailed routing iteration | stopped by the out-of-memory killer at 19.8 GB in the second detailed routing iteration, 52 min after the start on 6 cores | not finished |
@@ -365,7 +366,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_warp`, and `rtm_pyr` at `LEVELS=2`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Setup miss in `rtm_seq` | The full-size synthesis of the two-chain default misses timing by 16.4 ps before placement (`make synth`). Start point: a copy of bit 0 of the level index of the second context's memory layout (`u_seq/_108264_`, the same input as `g_ctx[1].u_ctx.u_layout.index_reg[0]`). End point: `u_seq/g_ctx[1].u_ctx.u_layout.next_zero_reg[31]`. 42 cells, 25 of them the buffer chain of the pre-placement repair on the index's fan-out, the rest the operand selection and the 32-bit add. Slack -16.4 ps, the only failing end point. The RTL has not been changed for it. A register stage on the selected operands would shorten the path, but it adds a clock to each step of the layout's sequence and has not been tried. |
 | Timing margin | Apart from the miss above, the worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). Three more end points of the same memory layout in `rtm_seq` lie within 40 ps of zero. |

@@ -293,9 +293,10 @@ at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
 reads the results. A run passes when every net is routed, the router reports
 no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
-The rows below the first block of solver rows were laid out with one chain of
-240 columns (`CHAINS=1`, `CHAIN_W=240`), the layout size before the second
-chain, and have not been laid out again since.
+The first four rows were laid out at the present layout size. The rows below
+them were laid out with one chain of 240 columns (`CHAINS=1`,
+`CHAIN_W=240`), the layout size before the second chain, and have not been
+laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|

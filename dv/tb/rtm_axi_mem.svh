@@ -71,6 +71,7 @@ class rtm_axi_mem;
   longint      ctx_rd_bytes[2] = '{0, 0};
   longint      ctx_wr_bytes[2] = '{0, 0};
   longint      last_b_cycle = 0;
+  longint      ctx_b_responses[2] = '{0, 0};
   int unsigned ar_count = 0;
   int unsigned aw_count = 0;
   int unsigned err_responses = 0;
@@ -447,6 +448,7 @@ class rtm_axi_mem;
         foreach (observers[i]) observers[i].on_response(1, b_id);
         void'(b_q[b_id].pop_front());
         last_b_cycle = now;
+        ctx_b_responses[b_id[RTM_AXI_ID_CTX_BIT]]++;
       end
       b_active = 0;
     end

@@ -92,11 +92,13 @@ class rtm_scoreboard;
   bit                verbose_check = 1;
 
   longint            now = 0;
+  longint            b_responses_seen = 0;
   int unsigned       jobs_checked = 0;
   int unsigned       done_jobs = 0;
   int unsigned       desc_taken = 0;
   bit [RTM_CMPL_W-1:0] last_record;
   longint            last_job_cycles = 0;
+  longint            last_job_response = 0;
   longint            last_rd_bytes = 0;
   longint            last_wr_bytes = 0;
 
@@ -401,6 +403,7 @@ class rtm_scoreboard;
     if (outcome_of(record) == RTM_OUT_DONE) done_jobs++;
     last_record = record;
     last_job_cycles = elapsed;
+    last_job_response = entry.last_b - entry.start;
     records.push_back(record);
     record_jobs.push_back(entry.job);
     jobs_checked++;
@@ -614,20 +617,23 @@ class rtm_scoreboard;
         int'(axi.awid[RTM_AXI_ID_CTX_BIT]) == ctx && pass_log.in_image(axi.awaddr))
       spill_open = 1;
 
-    // Note the last write response of the running job
-    if (axi.bvalid === 1'b1 && axi.bready === 1'b1 && running.size() > 0 &&
-        int'(axi.bid[RTM_AXI_ID_CTX_BIT]) == ctx)
-      running[0].last_b = now;
+    // Note the last write response of the running job. The memory counts
+    // the responses of open bursts only, so a stray never moves it.
+    if (mem.ctx_b_responses[ctx] != b_responses_seen) begin
+      b_responses_seen = mem.ctx_b_responses[ctx];
+      if (running.size() > 0) running[0].last_b = now;
+    end
     pass_log.sample(now);
 
     if (sys.desc_fire[ctx] === 1'b1) on_desc(sys.desc_data[ctx*RTM_DESC_W+:RTM_DESC_W]);
     if (sys.cmpl_fire[ctx] === 1'b1) on_cmpl(sys.cmpl_data[ctx*RTM_CMPL_W+:RTM_CMPL_W]);
   endfunction
 
-  // Preemption fields of a record against the preemptions on the taps.
-  // Both are exact for a done record. The sum of engine and preempted time
-  // is bounded by the last write response of the job at the port and its
-  // record, because a pass in the scratchpad has no response there.
+  // Preemption fields of a record against the preemptions on the taps, both
+  // exact for a done record. CQ_CYCLES plus CQ_PREEMPT_CYCLES of a done
+  // record must be the time to the job's last write response within the
+  // slack, or to the record for a job preempted after PYR and then ended
+  // without flow by its deadline check.
   function void check_preemptions(running_t entry, bit [RTM_CMPL_W-1:0] record, longint elapsed);
     int seen = entry.preemptions.size();
     longint count = longint'(record[RTM_CMPL_PREEMPTS_LSB+:32]);
@@ -635,6 +641,10 @@ class rtm_scoreboard;
     longint cycles = longint'(record[RTM_CMPL_CYCLES_LSB+:32]);
     longint away = preempted_low(entry);
     longint last_b = entry.last_b - entry.start;
+    longint job_time = cycles + preempt_cycles;
+    bit [31:0] status = record[RTM_CMPL_STATUS_LSB+:32];
+    bit planned = last_plan != null && last_plan.job.tag == entry.job.tag &&
+        last_plan.passes.size() > 0;
     string what = $sformatf("%s: %s", label(), entry.job.describe());
 
     rtm_report::check(count == seen,
@@ -648,10 +658,32 @@ class rtm_scoreboard;
     if (seen > 0)
       rtm_report::note($sformatf("%s: CQ_PREEMPTS %0d and CQ_PREEMPT_CYCLES %0d, the taps show %0d and %0d",
                                  what, count, preempt_cycles, seen, away));
-    rtm_report::check(cycles + preempt_cycles <= elapsed + cycle_slack &&
-                      cycles + preempt_cycles + cycle_slack >= last_b,
-                      $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d within [%0d, %0d] of wall time",
-                                what, cycles, preempt_cycles, last_b, elapsed));
+
+    // Preempted after PYR and ended without flow: the time runs to the record
+    if (seen > 0 && status[RTM_CQS_DEADLINE] && status[RTM_CQS_NO_FLOW] && planned &&
+        last_plan.passes.size() == 1) begin
+      rtm_report::check(job_time >= elapsed - cycle_slack && job_time <= elapsed + cycle_slack,
+                        $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d is %0d, the record came %0d cycles after the take (preempted after PYR, ended without flow)",
+                                  what, cycles, preempt_cycles, job_time, elapsed));
+      return;
+    end
+
+    // A last pass that writes only the scratchpad ends out of sight of the
+    // port, so only its bounds are known there
+    if (planned && last_plan.passes[$].wr_beats == 0) begin
+      rtm_pass_t final_pass = last_plan.passes[$];
+      rtm_report::note($sformatf("%s: last pass %s%0d writes only the scratchpad, CQ_CYCLES bounded by its end at %0d and the record at %0d",
+                                 what, rtm_plan::kind_name(final_pass.kind), final_pass.level,
+                                 final_pass.end_low, elapsed));
+      rtm_report::check(job_time >= final_pass.end_low - cycle_slack &&
+                        job_time <= elapsed + cycle_slack,
+                        $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d within [%0d, %0d]",
+                                  what, cycles, preempt_cycles, final_pass.end_low, elapsed));
+      return;
+    end
+    rtm_report::check(job_time >= last_b - cycle_slack && job_time <= last_b + cycle_slack,
+                      $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d is %0d, the last write response came %0d cycles after the take (record at %0d)",
+                                what, cycles, preempt_cycles, job_time, last_b, elapsed));
   endfunction
 
   // SPILLs that the model matched to the job's preemptions, and those read

@@ -33,6 +33,8 @@ CHAIN_SIZES = [
     (32, 40), (31, 40), (33, 40),
     (400, 40), (328, 40),
 ]
+# Pictures as tall as SIZE.HEIGHT holds, of one and two levels, in noise
+TALL_SIZES = [(7, 4095), (7, 4094), (13, 4095), (13, 4094)]
 FLAT_SIZE = (128, 96)
 CONST_SIZE = (64, 48)
 ZOOM_SIZE = (128, 96)
@@ -114,6 +116,9 @@ def main():
         write(args.out, "zoom", *ZOOM_SIZE, frame, zoom(*ZOOM_SIZE, frame, args.seed))
         write(args.out, "noise", *NOISE_SIZE, frame, noise(*NOISE_SIZE, frame, args.seed))
         count += 4
+        for width, height in TALL_SIZES:
+            write(args.out, "noise", width, height, frame, noise(width, height, frame, args.seed))
+            count += 1
     print(f"directed_cases: {count} frames written")
     return 0
 

@@ -50,6 +50,8 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_abort_batch.svh"
   `include "rtm_test_ctx_abort_race.svh"
   `include "rtm_test_chains.svh"
+  `include "rtm_test_tall_pyramid.svh"
+  `include "rtm_test_no_flow_cycles.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -320,6 +322,14 @@ package rtm_top_tests_pkg;
       end
       "chain_stripe_levels": begin
         rtm_test_chain_stripe_levels test = new(env);
+        return test;
+      end
+      "pyr_4095_rows": begin
+        rtm_test_tall_pyramid test = new(env);
+        return test;
+      end
+      "deadline_no_flow_cycles": begin
+        rtm_test_no_flow_cycles test = new(env);
         return test;
       end
       default: return null;

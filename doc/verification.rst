@@ -193,7 +193,22 @@ the deadline sweep and early stop. The corner cases of the requirements each
 have a test of their own: zero-gradient regions (``zero_gradient``), flow
 pointing off the image with the clamp count (``flow_off_image``), the
 240 x 135 level (``level_135_rows``), and early stop on the first pass, abort
-and reset mid-pass in three-frame mode (``tri_*``). The striped build runs
+and reset mid-pass in three-frame mode (``tri_*``). ``pyr_4095_rows`` runs
+noise pictures of 4,094 and 4,095 rows, the tallest that ``SIZE.HEIGHT``
+holds, 7 pixels wide with one level and 13 pixels wide with two, with a cap
+of 1 and the required memory model. Besides the scoreboard's comparison, it
+filters the last row of every level from the level above by the kernel of
+the datapath chapter (section Pyramid), with the bottom row replicated, and
+holds both the model's pyramid and the engine's to it. It also checks the
+level sizes, the buffer sizes and the rows that the model's PYR reads and
+writes against the layout formulas, so that neither the model nor the
+testbench wraps at 12 bits. It runs on the ``pair_limit`` and ``one_chain``
+builds. ``deadline_no_flow_cycles`` runs jobs of one and two levels from
+7 x 7 to 32 x 32 with caps of 2 and a ``BUDGET`` of 1 on the ``pair_limit``
+build. The deadline check refuses the first pass at the coarsest level, so
+each job runs PYR alone and ends with ``DEADLINE`` and ``NO_FLOW``, and its
+``CQ_CYCLES`` must be within 4 cycles of the time from the take to the last
+write response of PYR. The striped build runs
 two to four levels with narrow last stripes, caps of zero, early stop, a
 deadline at a striped level, abort and reset in the middle of a stripe, and
 compares its flow with an unstriped model run byte for byte
@@ -309,11 +324,11 @@ of the two column ranges, summed over the stripes.
      - ``CHAINS = 1``, ``CHAIN_W = 960``, the earlier default
      - ``random_<seed>``, the corner-case tests (``zero_gradient``,
        ``flow_off_image``, ``level_135_rows``, ``tri_*``,
-       ``spad_regions``) and ``target-default-one-chain``
+       ``spad_regions``), ``pyr_4095_rows`` and ``target-default-one-chain``
    * - ``pair_limit``
      - ``STAGES = 8``, ``LINE_W = 32``, ``CHAIN_W = 20``: a pair of 16
        columns that cannot stripe
-     - ``pair_limit``
+     - ``pair_limit``, ``pyr_4095_rows`` and ``deadline_no_flow_cycles``
    * - ``chain_striped``
      - ``STAGES = 8``, ``CHAIN_W = 60``: ``CHAIN_W - STAGES`` is not a
        multiple of 8, the pair takes 96 columns and a stripe has 80 core
@@ -401,10 +416,16 @@ preempted (Microarchitecture chapter, section Per-context counters). Every
 other cycle after the take counts as preempted, and each unbroken run of
 such cycles is one preemption. For every done record, ``CQ_PREEMPTS`` and
 ``CQ_PREEMPT_CYCLES`` must equal these counts exactly. ``CQ_PREEMPTS`` of an
-aborted or error record must equal the count as well. ``CQ_CYCLES`` plus
-``CQ_PREEMPT_CYCLES`` must lie between the job's last write response at the
-port and its record, with 4 cycles of slack, because a pass in the
-scratchpad has no response at the port. The deadline checks take the
+aborted or error record must equal the count as well. For every done record
+``CQ_CYCLES`` plus ``CQ_PREEMPT_CYCLES`` must be within 4 cycles of the time
+from the take to the job's last write response at the port, which the memory
+model counts without stray responses. A job preempted at the boundary after
+PYR and then ended without flow by its deadline check is held to the cycle
+of its record instead, as the interface chapter (section Completion queue)
+gives it. When the last pass of a done job writes only to the scratchpad,
+which can happen only when the deadline ends a job without flow after GRAD
+at a striped coarsest level, its end is not seen at the port, and the sum is
+only bounded by the earliest end that the port allows and by the record. The deadline checks take the
 preempted cycles of these counts, so T has no more uncertainty with two
 contexts than with one. The counts follow ``seq_run_ctx`` and
 ``seq_preempted`` cycle by cycle, so a switch that the design makes some

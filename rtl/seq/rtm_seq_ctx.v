@@ -127,6 +127,7 @@ module rtm_seq_ctx #(
   wire acc_add;
   wire acc_split;
   wire stop_count;
+  wire stop_refused;
   wire [2:0] nlevels;
   wire [31:0] caps;
   wire [31:0] budget;
@@ -535,6 +536,7 @@ module rtm_seq_ctx #(
       .acc_split      (acc_split),
       .clear          (clear),
       .stop_count     (stop_count),
+      .stop_refused   (stop_refused),
       .nlevels        (nlevels),
       .caps           (caps),
       .budget         (budget),
@@ -599,6 +601,7 @@ module rtm_seq_ctx #(
       .rst_n          (rst_n),
       .take           (take),
       .stop           (stop_count),
+      .stop_refused   (stop_refused),
       .hold           (preempted),
       .preempt        (yielded),
       .bytes_add      (bytes_add),

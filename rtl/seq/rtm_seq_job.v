@@ -72,6 +72,7 @@ module rtm_seq_job (
     output wire acc_split,
     output wire clear,
     output wire stop_count,
+    output wire stop_refused,
 
     // Job and pass fields
     output wire [ 2:0] nlevels,
@@ -533,9 +534,12 @@ module rtm_seq_job (
                    (!leaves_du && (kind_reg != RTM_PASS_GRAD) && (level_reg == 3'd1));
   assign stop_count = (pass_finished && last_pass) ||
                       (state_reg == S_VERDICT && bad_any) ||
-                      (state_reg == S_DL_CMP && dl_refused && count_reg == 8'd0 &&
-                       level_reg == nlevels_reg) ||
                       (state_reg == S_CLEAR) || (state_reg == S_DROP);
+
+  // A refused check with nothing to write ends the job after the deadline
+  // sum, so the count goes back to the last write response
+  assign stop_refused = (state_reg == S_DL_CMP) && dl_refused && (count_reg == 8'd0) &&
+                        (level_reg == nlevels_reg);
 
   // Decode the steps for the other blocks
   assign take = desc_valid & desc_ready;

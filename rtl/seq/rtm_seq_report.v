@@ -9,6 +9,7 @@ module rtm_seq_report (
     // Job events
     input wire       take,
     input wire       stop,
+    input wire       stop_refused,
     input wire       hold,
     input wire       preempt,
     input wire       bytes_add,
@@ -52,7 +53,9 @@ module rtm_seq_report (
   /* verilator lint_on UNUSEDPARAM */
 
   reg counting_reg;
+  reg held_reg;
   reg [31:0] cycles_reg;
+  reg [31:0] response_cycles_reg;
   reg [31:0] clamped_reg;
   reg [31:0] rd_bytes_reg;
   reg [31:0] wr_bytes_reg;
@@ -85,6 +88,30 @@ module rtm_seq_report (
       if (stop) begin
         counting_reg <= 1'b0;
       end
+
+      // End a job refused with nothing to write at its last write response.
+      // A job preempted since then resumed only to end, so it counts to here.
+      if (stop_refused) begin
+        counting_reg <= 1'b0;
+        if (!held_reg) begin
+          cycles_reg <= response_cycles_reg;
+        end
+      end
+    end
+  end
+
+  // Note the count one clock after the last write response of every pass,
+  // where a stop at that response leaves it, and whether the job was
+  // preempted since
+  always @(posedge clk) begin
+    if (!rst_n || take) begin
+      held_reg            <= 1'b0;
+      response_cycles_reg <= 32'd0;
+    end else if (bytes_add) begin
+      held_reg            <= 1'b0;
+      response_cycles_reg <= cycles_reg;
+    end else if (hold) begin
+      held_reg <= 1'b1;
     end
   end
 

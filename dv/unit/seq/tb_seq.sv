@@ -279,6 +279,8 @@ module tb_seq #(
   int seen_split_stripe;
   int seen_nominal;
   int seen_grad_nominal;
+  int seen_end_after_pyr;
+  int seen_end_after_grad;
   int seen_pair_limit;
   longint cycle;
 
@@ -1526,6 +1528,10 @@ module tb_seq #(
   endfunction
 
   int     jobs_run;
+  // Record fields of the last job, for directed checks
+  longint last_cycles;
+  bit     last_deadline;
+  bit     last_no_flow;
 
 
   // Hand every job to one runner process. Verilator inlines a task with
@@ -1617,6 +1623,9 @@ module tb_seq #(
       end
     join
     wait_record(record);
+    last_cycles = longint'(record[127:96]);
+    last_deadline = record[36];
+    last_no_flow = record[35];
     if (passes.size() != 0) pass_cmds.push_back(pending);
     check(cmd_errors == 0, "commands only inside passes and never after an abort");
 
@@ -1746,7 +1755,7 @@ module tb_seq #(
       end
       check(int'(record[223:192]) == final_st.clamped, "clamped sum over SOLVE0 passes");
     end
-    if (!truncated && passes.size() != 0 && !(final_st.no_flow && final_st.deadline)) begin
+    if (!truncated && passes.size() != 0) begin
       check(longint'(record[127:96]) == last_idle + 1 - t_take, $sformatf(
             "cycles %0d expected %0d", record[127:96], last_idle + 1 - t_take));
     end
@@ -2351,6 +2360,59 @@ module tb_seq #(
       if (err_valid) clear_error();
     end
     aim_stripe = 1'b0;
+  endtask
+
+  // A job of the given input size with strides that fit it
+  function automatic job_t sized_job(input int width, input int height, input int levels);
+    job_t job;
+    job = base_job();
+    job.width = width;
+    job.height = height;
+    job.levels = levels;
+    job.in_stride = 32'(roundup32(2 * job.width));
+    job.flow_stride = 32'(roundup32(4 * level_w(job, 1)));
+    job.conf_stride = 32'(roundup32(level_w(job, 1)));
+    job.thresh = 0;
+    return job;
+  endfunction
+
+  // Check CQ_CYCLES of a job that the deadline ends with nothing to write
+  // against the last write response of the pass before the refused check,
+  // within the 4 cycles that the Deadline section allows
+  function automatic void check_end_cycles(input int kind);
+    longint response, cycles;
+    int last;
+    last = passes.size() - 1;
+    check(last >= 0 && passes[last].kind == kind && passes[last].completed &&
+              last_deadline && last_no_flow,
+          $sformatf("the job ends refused without flow after pass kind %0d", kind));
+    if (last < 0) return;
+    response = passes[last].t_end + 1 - t_take;
+    cycles = last_cycles;
+    check(cycles >= response - 4 && cycles <= response + 4, $sformatf(
+          "CQ_CYCLES %0d of a job ended after pass kind %0d, its last write response at %0d",
+          cycles, kind, response));
+  endfunction
+
+  task automatic test_deadline_end();
+    job_t job;
+    $display("test: deadline end without flow, CQ_CYCLES at the last write response");
+    for (int n = 0; n < 8; n++) begin
+      job = sized_job(14 + int'($urandom % 51), 14 + int'($urandom % 51), 1 + n % 2);
+      job.caps = '{2, 2, 2, 2};
+      job.budget = 1;
+      run_job(job, FAULT_NONE, 0);
+      check_end_cycles(K_PYR);
+      seen_end_after_pyr++;
+    end
+    // Refused before the first SOLVE at a striped coarsest level, after GRAD
+    if (STRIPED_BUILD) begin
+      job = striped_job(1);
+      job.caps = '{2, 2, 2, 2};
+      refuse_at(job, K_SOLVE, 1, 1);
+      check_end_cycles(K_GRAD);
+      seen_end_after_grad++;
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -3748,6 +3810,7 @@ module tb_seq #(
     if (case_on("abort")) test_abort(8);
     if (case_on("axi")) test_axi_error(6);
     if (case_on("deadline")) test_deadline(32);
+    if (case_on("deadline_end")) test_deadline_end();
     if (case_on("spad")) test_scratchpad();
     if (CHAINS == 2 && case_on("pair_limit")) test_pair_limit();
     if (STRIPED_BUILD) begin
@@ -3819,6 +3882,8 @@ module tb_seq #(
     end
     if (case_on("deadline")) check(seen_nominal > 0, "nominal lengths were compared");
     $display("scenarios: nominal checks before GRAD %0d", seen_grad_nominal);
+    $display("scenarios: deadline ends without flow after PYR %0d after GRAD %0d",
+             seen_end_after_pyr, seen_end_after_grad);
     if (STRIPED_BUILD && cases == "") check(seen_grad_nominal > 0, "GRAD nominal lengths were compared");
     if (cases == "") begin
       check(

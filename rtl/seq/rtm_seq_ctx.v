@@ -156,7 +156,8 @@ module rtm_seq_ctx #(
   wire [4*32-1:0] du_offset;
   wire [4*32-1:0] du2_offset;
   wire [4*48-1:0] stop_limit;
-  wire [4*32-1:0] iter_nominal;
+  wire [4*32-1:0] solve0_nominal;
+  wire [4*32-1:0] final_nominal;
   wire [4*32-1:0] solve_nominal;
   wire [4*32-1:0] other_nominal;
   wire [4*32-1:0] grad_nominal;
@@ -195,7 +196,8 @@ module rtm_seq_ctx #(
       .du_offset       (du_offset),
       .du2_offset      (du2_offset),
       .stop_limit      (stop_limit),
-      .iter_nominal    (iter_nominal),
+      .solve0_nominal  (solve0_nominal),
+      .final_nominal   (final_nominal),
       .solve_nominal   (solve_nominal),
       .other_nominal   (other_nominal),
       .grad_nominal    (grad_nominal),
@@ -367,7 +369,8 @@ module rtm_seq_ctx #(
   wire [31:0] other_here = other_nominal[here*32+:32];
   wire [31:0] dl_nominal = stripe_pass ? stripe_nominal[here*32+:32] :
                            (kind == RTM_PASS_SOLVE) ? solve_nominal[here*32+:32] :
-                           is_iterating_kind ? iter_nominal[here*32+:32] :
+                           (kind == RTM_PASS_SOLVE0) ? solve0_nominal[here*32+:32] :
+                           (kind == RTM_PASS_FINAL) ? final_nominal[here*32+:32] :
                            (kind == RTM_PASS_GRAD) ? grad_nominal[here*32+:32] : other_here;
   wire [31:0] dl_rest = (leaves_du || (kind == RTM_PASS_GRAD && !coarsest_here)) ?
                         other_here : 32'd0;

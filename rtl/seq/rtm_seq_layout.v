@@ -29,7 +29,8 @@ module rtm_seq_layout #(
     output wire [4*32-1:0] du_offset,
     output wire [4*32-1:0] du2_offset,
     output wire [4*48-1:0] stop_limit,
-    output wire [4*32-1:0] iter_nominal,
+    output wire [4*32-1:0] solve0_nominal,
+    output wire [4*32-1:0] final_nominal,
     output wire [4*32-1:0] solve_nominal,
     output wire [4*32-1:0] other_nominal,
     output wire [4*32-1:0] grad_nominal,
@@ -57,6 +58,9 @@ module rtm_seq_layout #(
   localparam integer LEVELS = 4;
   localparam [31:0] PASS_FIXED = 32'd1024;
   localparam [11:0] FILL_EXTRA = 12'd21;
+  localparam integer SKEW_RAW = FILL_EXTRA * STAGES;
+  localparam [19:0] SKEW_FILL = SKEW_RAW[19:0];
+  localparam [11:0] DIVIDE_MIN = 12'd8;
   localparam integer ROW_SHIFT = 6;
   localparam integer WARP_ROWS = RTM_WARP_BELOW + 1;
   localparam [11:0] STRIPE_LINE = STRIPE_W[11:0];
@@ -108,7 +112,8 @@ module rtm_seq_layout #(
   reg  [31:0] du_offset_reg     [0:LEVELS-1];
   reg  [31:0] du2_offset_reg    [0:LEVELS-1];
   reg  [47:0] stop_limit_reg    [0:LEVELS-1];
-  reg  [31:0] iter_nominal_reg  [0:LEVELS-1];
+  reg  [31:0] solve0_nominal_reg[0:LEVELS-1];
+  reg  [31:0] final_nominal_reg [0:LEVELS-1];
   reg  [31:0] solve_nominal_reg [0:LEVELS-1];
   reg  [31:0] other_nominal_reg [0:LEVELS-1];
   reg  [31:0] grad_nominal_reg  [0:LEVELS-1];
@@ -146,8 +151,20 @@ module rtm_seq_layout #(
   reg  [31:0] next_zero_reg;
   reg  [31:0] pixels_reg;
   reg  [31:0] fill_reg;
-  reg  [11:0] prev_width_reg;
-  reg  [11:0] prev_height_reg;
+
+  // Level being walked, halved again for the next level. Every step reads
+  // these copies and not the level arrays, because an operand selected by
+  // index_reg ahead of a 32-bit add does not meet the clock.
+  reg  [11:0] this_width_reg;
+  reg  [11:0] this_height_reg;
+  reg  [15:0] this_luma_stride_reg;
+  reg  [15:0] this_flow_stride_reg;
+  reg  [15:0] this_grad_stride_reg;
+  reg  [31:0] this_du_offset_reg;
+  reg  [31:0] this_other_reg;
+  reg  [17:0] row_fixed_reg;
+  reg  [19:0] solve0_extra_reg;
+  reg  [31:0] solve0_fill_reg;
 
   // Multiplier
   reg  [15:0] mul_a;
@@ -169,10 +186,10 @@ module rtm_seq_layout #(
   );
 
   // Warp cache fill of a level, min(H, 34) rows at two pixels a clock. The
-  // product is taken at ST_SUM, long after the few steps of this multiplier.
-  wire [5:0] fill_rows = (height_reg[index_reg] > WARP_ROWS[11:0]) ? WARP_ROWS[5:0] :
-      height_reg[index_reg][5:0];
-  wire [11:0] fill_pairs = {1'b0, width_reg[index_reg][11:1]} + {11'd0, width_reg[index_reg][0]};
+  // product is taken at ST_FILL, long after the few steps of this multiplier.
+  wire [5:0] fill_rows = (this_height_reg > WARP_ROWS[11:0]) ? WARP_ROWS[5:0] :
+      this_height_reg[5:0];
+  wire [11:0] fill_pairs = {1'b0, this_width_reg[11:1]} + {11'd0, this_width_reg[0]};
   wire [17:0] warp_fill;
   /* verilator lint_off UNUSEDSIGNAL */
   wire warp_busy;
@@ -192,8 +209,8 @@ module rtm_seq_layout #(
   );
 
   // Halve with rounding up
-  wire [11:0] half_width = prev_width_reg[11:1] + {11'd0, prev_width_reg[0]};
-  wire [11:0] half_height = prev_height_reg[11:1] + {11'd0, prev_height_reg[0]};
+  wire [11:0] half_width = this_width_reg[11:1] + {11'd0, this_width_reg[0]};
+  wire [11:0] half_height = this_height_reg[11:1] + {11'd0, this_height_reg[0]};
 
   // Round row bytes up to whole beats
   wire [15:0] luma_row = {3'd0, half_width, 1'b0};
@@ -209,20 +226,20 @@ module rtm_seq_layout #(
     mul_b = 32'd0;
     case (state_reg)
       ST_PYR: begin
-        mul_a = luma_stride_reg[index_reg];
-        mul_b = {20'd0, height_reg[index_reg]};
+        mul_a = this_luma_stride_reg;
+        mul_b = {20'd0, this_height_reg};
       end
       ST_GRAD: begin
-        mul_a = grad_stride_reg[index_reg];
-        mul_b = {20'd0, height_reg[index_reg]};
+        mul_a = this_grad_stride_reg;
+        mul_b = {20'd0, this_height_reg};
       end
       ST_FLOW: begin
-        mul_a = flow_stride_reg[index_reg];
-        mul_b = {20'd0, height_reg[index_reg]};
+        mul_a = this_flow_stride_reg;
+        mul_b = {20'd0, this_height_reg};
       end
       ST_PIX: begin
-        mul_a = {4'd0, width_reg[index_reg]};
-        mul_b = {20'd0, height_reg[index_reg]};
+        mul_a = {4'd0, this_width_reg};
+        mul_b = {20'd0, this_height_reg};
       end
       ST_LIMIT: begin
         mul_a = thresh;
@@ -230,10 +247,10 @@ module rtm_seq_layout #(
       end
       ST_FILL: begin
         mul_a = STAGES[15:0];
-        mul_b = {20'd0, width_reg[index_reg] + FILL_EXTRA};
+        mul_b = {20'd0, this_width_reg + FILL_EXTRA};
       end
       ST_SPIX: begin
-        mul_a = {4'd0, height_reg[index_reg]};
+        mul_a = {4'd0, this_height_reg};
         mul_b = {16'd0, stripe_sum_reg} + ({22'd0, stripe_count_reg} << ROW_SHIFT);
       end
       ST_SFILL: begin
@@ -282,7 +299,7 @@ module rtm_seq_layout #(
       .STAGES  (STAGES),
       .STRIPE_W(STRIPE_W)
   ) u_window (
-      .width     (width_reg[index_reg]),
+      .width     (this_width_reg),
       .core_start(stripe_start_reg),
       .last      (window_last),
       .read_start(window_read_start),
@@ -296,9 +313,9 @@ module rtm_seq_layout #(
   wire term_start = (state_reg == ST_TERM) || (state_reg == ST_PAIR);
   wire term_busy;
   wire [31:0] term;
-  wire [11:0] term_width = (state_reg == ST_PAIR) ? window_read_width : width_reg[index_reg];
+  wire [11:0] term_width = (state_reg == ST_PAIR) ? window_read_width : this_width_reg;
   wire [11:0] term_lo = (state_reg == ST_PAIR) ? window_core_lo : 12'd0;
-  wire [11:0] term_hi = (state_reg == ST_PAIR) ? window_core_hi : width_reg[index_reg] - 12'd1;
+  wire [11:0] term_hi = (state_reg == ST_PAIR) ? window_core_hi : this_width_reg - 12'd1;
 
   generate
     if (CHAINS == 2) begin : g_term
@@ -312,7 +329,7 @@ module rtm_seq_layout #(
           .width  (term_width),
           .core_lo(term_lo),
           .core_hi(term_hi),
-          .height (height_reg[index_reg]),
+          .height (this_height_reg),
           .busy   (term_busy),
           .term   (term)
       );
@@ -325,17 +342,18 @@ module rtm_seq_layout #(
     end
   endgenerate
 
-  // Per-row term of the nominal lengths
-  wire [31:0] row_cost = {20'd0, height_reg[index_reg]} << ROW_SHIFT;
-
   // Step through the levels, one multiply or add at a time
   wire mul_ready = ~issue_reg & ~mul_busy;
   // A two-chain build whose stripes do not fit never stripes. The descriptor
   // check refuses its wider levels, so their terms need not be walked.
   localparam STRIPE_FITS = (CORE_RAW > 0) && (CORE_RAW % 8 == 0) && (STAGES % 8 == 0);
   localparam STRIPE_BUILD = (CHAINS == 1) || STRIPE_FITS;
-  wire level_wide = STRIPE_BUILD && (width_reg[index_reg] > STRIPE_LINE);
+  wire level_wide = STRIPE_BUILD && (this_width_reg > STRIPE_LINE);
   wire two_chains = (CHAINS == 2);
+
+  // A two-chain level wider than 8 columns is divided, because its cut always
+  // leaves both chains a core column. SOLVE0 then pays chain 1's skew.
+  wire level_divided = two_chains && (this_width_reg > DIVIDE_MIN);
   wire last_level = (index_reg == LEVELS[1:0] - 2'd1);
 
   always @(posedge clk) begin
@@ -431,17 +449,22 @@ module rtm_seq_layout #(
         pyr_offset_reg[index_reg]  <= next_pyr_reg;
         grad_offset_reg[index_reg] <= next_grad_reg;
         zero_below_reg[index_reg]  <= next_zero_reg;
-        prev_width_reg             <= half_width;
-        prev_height_reg            <= half_height;
+        this_width_reg             <= half_width;
+        this_height_reg            <= half_height;
+        this_luma_stride_reg       <= luma_round;
+        this_flow_stride_reg       <= flow_round;
+        this_grad_stride_reg       <= grad_round;
       end
       ST_PYR: begin
+        row_fixed_reg <= ({6'd0, this_height_reg} << ROW_SHIFT) + PASS_FIXED[17:0];
         if (mul_ready) begin
-          next_pyr_reg <= pyr_offset_reg[index_reg] + mul_product[31:0];
+          next_pyr_reg <= next_pyr_reg + mul_product[31:0];
         end
       end
       ST_GRAD: begin
         if (mul_ready) begin
-          du_offset_reg[index_reg] <= grad_offset_reg[index_reg] + mul_product[31:0];
+          du_offset_reg[index_reg] <= next_grad_reg + mul_product[31:0];
+          this_du_offset_reg       <= next_grad_reg + mul_product[31:0];
           if (index_reg[1]) begin
             grad_bytes_reg[index_reg[0]] <= mul_product[31:0];
           end
@@ -449,8 +472,8 @@ module rtm_seq_layout #(
       end
       ST_FLOW: begin
         if (mul_ready) begin
-          next_grad_reg <= du_offset_reg[index_reg] + {mul_product[30:0], 1'b0};
-          du2_offset_reg[index_reg] <= du_offset_reg[index_reg] + mul_product[31:0];
+          next_grad_reg <= this_du_offset_reg + {mul_product[30:0], 1'b0};
+          du2_offset_reg[index_reg] <= this_du_offset_reg + mul_product[31:0];
           if (index_reg[1]) begin
             flow_bytes_reg[index_reg[0]] <= mul_product[31:0];
           end
@@ -466,24 +489,31 @@ module rtm_seq_layout #(
           stop_limit_reg[index_reg] <= mul_product;
         end
       end
+
+      // Add two rows and the skew of chain 1 to the warp wait of SOLVE0
       ST_FILL: begin
+        solve0_extra_reg <= {2'd0, warp_fill} + {7'd0, fill_pairs, 1'b0} +
+            (level_divided ? SKEW_FILL : 20'd0);
         if (mul_ready) begin
           fill_reg <= mul_product[31:0];
         end
       end
       ST_NOM: begin
-        other_nominal_reg[index_reg] <= pixels_reg + row_cost + PASS_FIXED;
+        this_other_reg               <= pixels_reg + {14'd0, row_fixed_reg};
+        other_nominal_reg[index_reg] <= pixels_reg + {14'd0, row_fixed_reg};
+        solve0_fill_reg              <= fill_reg + {12'd0, solve0_extra_reg};
       end
       ST_SUM: begin
-        iter_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
-        grad_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + {14'd0, warp_fill};
-        next_zero_reg               <= zero_below_reg[index_reg] + other_nominal_reg[index_reg];
-        striped_reg[index_reg]      <= level_wide;
-        solve_nominal_reg[index_reg] <= other_nominal_reg[index_reg] + fill_reg;
-        stripe_start_reg            <= 12'd0;
-        term_sum_reg                <= 32'd0;
-        stripe_sum_reg              <= 16'd0;
-        stripe_count_reg            <= 10'd0;
+        solve0_nominal_reg[index_reg] <= this_other_reg + solve0_fill_reg;
+        final_nominal_reg[index_reg]  <= this_other_reg + fill_reg;
+        grad_nominal_reg[index_reg]   <= this_other_reg + {14'd0, warp_fill};
+        next_zero_reg                 <= next_zero_reg + this_other_reg;
+        striped_reg[index_reg]        <= level_wide;
+        solve_nominal_reg[index_reg]  <= this_other_reg + fill_reg;
+        stripe_start_reg              <= 12'd0;
+        term_sum_reg                  <= 32'd0;
+        stripe_sum_reg                <= 16'd0;
+        stripe_count_reg              <= 10'd0;
       end
 
       // Sum read widths and count stripes
@@ -492,9 +522,11 @@ module rtm_seq_layout #(
         stripe_sum_reg   <= stripe_sum_reg + {4'd0, window_read_width};
         stripe_count_reg <= stripe_count_reg + 10'd1;
       end
+
+      // Give every stripe its own fixed fill
       ST_SPIX: begin
         if (mul_ready) begin
-          stripe_pix_reg <= mul_product[31:0];
+          stripe_pix_reg <= mul_product[31:0] + {12'd0, stripe_count_reg, 10'd0};
         end
       end
       ST_SFILL: begin
@@ -503,7 +535,7 @@ module rtm_seq_layout #(
         end
       end
       ST_SNOM: begin
-        stripe_nominal_reg[index_reg] <= stripe_pix_reg + fill_reg + PASS_FIXED;
+        stripe_nominal_reg[index_reg] <= stripe_pix_reg + fill_reg;
       end
 
       // Keep the two-chain length of an undivided level or of its stripes
@@ -516,11 +548,12 @@ module rtm_seq_layout #(
         if (!term_busy) begin
           term_sum_reg     <= term_sum_reg + term;
           stripe_start_reg <= stripe_start_reg + CORE_STEP;
+          stripe_count_reg <= stripe_count_reg + 10'd1;
         end
       end
       ST_PAIR_NOM: begin
-        stripe_nominal_reg[index_reg] <= term_sum_reg + PASS_FIXED;
-        solve_nominal_reg[index_reg]  <= term_sum_reg + PASS_FIXED;
+        stripe_nominal_reg[index_reg] <= term_sum_reg + {12'd0, stripe_count_reg, 10'd0};
+        solve_nominal_reg[index_reg]  <= term_sum_reg + {12'd0, stripe_count_reg, 10'd0};
       end
 
       // Place level 4 G, level 4 du, level 3 G and level 3 du back to back
@@ -568,8 +601,8 @@ module rtm_seq_layout #(
     endcase
 
     if (start) begin
-      prev_width_reg  <= width;
-      prev_height_reg <= height;
+      this_width_reg  <= width;
+      this_height_reg <= height;
       next_pyr_reg    <= 32'd0;
       next_grad_reg   <= 32'd0;
       next_zero_reg   <= 32'd0;
@@ -597,7 +630,8 @@ module rtm_seq_layout #(
       assign du2_offset[level*32+:32]     = du2_offset_reg[level];
       assign stripe_nominal[level*32+:32] = stripe_nominal_reg[level];
       assign stop_limit[level*48+:48]     = stop_limit_reg[level];
-      assign iter_nominal[level*32+:32]   = iter_nominal_reg[level];
+      assign solve0_nominal[level*32+:32] = solve0_nominal_reg[level];
+      assign final_nominal[level*32+:32]  = final_nominal_reg[level];
       assign solve_nominal[level*32+:32]  = solve_nominal_reg[level];
       assign other_nominal[level*32+:32]  = other_nominal_reg[level];
       assign grad_nominal[level*32+:32]   = grad_nominal_reg[level];

@@ -279,6 +279,8 @@ module tb_seq #(
   int seen_split_stripe;
   int seen_nominal;
   int seen_grad_nominal;
+  int seen_solve0_nominal;
+  int seen_stripes_nominal;
   int seen_end_after_pyr;
   int seen_end_after_grad;
   int seen_pair_limit;
@@ -1148,28 +1150,41 @@ module tb_seq #(
   } sb_t;
 
   function automatic longint nominal(input job_t job, input int kind, input int level);
-    longint w, h;
+    longint w, h, rows;
     w = level_w(job, level);
     h = level_h(job, level);
+    rows = (h < 34) ? h : 34;
+    // Every stripe of a SOLVE pass has its own fixed fill of 1024
     if (kind == K_SOLVE && CHAINS == 2) begin
-      longint total = 1024;
+      longint total = 0;
       int count = striped(job, level) ? stripe_count(job, level) : 1;
-      for (int s = 0; s < count; s++) total += pair_term(division(job, kind, level, s), h);
+      for (int s = 0; s < count; s++) begin
+        total += pair_term(division(job, kind, level, s), h) + 1024;
+      end
       return total;
     end
     if (kind == K_SOLVE && striped(job, level)) begin
-      longint total = 1024;
+      longint total = 0;
       for (int s = 0; s < stripe_count(job, level); s++) begin
         int lo, hi, read_lo, read_hi, read_w;
         stripe_window(job, level, s, lo, hi, read_lo, read_hi);
         read_w = (hi > lo) ? read_hi - read_lo : 0;
-        total += longint'(read_w) * h + 64 * h + STAGES * (read_w + 21);
+        total += longint'(read_w) * h + 64 * h + STAGES * (read_w + 21) + 1024;
       end
       return total;
     end
-    if (kind inside {K_SOLVE0, K_SOLVE, K_FINAL}) return w * h + 64 * h + STAGES * (w + 1 + 20) + 1024;
+    // SOLVE0 waits for the warp cache like GRAD and for two more rows of the
+    // gradient delay, and a divided SOLVE0 starts chain 1 up to 21 cycles a
+    // stage behind chain 0
+    if (kind == K_SOLVE0) begin
+      longint total;
+      total = w * h + 64 * h + STAGES * (w + 21) + (rows + 2) * ((w + 1) / 2) + 1024;
+      if (division(job, kind, level, 0).split) total += 21 * STAGES;
+      return total;
+    end
+    if (kind inside {K_SOLVE, K_FINAL}) return w * h + 64 * h + STAGES * (w + 1 + 20) + 1024;
     // GRAD waits for the warp cache to hold min(H, 34) rows, loaded two pixels a clock
-    if (kind == K_GRAD) return w * h + 64 * h + (h < 34 ? h : 34) * ((w + 1) / 2) + 1024;
+    if (kind == K_GRAD) return w * h + 64 * h + rows * ((w + 1) / 2) + 1024;
     return w * h + 64 * h + 1024;
   endfunction
 
@@ -2375,6 +2390,51 @@ module tb_seq #(
     job.thresh = 0;
     return job;
   endfunction
+
+  // Check every pass against a budget that never refuses, so that each
+  // nominal length is compared, at sizes where SOLVE0 waits for the warp
+  // cache and where SOLVE has several stripes
+  task automatic test_nominal_lengths();
+    job_t job;
+    int sizes[$][4];
+    int solve0_before, stripes_before;
+    $display("test: nominal lengths of every pass, SOLVE0 and striped SOLVE");
+    solve0_before = seen_solve0_nominal;
+    stripes_before = seen_stripes_nominal;
+    sizes = '{
+        '{600, 100, 1, 3},
+        '{480, 10, 1, 2},
+        '{477, 9, 1, 2},
+        '{480, 14, 2, 2},
+        '{30, 80, 3, 2},
+        '{2 * LINE_W, 140, 2, 2},
+        '{2 * LINE_W - 3, 9, 1, 3}
+    };
+    foreach (sizes[i]) begin
+      job = sized_job(sizes[i][0], sizes[i][1], sizes[i][2]);
+      for (int l = 0; l < 4; l++) job.caps[l] = sizes[i][3];
+      job.caps[0] = (sizes[i][2] == 2) ? 1 : job.caps[0];
+      job.budget = 32'hFFFF_0000;
+      if (expected_check(job) != 0) begin
+        $display("test: %0d x %0d with %0d levels is not a legal job in this build, skipped",
+                 job.width, job.height, job.levels);
+        continue;
+      end
+      run_job(job, FAULT_NONE, 0);
+    end
+    for (int n = 0; n < 6; n++) begin
+      job = (STRIPED_BUILD && n % 2 == 1) ? striped_job(1 + n % 3) : base_job();
+      for (int l = 0; l < 4; l++) job.caps[l] = 1 + int'($urandom % 3);
+      job.thresh = 0;
+      job.budget = 32'hFFFF_0000;
+      run_job(job, FAULT_NONE, 0);
+    end
+    check(seen_solve0_nominal > solve0_before, "SOLVE0 nominal lengths were compared");
+    if (STRIPED_BUILD) begin
+      check(seen_stripes_nominal > stripes_before,
+            "nominal lengths of SOLVE passes of several stripes were compared");
+    end
+  endtask
 
   // Check CQ_CYCLES of a job that the deadline ends with nothing to write
   // against the last write response of the pass before the refused check,
@@ -3760,6 +3820,12 @@ module tb_seq #(
                               int'(dut.g_ctx[0].u_ctx.level))));
       seen_nominal++;
       if (dut.g_ctx[0].u_ctx.kind == 3'(K_GRAD)) seen_grad_nominal++;
+      if (dut.g_ctx[0].u_ctx.kind == 3'(K_SOLVE0)) seen_solve0_nominal++;
+      if (dut.g_ctx[0].u_ctx.kind == 3'(K_SOLVE) &&
+          striped(current_job, int'(dut.g_ctx[0].u_ctx.level)) &&
+          stripe_count(current_job, int'(dut.g_ctx[0].u_ctx.level)) > 1) begin
+        seen_stripes_nominal++;
+      end
     end
     end
 
@@ -3810,6 +3876,7 @@ module tb_seq #(
     if (case_on("abort")) test_abort(8);
     if (case_on("axi")) test_axi_error(6);
     if (case_on("deadline")) test_deadline(32);
+    if (case_on("nominal")) test_nominal_lengths();
     if (case_on("deadline_end")) test_deadline_end();
     if (case_on("spad")) test_scratchpad();
     if (CHAINS == 2 && case_on("pair_limit")) test_pair_limit();
@@ -3881,7 +3948,8 @@ module tb_seq #(
             "divided stripes and undivided narrow stripes");
     end
     if (case_on("deadline")) check(seen_nominal > 0, "nominal lengths were compared");
-    $display("scenarios: nominal checks before GRAD %0d", seen_grad_nominal);
+    $display("scenarios: nominal checks before GRAD %0d SOLVE0 %0d SOLVE of several stripes %0d",
+             seen_grad_nominal, seen_solve0_nominal, seen_stripes_nominal);
     $display("scenarios: deadline ends without flow after PYR %0d after GRAD %0d",
              seen_end_after_pyr, seen_end_after_grad);
     if (STRIPED_BUILD && cases == "") check(seen_grad_nominal > 0, "GRAD nominal lengths were compared");

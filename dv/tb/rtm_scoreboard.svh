@@ -662,6 +662,8 @@ class rtm_scoreboard;
     // Preempted after PYR and ended without flow: the time runs to the record
     if (seen > 0 && status[RTM_CQS_DEADLINE] && status[RTM_CQS_NO_FLOW] && planned &&
         last_plan.passes.size() == 1) begin
+      rtm_report::note($sformatf("%s: preempted after PYR and ended without flow, CQ_CYCLES plus CQ_PREEMPT_CYCLES run to the record",
+                                 what));
       rtm_report::check(job_time >= elapsed - cycle_slack && job_time <= elapsed + cycle_slack,
                         $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d is %0d, the record came %0d cycles after the take (preempted after PYR, ended without flow)",
                                   what, cycles, preempt_cycles, job_time, elapsed));

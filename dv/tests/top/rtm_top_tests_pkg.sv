@@ -51,6 +51,8 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_abort_race.svh"
   `include "rtm_test_chains.svh"
   `include "rtm_test_reset_one_cycle.svh"
+  `include "rtm_test_tall_pyramid.svh"
+  `include "rtm_test_no_flow_cycles.svh"
 
   // Select a test by name
   function automatic rtm_test create_test(string name, rtm_env env);
@@ -325,6 +327,14 @@ package rtm_top_tests_pkg;
       end
       "reset_one_cycle_1", "reset_one_cycle_2": begin
         rtm_test_reset_one_cycle test = new(env, name);
+        return test;
+      end
+      "pyr_4095_rows": begin
+        rtm_test_tall_pyramid test = new(env);
+        return test;
+      end
+      "deadline_no_flow_cycles": begin
+        rtm_test_no_flow_cycles test = new(env);
         return test;
       end
       default: return null;

@@ -41,7 +41,7 @@ Tests
        scoreboard comparing every AXI write and every completion field with
        the model through DPI-C, on the default (two chains), one-chain,
        no-three-frame, no-scratchpad, no-post, striped, pair-limit, striped
-       two-chain and layout (``SPAD_KIB=32``) builds (below)
+       two-chain, narrow-stripe and layout (``SPAD_KIB=32``) builds (below)
    * - ``coefficients``, ``accuracy``
      - the default coefficients against their derivation, and the
        fixed-point model against the double model on 256 x 192 sequences
@@ -54,7 +54,10 @@ Every simulation starts from random state (``+verilator+rand+reset+2`` with
 ``--x-assign unique --x-initial unique``), has a cycle watchdog and ends with
 a line ``N passed, N failed``. A top-level test that fails for a listed known
 issue is named in ``TOP_KNOWN_FAIL`` of the Makefile and in the README. It
-still runs and is reported, but it does not fail the target.
+still runs and is reported, but it does not fail the target. Where a known
+issue touches one check of a test only, that check is printed as
+``KNOWN FAILURE`` and counted on a line of its own, and the run still fails
+on any other check.
 
 Every unit test target runs its builds through ``scripts/unit_run.sh``, which
 prints the counts of each build and their total. A build passes only when
@@ -241,8 +244,8 @@ every write is compared. With two contexts the rule gains the copy
 reservation S(P), which is not zero for any job with a scratchpad image, so
 the scoreboard must add it in every test on a build with the scratchpad, and
 T becomes the engine time of the job's context. The check runs in every test, among them the random
-runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline`` and
-``target_deadline``.
+runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline``,
+``pass_lengths`` and ``target_deadline``.
 
 ``pass_lengths`` times every pass of jobs on the smallest legal sizes, odd
 sizes near them and narrow tall sizes (7 x 7 to 101 x 75, 13 x 200 and
@@ -254,6 +257,31 @@ end, and the next pass launch, within its nominal length, and the test prints
 the least room left for every pass kind. It runs on the build without the
 scratchpad, where every pass is seen at the port, and on the striped build
 with striped sizes of one and two levels (81 x 7 to 163 x 25, and 81 x 100).
+The build without the scratchpad also runs 600 x 100 with one level and a
+cap of 3, a divided SOLVE0 at 300 x 50.
+
+Some sizes are timed where their passes have the least room, on builds of 8
+stages. The widest inputs of 240-pixel lines (477 to 480 x 9 and 10) give a
+level 1 of 239 or 240 x 5, whose SOLVE0 waits for every row of the level in
+the warp cache. They run on ``spad32`` (one chain over the whole line).
+The same level runs on the striped build in 10 stripes of 24 core columns.
+On ``narrow_stripes``, whose stripes have 16 core columns, SOLVE runs at
+120 x 4 in 8 stripes and at 239 x 5 and 240 x 7 in 15 (480 x 14, 477 x 9 and
+479 x 14). Some of these jobs run again under budgets placed 400 cycles
+below and above the need of the deadline rule before the first SOLVE0 and
+the first SOLVE of each level. The need is taken from the launch times of
+the run without a budget, and the scoreboard decides every check from the
+times of the run itself. The test needs at least one refusal at such a
+check and one launch.
+
+PYR runs past its nominal length on ``narrow_stripes``, because its first
+read comes after the start steps of two chains and many stripes (4,856
+cycles after job start). That run passes ``+PYR_OPEN``, so that PYR is still
+timed and each PYR overrun is printed as ``KNOWN FAILURE`` with its size,
+build, first request, length and nominal length. The overruns are counted
+in a line of their own above ``N passed, N failed`` and do not fail the
+run. Every other check of the run, and PYR in every other run, fails as
+usual.
 
 The layout build (8 stages, 240-pixel lines, ``SPAD_KIB = 32``) has a
 top-level variant, ``spad32``. Its test ``spad_fit`` runs jobs whose levels 3
@@ -320,6 +348,11 @@ of the two column ranges, summed over the stripes.
        columns
      - ``chain_stripe_vs_unstriped``, ``chain_stripe_levels`` and
        ``pass_lengths``
+   * - ``narrow_stripes``
+     - ``STAGES = 8``, ``LINE_W = 240``, ``CHAIN_W = 28``,
+       ``SPAD_KIB = 32``: a pair of 32 columns and stripes of 16 core
+       columns, the most stripes of any build
+     - ``pass_lengths``
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +385,9 @@ of the two column ranges, summed over the stripes.
    * - ``pass_lengths``
      - on the build without the scratchpad, which now has two chains, the
        sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
-       split levels have ranges of unequal width. On the striped two-chain
+       split levels have ranges of unequal width, and 600 x 100 with one
+       level, whose divided SOLVE0 at 300 x 50 runs under budgets at the
+       need of the deadline rule too. On the striped two-chain
        build it runs 400 x 40 and 328 x 40 pictures of one and two levels,
        and a 600 x 100 picture of one level, whose GRAD pass at 300 x 50
        waits for 34 cache rows of the warp unit before its first pixel

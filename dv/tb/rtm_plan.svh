@@ -94,21 +94,27 @@ class rtm_plan;
         stripe.width - part.feed1_start;
   endfunction
 
-  // Pure SOLVE of a two-chain build: the larger of rows times the wider range
-  // and the du and G read beats at 0.7 beats a clock, plus the chain fill
+  // Pure SOLVE of a two-chain build, each stripe on its own: the larger of
+  // rows times the wider range and the du and G read beats at 0.7 beats a
+  // clock, plus the chain fill and the fixed fill
   function longint pair_solve_nominal(int level);
     rtm_stripe_t stripes[$];
     longint height = rtm_level_height(job.height, level);
-    longint total = 1024;
+    longint total = 0;
     rtm_level_stripes(rtm_level_width(job.width, level), stripes);
     foreach (stripes[i]) begin
       longint wide = wider_range(stripes[i]);
       longint beats = (stripes[i].width + 7) / 8 + (stripes[i].width + 3) / 4;
       longint rows = wide * height + row_cost(height);
       longint reads = (10 * beats * height + 6) / 7;
-      total += (rows > reads ? rows : reads) + longint'(stages) * (wide + 21);
+      total += (rows > reads ? rows : reads) + longint'(stages) * (wide + 21) + 1024;
     end
     return total;
+  endfunction
+
+  // One pixel a clock through one chain, with its fill
+  function longint iterate_nominal(longint width, longint height);
+    return width * height + row_cost(height) + longint'(stages) * (width + 21) + 1024;
   endfunction
 
   // Nominal length from the table of the interface specification (section Deadline)
@@ -117,19 +123,17 @@ class rtm_plan;
     longint height = rtm_level_height(job.height, level);
     case (kind)
       RTM_PASS_PYR: return pyr_nominal(job.width, job.height);
-      RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL: begin
-        if (kind == RTM_PASS_SOLVE && rtm_build::chains == 2) return pair_solve_nominal(level);
-        if (kind == RTM_PASS_SOLVE && striped(level)) begin
-          int widths[$];
-          longint total = 1024;
-          stripe_widths(level, widths);
-          foreach (widths[i])
-            total += longint'(widths[i]) * height + row_cost(height) +
-                longint'(stages) * (widths[i] + 21);
-          return total;
-        end
-        return width * height + row_cost(height) + longint'(stages) * (width + 21) + 1024;
+      RTM_PASS_SOLVE0: return iterate_nominal(width, height) + solve0_fill(width, height);
+      RTM_PASS_SOLVE: begin
+        int widths[$];
+        longint total = 0;
+        if (rtm_build::chains == 2) return pair_solve_nominal(level);
+        if (!striped(level)) return iterate_nominal(width, height);
+        stripe_widths(level, widths);
+        foreach (widths[i]) total += iterate_nominal(widths[i], height);
+        return total;
       end
+      RTM_PASS_FINAL: return iterate_nominal(width, height);
       RTM_PASS_GRAD: return width * height + row_cost(height) + warp_fill(width, height) + 1024;
       default: return width * height + row_cost(height) + 1024;
     endcase
@@ -138,6 +142,15 @@ class rtm_plan;
   // Rows down to 33 below the first output row, loaded at two pixels a clock
   static function longint warp_fill(longint width, longint height);
     return (height < 34 ? height : 34) * ((width + 1) / 2);
+  endfunction
+
+  // Warp cache wait of SOLVE0 and two rows of the gradient unit's row delay,
+  // and the later start of chain 1 when the level is divided
+  static function longint solve0_fill(longint width, longint height);
+    rtm_split_t part = rtm_split_range(int'(width), 0, int'(width) - 1);
+    longint fill = warp_fill(width, height) + 2 * ((width + 1) / 2);
+    if (part.split) fill += 21 * longint'(rtm_build::stages);
+    return fill;
   endfunction
 
   // Per-row term of every pass, 64 cycles a row

@@ -11,7 +11,8 @@ import numpy as np
 TEXTURE_SIZES = [(960, 540), (194, 40), (166, 56), (344, 56), (322, 40)]
 
 # The smallest legal sizes of one to four levels and odd sizes near them, for
-# the sweep of pass lengths, and narrow striped sizes for the striped build
+# the sweep of pass lengths, narrow striped sizes for the striped build, and
+# the widest inputs of 240-pixel lines
 SWEEP_SIZES = [
     (7, 7), (8, 7), (7, 12), (11, 9), (40, 7), (7, 40),
     (13, 13), (16, 14), (17, 15), (19, 20), (20, 13),
@@ -19,6 +20,7 @@ SWEEP_SIZES = [
     (49, 49), (51, 55), (55, 50), (101, 75),
     (81, 7), (97, 13), (163, 25),
     (13, 200), (61, 120), (81, 100),
+    (477, 9), (478, 10), (479, 9), (480, 9), (480, 10), (480, 14), (479, 14),
 ]
 
 # Sizes around the fit of levels 3 and 4 in a 32 KiB scratchpad

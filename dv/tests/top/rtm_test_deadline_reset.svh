@@ -40,9 +40,9 @@ class rtm_test_deadline_reset extends rtm_test_record_base;
   endtask
 
   // Nominal pass lengths of the deadline rule
-  function longint solve_nominal(int width, int height);
+  function longint solve0_nominal(int width, int height);
     return longint'(width) * height + rtm_plan::row_cost(height) + env.stages * (width + 21) +
-        1024;
+        1024 + rtm_plan::solve0_fill(width, height);
   endfunction
 
   function longint copy_nominal(int width, int height);
@@ -128,7 +128,7 @@ class rtm_test_deadline_reset extends rtm_test_record_base;
     // Budget every pass of the 64x48 job at its nominal length, plus a margin
     budget = pyr_cycles + Margin;
     for (int l = levels; l >= 1; l--)
-      budget += solve_nominal(rtm_level_width(Width, l), rtm_level_height(Height, l)) +
+      budget += solve0_nominal(rtm_level_width(Width, l), rtm_level_height(Height, l)) +
           copy_nominal(rtm_level_width(Width, l), rtm_level_height(Height, l));
     phase($sformatf("%0d levels: %0dx%0d job, budget %0d (PYR %0d)", levels, Width, Height,
                     budget, pyr_cycles));

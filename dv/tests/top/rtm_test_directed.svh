@@ -188,15 +188,14 @@ class rtm_test_directed extends rtm_test_record_base;
     return rtm_level_width(job.width, level) > env.stripe_w;
   endfunction
 
+  // Every stripe of a one-chain striped SOLVE pays the fill of a pass
   function longint striped_solve_nominal(int width, int height);
-    longint length = 1024;
+    longint length = 0;
     for (int low = 0; low < width; low += stripe_core()) begin
       int high = (low + stripe_core() < width) ? low + stripe_core() : width;
       int read_low = (low - env.stages > 0) ? low - env.stages : 0;
       int read_high = (high + env.stages < width) ? high + env.stages : width;
-      int read_width = read_high - read_low;
-      length += longint'(read_width) * height + rtm_plan::row_cost(height) +
-          env.stages * (read_width + 21);
+      length += iterate_nominal(read_high - read_low, height);
     end
     return length;
   endfunction

@@ -15,11 +15,13 @@ class rtm_test_four_levels extends rtm_test;
     return job;
   endfunction
 
-  // Nominal length of the longest level-1 pass, the slack of the deadline bound
-  function longint level1_pass();
-    longint width = rtm_level_width(Width, 1);
-    longint height = rtm_level_height(Height, 1);
-    return width * height + env.stages * (width + 21) + 1024;
+  // Nominal length of the longest level-1 pass, the slack of the deadline
+  // bound. FINAL is never longer than SOLVE0.
+  function longint level1_pass(rtm_job job);
+    rtm_plan plan = new(env.stages, job, env.chain_w);
+    longint later = plan.nominal(RTM_PASS_SOLVE, 1);
+    longint first = plan.nominal(RTM_PASS_SOLVE0, 1);
+    return later > first ? later : first;
   endfunction
 
   virtual task run();
@@ -51,9 +53,9 @@ class rtm_test_four_levels extends rtm_test;
       job.budget = 32'(budgets[i]);
       run_job(job);
       cycles = longint'(env.sb.last_record[RTM_CMPL_CYCLES_LSB+:32]);
-      rtm_report::check(cycles <= budgets[i] + level1_pass(),
+      rtm_report::check(cycles <= budgets[i] + level1_pass(job),
                         $sformatf("job of %0d cycles within budget %0d plus one pass of %0d",
-                                  cycles, budgets[i], level1_pass()));
+                                  cycles, budgets[i], level1_pass(job)));
     end
   endtask
 endclass

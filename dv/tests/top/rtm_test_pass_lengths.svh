@@ -320,9 +320,10 @@ class rtm_test_pass_lengths extends rtm_test_directed;
                           $sformatf("%s passes timed (%0d)", rtm_plan::kind_name(kind),
                                     kinds_timed[kind]));
     end
-    if (pyr_open)
-      rtm_report::note($sformatf("PYR ran past its nominal length in %0d jobs%s", pyr_overruns,
-                                 pyr_overruns == 0 ? ", so +PYR_OPEN can be taken out" : ""));
+    if (pyr_open && pyr_overruns > 0)
+      rtm_report::note($sformatf("PYR ran past its nominal length in %0d jobs", pyr_overruns));
+    if (pyr_open && pyr_overruns == 0)
+      rtm_report::note("PYR stayed within its nominal length in every job, so +PYR_OPEN can be taken out");
     phase($sformatf("%0d passes timed", passes_timed));
   endtask
 endclass

@@ -36,9 +36,6 @@ TOP_PARAMS_chain_striped := -GCHAINS=2 -GSTAGES=8 -GLINE_W=960 -GCHAIN_W=60 -GSP
 TOP_TESTS_chain_striped := chain_stripe_vs_unstriped chain_stripe_levels pass_lengths
 $(addprefix $(TOP_DIR)/chain_striped/,$(addsuffix .run,$(TOP_TESTS_chain_striped))): \
   $(TOP_DIR)/cases/.directed
-# A split SOLVE0 at a level of 300 x 50 runs past its one-pixel nominal
-# length (known issue in the README)
-TOP_KNOWN_FAIL += no_spad/pass_lengths
 $(TOP_DIR)/chain_striped/chain_stripe_vs_unstriped.run: $(MODEL_OUT)/rtm_model_run
 $(TOP_DIR)/chain_striped/chain_stripe_vs_unstriped.run: TOP_RUN_ARGS += +MODEL_RUN=$(MODEL_OUT)/rtm_model_run
 

@@ -1053,9 +1053,10 @@ The engine works for a context from the cycle it takes or resumes a job of
 that context until the job ends or is preempted (section Scheduling).
 ``CQ_CYCLES + CQ_PREEMPT_CYCLES`` is the time from job start to the last
 write response. The one exception is a job preempted at the boundary after
-PYR whose deadline check then ends it without flow (section Deadline). The
-preemption comes before that check, so the job resumes only to end, and the
-sum runs to the cycle in which it ends.
+its last pass (PYR, or GRAD at a striped coarsest level) whose deadline check
+then ends it without flow (section Deadline). The preemption comes before
+that check, so the job resumes only to end, and the sum runs to the cycle in
+which it ends.
 ``CQ_CYCLES`` includes the SPILL and RESTORE passes of the job and the gaps
 between its passes. For a job that was never preempted ``CQ_PREEMPTS`` and
 ``CQ_PREEMPT_CYCLES`` are 0 and ``CQ_CYCLES`` is the time from job start to

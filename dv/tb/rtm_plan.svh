@@ -158,8 +158,24 @@ class rtm_plan;
     return 64 * height;
   endfunction
 
+  // Cycles from the take to the first read of PYR, the layout walking all
+  // four levels and the stripes of each
+  static function longint pyr_start(int width0);
+    longint start = 848;
+    int core = rtm_build::stripe_w() - 2 * rtm_build::stages;
+    if (core < 1) core = 1;
+    for (int l = 1; l <= 4; l++) begin
+      longint width = (longint'(width0) + (1 << l) - 1) >> l;
+      bit wide = width > rtm_build::stripe_w() && (rtm_build::chains == 1 || rtm_build::can_stripe());
+      longint count = (width + core - 1) / core;
+      if (rtm_build::chains == 1) start += wide ? count + 69 : 0;
+      else start += wide ? 143 * count + 1 : 143;
+    end
+    return start;
+  endfunction
+
   static function longint pyr_nominal(int width0, int height0);
-    return (longint'(width0) * height0 + 3) / 4 + row_cost(height0) + 2048;
+    return (longint'(width0) * height0 + 3) / 4 + row_cost(height0) + pyr_start(width0) + 1200;
   endfunction
 
   // A pass moves at most one pixel a clock through a chain, PYR at most four

@@ -20,8 +20,3 @@ TOP_VARIANTS += narrow_stripes
 TOP_PARAMS_narrow_stripes := -GCHAINS=2 -GSTAGES=8 -GLINE_W=240 -GCHAIN_W=28 -GSPAD_EN=1 -GSPAD_KIB=32 -GPOST_EN=1 -GTRI_EN=1
 TOP_TESTS_narrow_stripes := pass_lengths
 $(TOP_DIR)/narrow_stripes/pass_lengths.run: $(TOP_DIR)/cases/.directed
-# PYR runs past its nominal length here, because the start steps of two
-# chains and many stripes come before its first read (README known issues).
-# Its two checks are known failures, counted in the log. Remove the argument
-# to make them fail the run again.
-$(TOP_DIR)/narrow_stripes/pass_lengths.run: TOP_RUN_ARGS += +PYR_OPEN

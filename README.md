@@ -134,10 +134,13 @@ the mutant table.
 
 Every figure below names the make target that measured it. The memory model
 of the target runs gives 200 cycles of read and write latency and 30 % random
-stalls on every channel. The pass lengths and the least room against the
-nominal lengths were measured while the nominal chain fill counted 16
-enables a stage. It now counts 20, which adds `4 * STAGES` cycles to every
-iterating pass's nominal length, and those targets have not been run again.
+stalls on every channel. The full-size runs (`make target-*`) were made with
+the earlier nominal lengths: a chain fill of 16 enables a stage, no cache term
+for SOLVE0, one fixed fill for a striped SOLVE and a PYR fill of 2,048. Every
+change since has made the nominal lengths longer, so the passes of those runs
+lie within the present ones with more room than the table gives, but the
+deadline runs (`make target-deadline`, `target-deadline-slow`), whose refusals
+follow the nominal lengths, have not been run again.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
@@ -151,7 +154,7 @@ iterating pass's nominal length, and those targets have not been run again.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 3,144,030 cycles with a budget of 3,201,824 (met, measured while the chain fill counted 16 enables a stage, and not run again since it counts 20) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
-| Every pass against its nominal length, 7 x 7 to 101 x 75 and tall or wide pictures, one to four levels, both modes, required memory model | every pass within its nominal length | all passes within, least room 439 cycles (SOLVE0) in the build without the scratchpad, measured when it had one chain, 549 cycles (SOLVE) in the striped build, and 521 cycles (SOLVE0) in the two-chain striped build, whose GRAD passes at striped levels of 164 x 20 to 300 x 50 keep at least 1,572 cycles | `make test-top` (`no_spad/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`) |
+| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 626 cycles (PYR at 1920 x 7) and 729 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
@@ -179,7 +182,7 @@ iterating pass's nominal length, and those targets have not been run again.
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 26 min 41 s on 8 cores with nothing else running, 209 CPU-minutes in all (`mutants` 68, `test-top` 57, `formal` 51). This run had the earlier build options and proof list, and left about 16 GB under `build/` | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +73.1 ps setup, +2.6 ps hold (met), on the two-chain RTL at full size before the present sequencer and pyramid repairs, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
 | The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed) | `make gls-test GLS_TEST=spad_fit` |
@@ -193,35 +196,34 @@ default two-chain build (`make synth`):
 | Unit | Standard cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|---|
 | csr (two register pages) | 42,402 | 8,213 | 26 fakeregfile_32x46 | 8,081.0 | +778.2 | +2.6 (reset) |
-| seq (two job states and the scheduler) | 66,689 | 9,731 | none | 9,121.9 | +73.1 | +13.7 |
+| seq (two job states and the scheduler) | 66,936 | 10,363 | none | 9,320.7 | +147.3 | +13.7 |
 | dma (with the copy path) | 85,989 | 15,937 | 8 fakeregfile_128x64, 36 fakeregfile_64x64 | 22,719.6 | +353.8 | +2.6 |
 | spad | 67,640 | 6,027 | 64 fakeram7_256x256 | 183,865.4 | +699.1 (reset) | +21.2 |
-| pyr | 51,547 | 6,480 | 15 fakeregfile_128x64 | 11,199.3 | +280.9 | +37.9 |
+| pyr | 52,078 | 6,484 | 15 fakeregfile_128x64 | 11,255.3 | +383.4 | +37.9 |
 | warp | 74,043 | 5,611 | 260 fakeregfile_128x64 | 79,764.0 | +144.1 | +22.3 |
 | grad | 51,760 | 6,133 | 16 fakeregfile_128x64 | 11,510.1 | +350.3 | +33.6 |
-| iter (two chains of 32 stages) | 1,813,915 | 233,087 | 596 fakeregfile_128x64 | 410,496.1 | +193.5 | +22.3 |
+| iter (two chains of 32 stages) | 1,811,227 | 233,087 | 596 fakeregfile_128x64 | 409,508.9 | +214.2 | +22.3 |
 | prop | 1,453 | 290 | none | 216.4 | +876.2 | +51.1 |
 | post | 27,257 | 3,949 | 8 fakeregfile_128x64 | 5,910.1 | +173.5 | +42.4 |
 | glue and ports | 5,487 | 1,063 | none | 792.8 | +560.1 (outputs +442.5) | +33.8 (outputs +47.3) |
-| whole top | 2,288,182 | 296,521 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 743,676.7 | +73.1 | +2.6 |
+| whole top | 2,286,272 | 297,157 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 742,944.3 | +144.1 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. The area is the Liberty area of the
 cells and macros as synthesized, before the buffering of the timing run.
 These are estimates before placement, with ideal clocks and no wires, and
 they move by tens of picoseconds between runs of the same RTL. The run
-took 30 minutes on an 8-core machine shared with other builds, with three
+took 30 minutes on an 8-core machine shared with other builds, with four
 modules mapped at a time: 6 minutes of elaboration and mapping, 12 minutes
-for the repair of the linked top and 4 minutes for the bus report. The timing run of the one-chain build before peaked at 9.9 GiB of
-memory. This run used the RTL before the present sequencer (nominal lengths,
-job count and registered layout operands) and pyramid unit (row count of a
-4095-row picture), and `rtm_seq` was synthesized alone on the present RTL
-(below).
+for the repair of the linked top and 4 minutes for the bus report. An earlier
+timing run of the same design peaked at 9.9 GiB of memory.
 
-The worst setup path of the top, +73.1 ps, lies in the memory layout of
-`rtm_seq` (43 cells from a copy of the level index of the first context's
-layout into its multiplier), and the next end points of the same layout lie
-within 45 ps of it. `rst_n` is timed like every other input, with a quarter
+The worst setup path of the top, +144.1 ps, lies in the bilinear sampler of
+`rtm_warp` (33 cells). The worst of `rtm_seq`, +147.3 ps, runs 42 cells from
+the level of a job state into the stripe unit. The memory layout of
+`rtm_seq` reads registered copies of the level it walks, so no step selects an
+operand by the level index ahead of an add, and it is not among the
+worst paths. `rst_n` is timed like every other input, with a quarter
 period outside the block. It reaches the units without a cell before
 placement, as the layouts of the units assume, and its worst paths are
 +524.2 ps of setup (18 cells into the issue logic of RD5 in `rtm_dma`) and
@@ -235,8 +237,8 @@ path that leaves a unit and comes back through another count on its
 launching side. The full-size run timed 147 of the 168 buses. The other 21
 have no constrained path: the APB protection bits and 18 row and frame flags
 that the receiving unit does not read, and the row and frame flags of
-`rtm_post`, whose 4 loads each see no constrained path. 66 buses have more
-than 8 cells on one side, and these six on both:
+`rtm_post`, whose 4 loads each see no constrained path. 65 buses have more
+than 8 cells on one side, and these five on both:
 
 | Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
@@ -244,10 +246,9 @@ than 8 cells on one side, and these six on both:
 | `u_iter` `s_grad_two` | +450.4 | pass configuration register of `rtm_seq` | take counter of the divider | 14, 15 |
 | `u_iter` `s_du_two` | +610.9 | pass configuration register of `rtm_seq` | take counter of the divider | 10, 14 |
 | `u_iter` `m_rec_ready` | +696.4 | output FIFO count of `rtm_post` | read pointer of chain 0's pair FIFO | 13, 15 |
-| `u_csr` `m_desc_ready` | +918.0 | job state of `rtm_seq` | descriptor queue count of `rtm_csr` | 9, 11 |
 | `u_prop` `s_rec_valid` | +919.3 | join flag of `rtm_iter` | output FIFO count of the warp unit's upsampler | 10, 9 |
 
-All six meet timing in the linked top, but each side is deeper than the
+All five meet timing in the linked top, but each side is deeper than the
 quarter period that the layout of a single unit assumes outside its ports.
 The request and ready of the scratchpad, flagged on both sides in the
 one-chain run, now have at most 8 cells on their capturing side in
@@ -369,10 +370,9 @@ weakness found in review.
 |---|---|
 | `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Setup miss in `rtm_seq` | The full-size synthesis of the two-chain default misses timing by 16.4 ps before placement (`make synth`). Start point: a copy of bit 0 of the level index of the second context's memory layout (`u_seq/_108264_`, the same input as `g_ctx[1].u_ctx.u_layout.index_reg[0]`). End point: `u_seq/g_ctx[1].u_ctx.u_layout.next_zero_reg[31]`. 42 cells, 25 of them the buffer chain of the pre-placement repair on the index's fan-out, the rest the operand selection and the 32-bit add. Slack -16.4 ps, the only failing end point. The RTL has not been changed for it. A register stage on the selected operands would shorten the path, but it adds a clock to each step of the layout's sequence and has not been tried. |
-| Timing margin | Apart from the miss above, the worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). Three more end points of the same memory layout in `rtm_seq` lie within 40 ps of zero. |
+| Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
-| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in the run of the integrated RTL, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The full-size run of the two-chain default misses by 16.4 ps in the same memory layout (above). The layout of `rtm_seq` has not been run on this RTL. |
+| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +147.3 ps in the full-size top and +102.0 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`). The layout of `rtm_seq` has not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `make ci` used 219 CPU-minutes at 4 jobs on a shared machine and the last `.ci/run` 209 on 8 quiet cores, so a 2-core machine may need up to about 110 minutes, within the 120-minute limit but well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Most of it is the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. |
@@ -385,11 +385,9 @@ weakness found in review.
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |
 | Counterexamples of abc engines | `yosys-witness` stops with an internal assertion on an abc trace of a harness read with `read_slang` (`iter_chain`), so such a failure comes without a trace and must be rerun with `smtbmc`. |
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
-| SOLVE0 of two chains at a narrow, short level | `pass_lengths` of the build without the scratchpad (a known failure of `make test-top`) times a split SOLVE0 pass at a level of 300 x 50, which takes up to 31,708 cycles from launch to the next launch against its nominal 29,496 with the required memory model, so the deadline bound can be exceeded by that margin at such levels. At full size the same pass stays within its nominal length (`make target-default`). A second output FIFO of a whole row for chain 1 was tried and did not change the length, so the cause has not been found. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
-| Nominal chain fill at top level | The chain fill of the nominal lengths was raised from 16 to 20 enables a stage in the sequencer, the interface chapter and the testbench formulas. `make test-iter-pair` and `make test-seq` were run on it, but `make test-top` (whose deadline tests and `pass_lengths` use the nominal lengths) and the target runs have not been run since. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
-| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it misses by 16.4 ps in `rtm_seq`. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to RD5 runs 19 cells in `rtm_iter` and 18 in `rtm_dma` (+306.4 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128, and `rtm_seq` (64,897 cells after synthesis with two chains, `make pnr-check`) is past the size that has been laid out flat on this flow. The simulation builds named after the layout size (`spad32`, the gate-level build, the sequencer's `pnr` build) still use the one-chain line length. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128, and `rtm_seq` (64,897 cells after synthesis with two chains, `make pnr-check`) is past the size that has been laid out flat on this flow. The simulation builds named after the layout size (`spad32`, the gate-level build, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
@@ -410,4 +408,7 @@ weakness found in review.
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |
 | Scheduler choice in equal mode | The pick in equal mode is proved only where `a_batch_abort` (`sched:batch` of `make formal`) needs it, after an abort of the context that was given the engine, and is otherwise checked in simulation (`x_equal` and the third part of `x_abort_batch` in `make test-seq`, and the random two-context runs). After reset the preference register and `run_ctx` both hold context 0, so if both contexts became ready for the first pick after reset, the engine would go to context 0 and not to the other context of `GSTATUS.RUN_CTX`. One APB port cannot make both ready in that cycle, because the first push is picked at once. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
-| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. |
+| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`.. The deadline runs `make target-deadline` and `target-deadline-slow` decide with the nominal lengths and have not been run since the chain fill, the SOLVE0 cache term, the per-stripe fill and the PYR start changed them. |
+| Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, `narrow_stripes/pass_lengths`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
+| CQ_CYCLES after a preemption at a striped GRAD | The interface chapter lets a job preempted at the boundary after GRAD at a striped coarsest level, and then refused without flow, count to its record, as after PYR. The scoreboard applies that exception only to a job whose one pass was PYR, so it would report such a job as wrong. No top-level test reaches this case, and the sequencer unit test checks only the refusal after GRAD without a preemption. |
+| Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_no_resp_in_reset` (`rtm_spad_sva`), `a_reset_quiet` (`rtm_dma_sva`) and `a_reset_streams` check only from the second reset edge, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build) never exercises them. |

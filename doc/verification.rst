@@ -292,15 +292,11 @@ the run without a budget, and the scoreboard decides every check from the
 times of the run itself. The test needs at least one refusal at such a
 check and one launch.
 
-PYR runs past its nominal length on ``narrow_stripes``, because its first
-read comes after the start steps of two chains and many stripes, 4,856
-cycles after job start in ``narrow_stripes/pass_lengths``. That run passes
-``+PYR_OPEN``, so that PYR is still timed and each PYR overrun is printed as
-``KNOWN FAILURE`` with its size, build, first request, length and nominal
-length. The overruns are counted
-in a line of their own above ``N passed, N failed`` and do not fail the
-run. Every other check of the run, and PYR in every other run, fails as
-usual.
+PYR is timed in every run of ``pass_lengths``. Its first read comes after
+the start steps of the job, which grow with the chains and the stripes
+(4,856 cycles after job start in ``narrow_stripes/pass_lengths``), and its
+nominal length counts them as the interface chapter (section Deadline)
+gives.
 
 The layout build (8 stages, 240-pixel lines, ``SPAD_KIB = 32``) has a
 top-level variant, ``spad32``. Its test ``spad_fit`` runs jobs whose levels 3

@@ -1,8 +1,6 @@
 // Every pass of the smallest and odd sizes against its nominal length
 
 class rtm_test_pass_lengths extends rtm_test_directed;
-  localparam string PyrIssue = "PYR past its nominal length";
-
   // Caps are drawn by pick_caps unless fixed. A shape with budgets runs
   // again under budgets at the need of the deadline rule.
   typedef struct {
@@ -24,15 +22,10 @@ class rtm_test_pass_lengths extends rtm_test_directed;
   int unsigned refused_at_target = 0;
   int unsigned launched_target = 0;
 
-  // +PYR_OPEN: PYR is still timed, but an overrun is a known failure
-  bit          pyr_open;
-  int unsigned pyr_overruns = 0;
-
   function new(rtm_env test_env);
     super.new(test_env);
     name = "pass_lengths";
     foreach (least_margin[i]) least_margin[i] = 64'h7FFF_FFFF_FFFF_FFFF;
-    pyr_open = $test$plusargs("PYR_OPEN");
   endfunction
 
   function shape_t drawn(int width, int height, int levels, bit three_frame);
@@ -170,7 +163,6 @@ class rtm_test_pass_lengths extends rtm_test_directed;
       longint next = i + 1 < plan.passes.size() ? plan.passes[i+1].start_high : job_end;
       longint period = next - pass.start_low;
       longint length = plan.length_high(i);
-      bit open = pass.kind == RTM_PASS_PYR && pyr_open;
       string what = $sformatf("%s: %s%0d, launch %0d to %0d, last response %0d, next launch by %0d",
                               job.describe(), rtm_plan::kind_name(pass.kind), pass.level,
                               pass.start_low, pass.start_high, pass.end_high, next);
@@ -182,22 +174,12 @@ class rtm_test_pass_lengths extends rtm_test_directed;
         rtm_report::note($sformatf("PYR %0dx%0d on %s: first request %0d cycles after job start, length up to %0d, to the next launch up to %0d, nominal %0d",
                                    job.width, job.height, build_name(), pass.first_request, length,
                                    period, pass.nominal));
-      if (open && (length > pass.nominal || period > pass.nominal)) pyr_overruns++;
-      if (open) begin
-        rtm_report::check_known(length <= pass.nominal, PyrIssue,
-                                $sformatf("%s: length up to %0d within the nominal %0d", what,
-                                          length, pass.nominal));
-        rtm_report::check_known(period <= pass.nominal, PyrIssue,
-                                $sformatf("%s: launch to the next launch up to %0d within the nominal %0d",
-                                          what, period, pass.nominal));
-      end else begin
-        rtm_report::check(length <= pass.nominal,
-                          $sformatf("%s: length up to %0d within the nominal %0d", what, length,
-                                    pass.nominal));
-        rtm_report::check(period <= pass.nominal,
-                          $sformatf("%s: launch to the next launch up to %0d within the nominal %0d",
-                                    what, period, pass.nominal));
-      end
+      rtm_report::check(length <= pass.nominal,
+                        $sformatf("%s: length up to %0d within the nominal %0d", what, length,
+                                  pass.nominal));
+      rtm_report::check(period <= pass.nominal,
+                        $sformatf("%s: launch to the next launch up to %0d within the nominal %0d",
+                                  what, period, pass.nominal));
       if (period > pass.nominal && plan.length_low(i) <= pass.nominal) within_gap++;
       passes_timed++;
       kinds_timed[pass.kind]++;
@@ -283,9 +265,6 @@ class rtm_test_pass_lengths extends rtm_test_directed;
     // Budgets apply the deadline rule at every check, and on this memory
     // the bound of one level-1 pass as well
     env.sb.memory_nominal = 1;
-    if (pyr_open)
-      rtm_report::note($sformatf("PYR is timed, and its overrun is a known failure (%s, +PYR_OPEN)",
-                                 PyrIssue));
 
     // PYR alone on the widest pictures, short and tall, and on a narrow tall
     // one, where it has the least room under its nominal length
@@ -320,10 +299,6 @@ class rtm_test_pass_lengths extends rtm_test_directed;
                           $sformatf("%s passes timed (%0d)", rtm_plan::kind_name(kind),
                                     kinds_timed[kind]));
     end
-    if (pyr_open && pyr_overruns > 0)
-      rtm_report::note($sformatf("PYR ran past its nominal length in %0d jobs", pyr_overruns));
-    if (pyr_open && pyr_overruns == 0)
-      rtm_report::note("PYR stayed within its nominal length in every job, so +PYR_OPEN can be taken out");
     phase($sformatf("%0d passes timed", passes_timed));
   endtask
 endclass

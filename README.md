@@ -154,7 +154,7 @@ follow the nominal lengths, have not been run again.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 3,144,030 cycles with a budget of 3,201,824 (met, measured while the chain fill counted 16 enables a stage, and not run again since it counts 20) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
-| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 626 cycles (PYR at 1920 x 7) and 729 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
+| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 734 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |

@@ -598,6 +598,7 @@ module rtm_seq_ctx #(
 
   // Build the completion record and hold the first error
   wire warp_pass_end = pass_end && (kind == RTM_PASS_SOLVE0 || kind == RTM_PASS_GRAD);
+  wire restore_end = bytes_add && copy && copy_restore;
 
   rtm_seq_report u_report (
       .clk            (clk),
@@ -608,6 +609,7 @@ module rtm_seq_ctx #(
       .hold           (preempted),
       .preempt        (yielded),
       .bytes_add      (bytes_add),
+      .restore_end    (restore_end),
       .warp_end       (warp_pass_end),
       .check_fail     (check_fail),
       .check_code     (bad_code),

@@ -13,6 +13,7 @@ module rtm_seq_report (
     input wire       hold,
     input wire       preempt,
     input wire       bytes_add,
+    input wire       restore_end,
     input wire       warp_end,
     input wire       check_fail,
     input wire [7:0] check_code,
@@ -102,12 +103,13 @@ module rtm_seq_report (
 
   // Note the count one clock after the last write response of every pass,
   // where a stop at that response leaves it, and whether the job was
-  // preempted since
+  // preempted since. A RESTORE writes no memory and only follows a
+  // preemption, so a job refused after it still counts to its end.
   always @(posedge clk) begin
     if (!rst_n || take) begin
       held_reg            <= 1'b0;
       response_cycles_reg <= 32'd0;
-    end else if (bytes_add) begin
+    end else if (bytes_add && !restore_end) begin
       held_reg            <= 1'b0;
       response_cycles_reg <= cycles_reg;
     end else if (hold) begin

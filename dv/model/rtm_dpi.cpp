@@ -830,9 +830,15 @@ CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCf
     written[p] = sum;
   }
 
-  // A job whose first deadline check ended it without flow can be
-  // preempted at the boundary after PYR, its only pass, before that check
-  const bool cut_after_pyr = result.expect.deadline && result.expect.no_flow && result.passes.size() == 1;
+  // A job whose deadline check ended it without flow can be preempted at the
+  // boundary after its last pass, before that check. The last pass is PYR,
+  // or GRAD at a striped coarsest level.
+  const int grad_kind = 6;
+  const size_t pass_count = result.passes.size();
+  const bool cut_without_flow =
+      result.expect.deadline && result.expect.no_flow &&
+      (pass_count == 1 || (pass_count == 2 && result.passes[1].kind == grad_kind &&
+                           result.passes[1].level == int(cfg.levels)));
 
   // Saved flags as the last matched SPILL left them at its boundary
   SavedPlanes saved;
@@ -875,7 +881,7 @@ CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCf
     bool repeat = false;
     const bool kept = log[i].kept;
     for (size_t b = saved_at; b < result.passes.size() && !matched; b++) {
-      if (b + 1 == result.passes.size() && !(cut_after_pyr && !kept)) continue;
+      if (b + 1 == pass_count && !(cut_without_flow && !kept)) continue;
       if (written[b] != pass_beats) continue;
       if (int(b) <= last_boundary) {
         repeat = true;

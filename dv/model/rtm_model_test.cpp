@@ -1624,6 +1624,30 @@ void test_dpi_stripes(const std::string& dir) {
   report("DPI job check, both readings of a striped stop point", ok && results[0] == 0 && results[1] == 0 && results[2] > 0,
          std::to_string(results[0]) + ", " + std::to_string(results[1]) + " and " + std::to_string(results[2]) +
              " mismatches");
+
+  // A preemption after GRAD at a striped coarsest level, of a job that the
+  // check before its first SOLVE ended there, and of the same job run on
+  rtm::JobCfg single = cfg;
+  single.levels = 1;
+  single.caps[0] = 2;
+  pack_desc(single, desc);
+  rtm::Engine cut_engine(build), full_engine(build);
+  const rtm::JobResult cut = cut_engine.run_job(single, reader, {true, 1, 0}, 2);
+  const rtm::JobResult full = full_engine.run_job(single, reader, {});
+  const bool shape = cut.passes.size() == 2 && cut.passes[1].kind == 6 && cut.passes[1].level == 1 &&
+                     cut.expect.deadline && cut.expect.no_flow;
+  int after_grad[2];
+  const rtm::JobResult* runs[2] = {&cut, &full};
+  for (int k = 0; k < 2; k++) {
+    replay(*runs[k], -1, ~0u);
+    rtm_dpi_log_mark(0);
+    rtm::pack_cmpl(runs[k]->expect, cmpl);
+    after_grad[k] = rtm_dpi_job_check(desc, cmpl, 1);
+  }
+  report("DPI job check, preemption after GRAD at a striped coarsest level of a job cut there",
+         ok && shape && after_grad[0] == 0 && after_grad[1] > 0,
+         kinds_text(cut) + "cut with " + std::to_string(after_grad[0]) + " mismatches, " + kinds_text(full) +
+             "run on with " + std::to_string(after_grad[1]));
 }
 
 // Two chains: the pair's width decides stripes and the size check, and the

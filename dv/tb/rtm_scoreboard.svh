@@ -78,6 +78,10 @@ class rtm_scoreboard;
   int unsigned       spilled_preemptions = 0;
   int unsigned       saved_preemptions = 0;
 
+  // Done jobs preempted after GRAD at a striped coarsest level and then
+  // ended without flow, held to their record
+  int unsigned       cut_after_grad_jobs = 0;
+
   virtual rtm_sys_if sys;
   virtual rtm_axi_if axi;
   rtm_axi_mem        mem;
@@ -341,7 +345,8 @@ class rtm_scoreboard;
     elapsed = now - entry.start;
 
     // A done job resumes before its record, even one that its deadline
-    // check ends without flow after a preemption at the boundary after PYR.
+    // check ends without flow after a preemption at the boundary after PYR,
+    // or after GRAD at a striped coarsest level.
     // A job aborted while preempted ends without resuming.
     if (entry.preempted) begin
       int k = entry.preemptions.size() - 1;
@@ -629,11 +634,34 @@ class rtm_scoreboard;
     if (sys.cmpl_fire[ctx] === 1'b1) on_cmpl(sys.cmpl_data[ctx*RTM_CMPL_W+:RTM_CMPL_W]);
   endfunction
 
+  // A done job preempted at the boundary after its last pass, PYR or GRAD
+  // at a striped coarsest level, and then ended without flow by the deadline
+  // check that follows the preemption
+  function bit cut_after_preemption(running_t entry, bit [31:0] status);
+    rtm_pass_t final_pass;
+    int coarsest = entry.job.levels;
+    if (entry.preemptions.size() == 0 || !status[RTM_CQS_DEADLINE] || !status[RTM_CQS_NO_FLOW])
+      return 0;
+    if (last_plan == null || last_plan.job.tag != entry.job.tag || last_plan.passes.size() == 0)
+      return 0;
+    final_pass = last_plan.passes[$];
+    if (last_plan.passes.size() == 2) begin
+      if (final_pass.kind != RTM_PASS_GRAD || final_pass.level != coarsest ||
+          !last_plan.striped(coarsest))
+        return 0;
+    end else if (last_plan.passes.size() != 1) begin
+      return 0;
+    end
+
+    // Take only a last preemption that left once that pass had ended, not
+    // one after PYR that GRAD followed
+    return entry.preemptions[$].leave_high + cycle_slack >= final_pass.end_low;
+  endfunction
+
   // Preemption fields of a record against the preemptions on the taps, both
   // exact for a done record. CQ_CYCLES plus CQ_PREEMPT_CYCLES of a done
   // record must be the time to the job's last write response within the
-  // slack, or to the record for a job preempted after PYR and then ended
-  // without flow by its deadline check.
+  // slack, or to the record for a job that cut_after_preemption selects.
   function void check_preemptions(running_t entry, bit [RTM_CMPL_W-1:0] record, longint elapsed);
     int seen = entry.preemptions.size();
     longint count = longint'(record[RTM_CMPL_PREEMPTS_LSB+:32]);
@@ -659,14 +687,16 @@ class rtm_scoreboard;
       rtm_report::note($sformatf("%s: CQ_PREEMPTS %0d and CQ_PREEMPT_CYCLES %0d, the taps show %0d and %0d",
                                  what, count, preempt_cycles, seen, away));
 
-    // Preempted after PYR and ended without flow: the time runs to the record
-    if (seen > 0 && status[RTM_CQS_DEADLINE] && status[RTM_CQS_NO_FLOW] && planned &&
-        last_plan.passes.size() == 1) begin
-      rtm_report::note($sformatf("%s: preempted after PYR and ended without flow, CQ_CYCLES plus CQ_PREEMPT_CYCLES run to the record",
-                                 what));
+    // Preempted after its last pass and ended without flow: the time runs to the record
+    if (cut_after_preemption(entry, status)) begin
+      rtm_pass_t final_pass = last_plan.passes[$];
+      string after = $sformatf("%s%0d", rtm_plan::kind_name(final_pass.kind), final_pass.level);
+      if (final_pass.kind == RTM_PASS_GRAD) cut_after_grad_jobs++;
+      rtm_report::note($sformatf("%s: preempted after %s and ended without flow, CQ_CYCLES plus CQ_PREEMPT_CYCLES run to the record",
+                                 what, after));
       rtm_report::check(job_time >= elapsed - cycle_slack && job_time <= elapsed + cycle_slack,
-                        $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d is %0d, the record came %0d cycles after the take (preempted after PYR, ended without flow)",
-                                  what, cycles, preempt_cycles, job_time, elapsed));
+                        $sformatf("%s: CQ_CYCLES %0d plus CQ_PREEMPT_CYCLES %0d is %0d, the record came %0d cycles after the take (preempted after %s, ended without flow)",
+                                  what, cycles, preempt_cycles, job_time, elapsed, after));
       return;
     end
 

@@ -465,12 +465,16 @@ aborted or error record must equal the count as well. For every done record
 ``CQ_CYCLES`` plus ``CQ_PREEMPT_CYCLES`` must be within 4 cycles of the time
 from the take to the job's last write response at the port, which the memory
 model counts without stray responses. A job preempted at the boundary after
-PYR and then ended without flow by its deadline check is held to the cycle
-of its record instead, as the interface chapter (section Completion queue)
-gives it. When the last pass of a done job writes only to the scratchpad,
-which can happen only when the deadline ends a job without flow after GRAD
-at a striped coarsest level, its end is not seen at the port, and the sum is
-only bounded by the earliest end that the port allows and by the record. The deadline checks take the
+its last pass, PYR or GRAD at a striped coarsest level, and then ended
+without flow by its deadline check is held to the cycle of its record
+instead, as the interface chapter (section Completion queue) gives it. The
+testbench takes the pass list from the model, decides that the level is
+striped from the descriptor and the build, and applies this only when the
+last preemption began after that pass had ended. When the last pass of
+another done job writes only to the scratchpad, which can happen only when
+the deadline ends a job without flow after GRAD at a striped coarsest level,
+its end is not seen at the port, and the sum is only bounded by the earliest
+end that the port allows and by the record. The deadline checks take the
 preempted cycles of these counts, so T has no more uncertainty with two
 contexts than with one. The counts follow ``seq_run_ctx`` and
 ``seq_preempted`` cycle by cycle, so a switch that the design makes some
@@ -597,6 +601,20 @@ copies.
        Its record fields and the sum of its cycle fields against the
        testbench's count
      - R21
+   * - ``ctx_deadline_after_grad``
+     - on the striped build, two low jobs whose coarsest level is striped
+       and outside the scratchpad (one level of 101 x 75 on context 0 and
+       two levels of 194 x 40 on context 1), each with caps of 2 and a
+       budget of the nominal PYR and GRAD. A job of the other context is
+       pushed once GRAD reads the coarsest level, so the low job is
+       preempted at the boundary after GRAD, and the check before its first
+       SOLVE then ends it without flow. The record must show ``DEADLINE``
+       and ``NO_FLOW`` at the coarsest level with no pass counted and one
+       preemption, the model must match that preemption to the boundary
+       after GRAD, and the sum of the cycle fields must be within 4 cycles
+       of the time from the take to the record and past the last write
+       response. A job that does not end this way fails the test
+     - R21
    * - ``ctx_traffic_tri``
      - a low job in three-frame mode preempted after SOLVE0 at level 4 and
        again after the next pass, whose SPILL copies du(4) alone. Its
@@ -696,6 +714,10 @@ every flag is clear after a level change and outside a job, that a SPILL
 runs only for a plane that is not saved and copies every such plane and no
 other, that a RESTORE copies the whole live image, and that a job gives up
 the engine without a SPILL only with its live image saved.
+Its case ``x_deadline_end`` preempts a low job at the boundary after PYR
+and, on the striped build, at the boundary after GRAD at a striped coarsest
+level, and the deadline check then ends the job without flow. The sum of its
+cycle fields must be within 4 cycles of the time from the take to its record.
 
 Boundary cycles
 ~~~~~~~~~~~~~~~

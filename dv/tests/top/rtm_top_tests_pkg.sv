@@ -43,6 +43,7 @@ package rtm_top_tests_pkg;
   `include "rtm_test_ctx_abort.svh"
   `include "rtm_test_ctx_global_abort.svh"
   `include "rtm_test_ctx_deadline.svh"
+  `include "rtm_test_ctx_deadline_after_grad.svh"
   `include "rtm_test_ctx_traffic_tri.svh"
   `include "rtm_test_ctx_saved.svh"
   `include "rtm_test_ctx_saved_striped.svh"
@@ -263,6 +264,10 @@ package rtm_top_tests_pkg;
       end
       "ctx_deadline_no_flow": begin
         rtm_test_ctx_deadline test = new(env, 1);
+        return test;
+      end
+      "ctx_deadline_after_grad": begin
+        rtm_test_ctx_deadline_after_grad test = new(env);
         return test;
       end
       "ctx_traffic_tri": begin

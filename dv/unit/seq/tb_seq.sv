@@ -2303,11 +2303,14 @@ module tb_seq #(
     return passes[i].t_start - t_take + ((low < high) ? low : high);
   endfunction
 
-  // Run a job without budget, then again with a budget between the check
-  // costs of observed passes i - 1 and i, which refuses pass i
-  task automatic refuse_at(input job_t job, input int kind, input int level, input int occurrence);
+  // Run a job without budget and give a budget between the check costs of
+  // observed passes i - 1 and i, which refuses pass i. Returns 0 when the
+  // pass is missing or the window is too narrow.
+  task automatic refusal_budget(input job_t job, input int kind, input int level,
+                                input int occurrence, output longint budget);
     int found, index;
     longint cost_before, cost_at;
+    budget = 0;
     job.budget = 0;
     run_job(job, FAULT_NONE, 0);
     found = 0;
@@ -2329,8 +2332,16 @@ module tb_seq #(
     cost_at = check_cost(job, index);
     check(cost_at > cost_before + 64, $sformatf(
           "budget window %0d..%0d is open", cost_before, cost_at));
+    if (cost_at > cost_before + 64) budget = (cost_before + cost_at) / 2;
+  endtask
+
+  // Run a job again with the budget that refuses the given pass
+  task automatic refuse_at(input job_t job, input int kind, input int level, input int occurrence);
+    longint budget;
+    refusal_budget(job, kind, level, occurrence, budget);
+    if (budget == 0) return;
     job.tag = $urandom;
-    job.budget = (cost_before + cost_at) / 2;
+    job.budget = budget;
     run_job(job, FAULT_NONE, 0);
   endtask
 
@@ -2531,6 +2542,8 @@ module tb_seq #(
   int seen_x_batch_abort;
   int seen_x_abort_giveup;
   int seen_x_equal_giveup;
+  int seen_x_end_after_pyr;
+  int seen_x_end_after_grad;
 
   // Offer the head of each queue while its completion queue has room
   initial
@@ -2688,6 +2701,19 @@ module tb_seq #(
       if (!found) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // A done job with DEADLINE and NO_FLOW whose last switch away came after
+  // its last pass, PYR or GRAD at a striped coarsest level. The passes of the
+  // job are in passes.
+  function automatic bit cut_after_preemption(input xjob_t j, input longint away_at[$]);
+    int last = passes.size() - 1;
+    if (int'(j.record[33:32]) != RTM_OUT_DONE || !j.record[36] || !j.record[35]) return 1'b0;
+    if (away_at.size() == 0 || last < 0 || !passes[last].completed) return 1'b0;
+    if (away_at[away_at.size()-1] <= passes[last].t_end) return 1'b0;
+    if (last == 0) return passes[0].kind == K_PYR;
+    return last == 1 && passes[1].kind == K_GRAD && passes[1].level == j.job.levels &&
+        striped(j.job, passes[1].level);
   endfunction
 
   // Check one finished job of a context against its own passes and copies
@@ -2886,9 +2912,21 @@ module tb_seq #(
     check(longint'(j.record[287:256]) == away, $sformatf(
           "context %0d tag %h preempted cycles %0d expected %0d", c, j.job.tag, j.record[287:256],
           away));
-    check(longint'(j.record[127:96]) + longint'(j.record[287:256]) == t_end + 1 - j.t_take,
-          $sformatf("context %0d cycles %0d + %0d make the wall time %0d", c, j.record[127:96],
-                    j.record[287:256], t_end + 1 - j.t_take));
+    if (cut_after_preemption(j, away_at)) begin
+      // Count to the record a job preempted after its last pass and then
+      // ended without flow, within the 4 cycles of check_end_cycles
+      longint ends = j.t_record + 1 - j.t_take;
+      longint sum = longint'(j.record[127:96]) + longint'(j.record[287:256]);
+      check(sum >= ends - 4 && sum <= ends + 4, $sformatf(
+            "context %0d cycles %0d + %0d of a job preempted after pass kind %0d and ended without flow make the time %0d to its record",
+            c, j.record[127:96], j.record[287:256], passes[passes.size()-1].kind, ends));
+      if (passes[passes.size()-1].kind == K_GRAD) seen_x_end_after_grad++;
+      else seen_x_end_after_pyr++;
+    end else begin
+      check(longint'(j.record[127:96]) + longint'(j.record[287:256]) == t_end + 1 - j.t_take,
+            $sformatf("context %0d cycles %0d + %0d make the wall time %0d", c, j.record[127:96],
+                      j.record[287:256], t_end + 1 - j.t_take));
+    end
 
     // The passes follow the rules of a job run alone
     current_job = j.job;
@@ -3152,6 +3190,66 @@ module tb_seq #(
       check_x_jobs(high ? 1 : queued, high ? queued : 1);
       check_x_log(high);
       check_x_batches(high, 1'b1);
+      x_end();
+    end
+  endtask
+
+  // Whether the low job's pass of a kind has been launched and has not ended
+  function automatic bit x_pass_running(input int c, input int kind);
+    foreach (xpass[i]) begin
+      if (xpass[i].ctx == c && !xpass[i].copy && xpass[i].p.kind == kind && !xpass[i].p.completed)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A low job preempted at the boundary after its last pass and then ended
+  // without flow by its deadline check: after PYR with a budget of 1, and in
+  // a striped build after GRAD at a striped coarsest level with a budget
+  // that refuses the first SOLVE
+  task automatic test_x_deadline_end();
+    for (int n = 0; n < (STRIPED_BUILD ? 2 : 1); n++) begin
+      bit after_grad = n == 1;
+      int kind = after_grad ? K_GRAD : K_PYR;
+      int guard = 0;
+      int reached_before = after_grad ? seen_x_end_after_grad : seen_x_end_after_pyr;
+      longint budget;
+      job_t job;
+
+      // Choose the job and its budget
+      if (after_grad) begin
+        job = striped_job(1);
+        job.caps = '{2, 2, 2, 2};
+        refusal_budget(job, K_SOLVE, 1, 1, budget);
+        if (budget == 0) continue;
+        job.tag = $urandom;
+        job.budget = budget;
+      end else begin
+        job = sized_job(14 + int'($urandom % 51), 14 + int'($urandom % 51), 1 + int'($urandom % 2));
+        job.caps = '{2, 2, 2, 2};
+        job.budget = 1;
+      end
+
+      // Push the high job while the last pass of the low job runs
+      x_begin($sformatf("a low job preempted after pass kind %0d and ended without flow", kind),
+              RTM_SCHED_CTX1_HIGH);
+      xq0.push_back(job);
+      while (!x_pass_running(0, kind) && guard < JOB_TIMEOUT) begin
+        @(negedge clk);
+        guard++;
+      end
+      check(guard < JOB_TIMEOUT, $sformatf("the low job launches pass kind %0d", kind));
+      xq1.push_back(small_job());
+      x_settle();
+      check_x_jobs(1, 1);
+      check_x_log(1);
+      check_x_batches(1, 1'b1);
+
+      // Check that the job reached the case
+      check(xjobs0.size() == 1 && xjobs0[0].done && xjobs0[0].record[36] && xjobs0[0].record[35] &&
+                xjobs0[0].record[255:224] == 1 &&
+                (after_grad ? seen_x_end_after_grad : seen_x_end_after_pyr) == reached_before + 1,
+            $sformatf("the low job was preempted after pass kind %0d and ended without flow", kind));
       x_end();
     end
   endtask
@@ -3891,6 +3989,7 @@ module tb_seq #(
     end
     if (case_on("x_equal")) test_x_equal();
     if (case_on("x_preempt")) test_x_preempt(12);
+    if (case_on("x_deadline_end")) test_x_deadline_end();
     if (case_on("x_flood")) test_x_flood();
     if (case_on("x_repeat")) test_x_repeat();
     if (case_on("x_abort")) test_x_abort();
@@ -3906,6 +4005,8 @@ module tb_seq #(
     $display(
         "scenarios: saved planes spill du alone %0d spill with saved flow %0d no spill %0d (striped %0d)",
         seen_x_spill_du, seen_x_spill_kept_flow, seen_x_no_spill, seen_x_no_spill_striped);
+    $display("scenarios: two contexts, deadline ends without flow after a preemption after PYR %0d after GRAD %0d",
+             seen_x_end_after_pyr, seen_x_end_after_grad);
     if (cases == "") begin
       check(seen_x_preempt > 0 && seen_x_batch > 0 && seen_x_abort_preempted > 0 &&
                 seen_x_halted_high > 0 && seen_x_abort_boundary == 2 && seen_x_batch_abort == 2 &&

@@ -410,5 +410,5 @@ weakness found in review.
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`.. The deadline runs `make target-deadline` and `target-deadline-slow` decide with the nominal lengths and have not been run since the chain fill, the SOLVE0 cache term, the per-stripe fill and the PYR start changed them. |
 | Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, `narrow_stripes/pass_lengths`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
-| CQ_CYCLES after a preemption at a striped GRAD | The scoreboard and the model's job check accept a job preempted at the boundary after GRAD at a striped coarsest level and then ended without flow, and hold the sum of its cycle fields to its record, as the interface chapter gives it. `x_deadline_end` of `make test-seq` reaches the case on the striped build. `ctx_deadline_after_grad` of `make test-top` (striped build) is written to reach it with coarsest levels 1 and 2 but has not been run yet. No test preempts a job after GRAD at a striped coarsest level held in the scratchpad (level 3 or 4), where the live image of the chapter's rule holds A(l) while the model takes the image at the boundary after a job's last pass as empty, nor such a job in three-frame mode or on a build whose stripes are divided between two chains. |
+| CQ_CYCLES after a preemption at a striped GRAD | The scoreboard and the model's job check accept a job preempted at the boundary after GRAD at a striped coarsest level and then ended without flow, and hold the sum of its cycle fields to its record, as the interface chapter gives it. `x_deadline_end` of `make test-seq` reaches the case on the striped build. `ctx_deadline_after_grad` of `make test-top` (striped build) is written to reach it with coarsest levels 1 and 2 but has not been run yet. No committed test preempts a job after GRAD at a striped coarsest level held in the scratchpad (level 3 or 4). A probe on a copy of `x_deadline_end` (striped unit build, 330 x 32 with three levels) showed the sequencer spilling A(3) at that boundary, restoring it on return and ending the sum of the cycle fields at the end of the RESTORE, some cycles before the record, which the chapter's exception does not describe. The model's job check and the sequencer testbench take the image after a job's last pass as empty and would report that SPILL, and the scoreboard would hold the sum to the record. No test covers the case in three-frame mode or on a build whose stripes are divided between two chains. |
 | Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_no_resp_in_reset` (`rtm_spad_sva`), `a_reset_quiet` (`rtm_dma_sva`) and `a_reset_streams` check only from the second reset edge, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build) never exercises them. |

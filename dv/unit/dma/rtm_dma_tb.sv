@@ -1005,17 +1005,18 @@ module rtm_dma_tb #(
     end_case();
   endtask
 
-  // Reset in mid-traffic with the memory model, then a command in the first cycle
-  task automatic case_reset();
+  // Reset for extra + 1 clocks in mid-traffic with the memory model, then a command in the first
+  // cycle
+  task automatic case_reset(string name, int extra);
     rtm_dma_desc d;
-    begin_case("reset_mid_traffic");
+    begin_case(name);
     set_traffic(20, 24, 70);
     cfg_attr = 16'h0303;
     reset_all(3);
     for (int c = 0; c < NUM_CH; c += 2) cmd_q.push_back(fixed_desc(c, 2500, 12));
     run_cycles(250);
     if (mem.read_q.size() == 0 && mem.b_q.size() == 0) fail("nothing in flight at the reset");
-    reset_all(2);
+    reset_all(extra);
     mem.written.delete();
     mem.expected.delete();
     d = fixed_desc(1, 1000, 5);
@@ -2044,7 +2045,8 @@ module rtm_dma_tb #(
       case_stray_b_on_aw("stray_b_on_aw_all_channels", 5'b11111, 512);
     if (want("wr4_both_contexts")) case_wr4_contexts();
     if (want("split_solve_rate")) case_split_solve_rate();
-    if (want("reset_mid_traffic")) case_reset();
+    if (want("reset_mid_traffic")) case_reset("reset_mid_traffic", 2);
+    if (want("reset_one_clock")) case_reset("reset_one_clock", 0);
     if (want("throughput")) case_throughput();
     if (want("latency_200")) case_long_latency();
     if (want("spad_each_channel")) case_spad_each_channel();

@@ -1118,8 +1118,18 @@ previous edge, is low. ``a_switch_boundary`` indexes the owner two edges
 back and also skips the second edge. A ``$past`` or ``$stable`` in the
 consequent of ``|=>`` refers to the cycle of the antecedent, and an attempt
 that starts at a reset edge is disabled, so those properties need no such
-guard. The checker registers that keep design state for the next clock are
-cleared or gated by ``rst_n``.
+guard. The quiet AXI port after reset (``a_reset_quiet`` of ``rtm_dma_sva``)
+and the absence of scratchpad responses (``a_no_resp_in_reset`` of
+``rtm_spad_sva``) are checked at every edge that follows an edge sampling
+``rst_n`` low (``resetting_reg``), whatever the level of ``rst_n`` at the edge
+checked, so a reset of one clock exercises them too. The DMA streams are
+checked only from the second cycle of reset (``a_reset_streams`` of
+``rtm_dma_path_sva``), because the microarchitecture chapter does not give
+their state in the first cycle after a reset of one clock. ``running_reg``
+and ``resetting_reg`` start cleared, so the first edge of a simulation is
+taken neither as a clock of operation nor as following a reset edge. The
+checker registers that keep design state for the next clock are cleared or
+gated by ``rst_n``.
 
 ``make formal`` runs every task of the table below but twenty-five, which
 ``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
@@ -1194,9 +1204,11 @@ scheduler, the solver stage or chains or the DMA copy path.
        and the scratchpad have answered every request
      - bounded, 16 steps
    * - ``dma:ready``
-     - RREADY and BREADY high out of reset, no W before its AW, and from the
-       second cycle of reset no valid or ready toward memory, the streams or
-       the scratchpad, and no channel busy after it
+     - RREADY and BREADY high out of reset, no W before its AW, no valid or
+       ready at the AXI port and no channel busy in the cycle after every
+       edge that samples ``rst_n`` low, no valid or ready on the streams from
+       the second cycle of reset, and no scratchpad request while ``rst_n`` is
+       low
      - bounded, 20 steps
    * - ``dma:read``, ``read_legal``, ``write``, ``write_legal``
      - outstanding burst limits, with stray responses and without

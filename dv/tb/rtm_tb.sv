@@ -130,24 +130,30 @@ module rtm_tb #(
                                  rtm_report::passed, rtm_report::failed));
   end
 
-  // No port may take a transfer while the block is in reset
+  // No port may take a transfer after an edge that samples reset. The ports are checked at the
+  // next edge whatever rst_n is then, so that a reset of one clock is checked as well.
   logic reset_edge_seen = 1'b0;
   logic reset_violation = 1'b0;
+  logic reset_violation_now;
   always @(posedge clk) begin
-    if (sys.rst_n !== 1'b1) begin
-      if (reset_edge_seen) begin
-        if (apb.pready !== 1'b0 || axi.arvalid !== 1'b0 || axi.awvalid !== 1'b0 ||
-            axi.wvalid !== 1'b0 || axi.rready !== 1'b0 || axi.bready !== 1'b0 || sys.irq !== 1'b0) begin
-          if (!reset_violation)
-            rtm_report::fail($sformatf(
-                "during reset PREADY %b ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b irq %b",
-                apb.pready, axi.arvalid, axi.awvalid, axi.wvalid, axi.rready, axi.bready, sys.irq));
-          reset_violation <= 1'b1;
-        end
+    reset_violation_now = reset_violation;
+    if (reset_edge_seen) begin
+      if (apb.pready !== 1'b0 || axi.arvalid !== 1'b0 || axi.awvalid !== 1'b0 ||
+          axi.wvalid !== 1'b0 || axi.rready !== 1'b0 || axi.bready !== 1'b0 || sys.irq !== 1'b0) begin
+        if (!reset_violation)
+          rtm_report::fail($sformatf(
+              "after a reset edge PREADY %b ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b irq %b",
+              apb.pready, axi.arvalid, axi.awvalid, axi.wvalid, axi.rready, axi.bready, sys.irq));
+        reset_violation_now = 1'b1;
       end
+    end
+
+    // Report once the first edge out of reset has been checked
+    if (sys.rst_n !== 1'b1) begin
       reset_edge_seen <= 1'b1;
+      reset_violation <= reset_violation_now;
     end else if (reset_edge_seen) begin
-      rtm_report::check(!reset_violation, "every port held off during reset");
+      rtm_report::check(!reset_violation_now, "every port held off during reset");
       reset_edge_seen <= 1'b0;
       reset_violation <= 1'b0;
     end

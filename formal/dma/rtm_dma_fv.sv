@@ -607,13 +607,13 @@ module rtm_dma_fv #(
 `endif
     end
 `ifdef RTM_FV_CHECK_READY
-    if (checking && !rst_n && !past_rst_n_reg) begin
-      a_reset_quiet : assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
-                              !m_axi_rready && !m_axi_bready && m_rd_valid == 6'd0 &&
-                              s_wr_ready == 5'd0);
-    end
     if (checking && !past_rst_n_reg) begin
+      a_reset_quiet : assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
+                              !m_axi_rready && !m_axi_bready);
       a_reset_idle : assert (ch_busy == 11'd0);
+    end
+    if (checking && !rst_n && !past_rst_n_reg) begin
+      a_reset_streams : assert (m_rd_valid == 6'd0 && s_wr_ready == 5'd0);
     end
     if (!rst_n) begin
       a_spad_reset_quiet : assert (m_spad_rd_valid == 6'd0 && m_spad_wr_valid == 5'd0);

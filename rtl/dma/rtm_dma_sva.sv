@@ -221,9 +221,9 @@ module rtm_dma_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) {{(32 - WR_OUT_W) {1'b0}}, wr_out} <= MAX_WR_OUT);
 
   // Reset level at the previous edge. Both start cleared, so the first edge after time zero is
-  // never taken as a second clock of reset or of operation. A property that compares with a
-  // past value is disabled while running_reg is low, because at the first edge after a reset
-  // the past sample holds the state from before the reset edge.
+  // never taken as following a reset edge or a clock of operation. A property that compares
+  // with a past value is disabled while running_reg is low, because at the first edge after a
+  // reset the past sample holds the state from before the reset edge.
   reg running_reg;
   reg resetting_reg;
 
@@ -240,8 +240,10 @@ module rtm_dma_sva #(
   // Ready levels in and out of reset
   a_ready_high :
   assert property (@(posedge clk) rst_n && running_reg |-> m_axi_rready && m_axi_bready);
+  // Check the port after every reset edge whatever rst_n is now, so that a reset of one clock
+  // is checked as well.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && resetting_reg |->
+  assert property (@(posedge clk) resetting_reg |->
       !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
   // FIFOs and return walkers

@@ -48,7 +48,7 @@ module rtm_spad_sva #(
   wire [READS-1:0] fire = s_rd_valid & s_rd_ready;
 
   // Reset level at the previous edge. Both start cleared, so the first edge
-  // after time zero is never taken as a second cycle of reset or of operation.
+  // after time zero is never taken as following a reset edge or a cycle of operation.
   reg running_reg;
   reg resetting_reg;
 
@@ -181,8 +181,10 @@ module rtm_spad_sva #(
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> ready == {REQS{1'b0}});
 
+  // Check the responses after every reset edge whatever rst_n is now, so that a reset of one
+  // clock is checked as well.
   a_no_resp_in_reset :
-  assert property (@(posedge clk) !rst_n && resetting_reg |-> m_rd_resp == {READS{1'b0}});
+  assert property (@(posedge clk) resetting_reg |-> m_rd_resp == {READS{1'b0}});
 
   // Answer exactly the grants BANK_LAT cycles back, none from before a reset
   a_resp_slot :

@@ -411,4 +411,4 @@ weakness found in review.
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`.. The deadline runs `make target-deadline` and `target-deadline-slow` decide with the nominal lengths and have not been run since the chain fill, the SOLVE0 cache term, the per-stripe fill and the PYR start changed them. |
 | Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, `narrow_stripes/pass_lengths`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
 | CQ_CYCLES after a preemption at a striped GRAD | The interface chapter lets a job preempted at the boundary after GRAD at a striped coarsest level, and then refused without flow, count to its record, as after PYR. The scoreboard applies that exception only to a job whose one pass was PYR, so it would report such a job as wrong. No top-level test reaches this case, and the sequencer unit test checks only the refusal after GRAD without a preemption. |
-| Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_no_resp_in_reset` (`rtm_spad_sva`), `a_reset_quiet` (`rtm_dma_sva`) and `a_reset_streams` check only from the second reset edge, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build) never exercises them. |
+| Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_reset_streams` (`rtm_dma_path_sva`, and its copy in `dma:ready`) checks the read and write streams of the DMA only from the second reset edge, because the microarchitecture chapter does not say what they show in the first cycle after a reset of one clock, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build, `reset_one_clock` of `make test-dma`) never exercises it. |

@@ -130,10 +130,8 @@ touching the chain, and ``rtm_post`` writes G alone on WR0.
 The line caches of ``rtm_warp`` load two pixels a clock, and the first pixel
 of a pass that warps issues once rows 0 to ``min(H - 1, 33)`` are loaded. Its
 output therefore starts about ``min(H, 34) * ceil(W / 2)`` cycles after the
-first beat of RD1, and then runs at one pixel a clock. The GRAD nominal length
-of the interface specification counts this wait as a term of its own. SOLVE0
-waits alike, but its nominal length has no such term, so the wait must fit in
-the room that its per-row term and its fill leave.
+first beat of RD1, and then runs at one pixel a clock. The nominal lengths of
+GRAD and SOLVE0 in the interface chapter (section Deadline) count this wait.
 
 Unit behaviour by pass kind
 ---------------------------
@@ -749,7 +747,10 @@ Each job state counts its own job:
    * - T and the job cycle counter of the record
      - from the take of the job, every cycle in which ``run_ctx`` is the
        context and the engine holds its job. The record counter stops at the
-       last write response of the job
+       last write response of the job. A deadline check that ends the job
+       with nothing to write comes some cycles later, so ``rtm_seq_report``
+       notes the count at the end of every pass and copy and returns to that
+       value, unless the job has been preempted since
    * - cycles preempted
      - every cycle from the take to the record in which the job is in
        progress and the engine does not work for it

@@ -95,8 +95,8 @@ class rtm_plan;
   endfunction
 
   // Pure SOLVE of a two-chain build, each stripe on its own: the larger of
-  // rows times the wider range and the du and G read beats at 0.7 beats a
-  // clock, plus the chain fill and the fixed fill
+  // the wider range's pixels with the per-row term and the du and G read
+  // beats at 0.7 beats a clock, plus the chain fill and the fixed fill
   function longint pair_solve_nominal(int level);
     rtm_stripe_t stripes[$];
     longint height = rtm_level_height(job.height, level);

@@ -186,7 +186,7 @@ module rtm_seq_layout #(
   );
 
   // Warp cache fill of a level, min(H, 34) rows at two pixels a clock. The
-  // product is taken at ST_FILL, long after the few steps of this multiplier.
+  // product is read at ST_FILL and ST_SUM, long after this multiplier ends.
   wire [5:0] fill_rows = (this_height_reg > WARP_ROWS[11:0]) ? WARP_ROWS[5:0] :
       this_height_reg[5:0];
   wire [11:0] fill_pairs = {1'b0, this_width_reg[11:1]} + {11'd0, this_width_reg[0]};
@@ -538,7 +538,7 @@ module rtm_seq_layout #(
         stripe_nominal_reg[index_reg] <= stripe_pix_reg + fill_reg;
       end
 
-      // Keep the two-chain length of an undivided level or of its stripes
+      // Add a fixed fill to the two-chain term of a level or of every stripe
       ST_TERM_WAIT: begin
         if (!term_busy) begin
           solve_nominal_reg[index_reg] <= term + PASS_FIXED;

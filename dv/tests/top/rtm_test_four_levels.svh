@@ -15,8 +15,9 @@ class rtm_test_four_levels extends rtm_test;
     return job;
   endfunction
 
-  // Nominal length of the longest level-1 pass, the slack of the deadline
-  // bound. FINAL is never longer than SOLVE0.
+  // Nominal length of the longest level-1 pass, as FINAL is never longer
+  // than SOLVE0. The interface bound takes the longer of this and PYR, which
+  // at 128 x 96 is PYR, so this check is the stricter one.
   function longint level1_pass(rtm_job job);
     rtm_plan plan = new(env.stages, job, env.chain_w);
     longint later = plan.nominal(RTM_PASS_SOLVE, 1);

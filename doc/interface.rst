@@ -1049,18 +1049,17 @@ SPILL and RESTORE are counted, and scratchpad traffic is not. The clamped
 count covers both warped frames of every pass that warps (SOLVE0 and GRAD), as
 defined in the Datapath arithmetic chapter (section Warp).
 
-The engine works for a context from the cycle it takes or resumes a job of
-that context until the job ends or is preempted (section Scheduling).
-``CQ_CYCLES + CQ_PREEMPT_CYCLES`` is the time from job start to the last
-write response. The one exception is a job preempted at the boundary after
-its last pass (PYR, or GRAD at a striped coarsest level) whose deadline check
-then ends it without flow (section Deadline). The preemption comes before
-that check, so the job resumes only to end, and the sum runs to the cycle in
-which it ends.
+Section Scheduling gives the cycles in which the engine works for a
+context. ``CQ_CYCLES + CQ_PREEMPT_CYCLES`` is the time from job start to the
+last write response, and it can differ by up to 4 cycles from the handshake
+of that response, as T can (section Deadline). The one exception is a job
+preempted at the boundary after its last pass (PYR, or GRAD at a striped
+coarsest level) whose deadline check then ends it without flow. The
+preemption comes before that check, so the job resumes only to end, and the
+sum runs to the cycle in which it ends.
 ``CQ_CYCLES`` includes the SPILL and RESTORE passes of the job and the gaps
 between its passes. For a job that was never preempted ``CQ_PREEMPTS`` and
-``CQ_PREEMPT_CYCLES`` are 0 and ``CQ_CYCLES`` is the time from job start to
-the last write response.
+``CQ_PREEMPT_CYCLES`` are 0.
 
 Every field of a done record is defined as above. For an error or aborted
 record only ``CQ_TAG``, ``OUTCOME`` and ``ERR_CODE`` are defined. The other
@@ -1543,10 +1542,9 @@ of du behind its gradient and pipeline fill. PROP and ZERO have a fill of
 A pass that warps issues its first pixel only when the line cache holds every
 row that the first output row can sample, rows 0 to ``min(H - 1, 33)`` (the
 window ``bot`` of the datapath chapter, section Warp), and the cache loads two
-pixels a clock. The fill of GRAD counts this wait as
-``min(H, 34) * ceil(W / 2)`` cycles, 2,000 cycles at a level of 200 x 20.
-After the wait its rows run at one pixel a clock. SOLVE0 warps too, and its
-fill counts the same wait plus two rows at two pixels a clock for the
+pixels a clock. The fill of GRAD counts this wait, 2,000 cycles at a level of
+200 x 20. After the wait its rows run at one pixel a clock. SOLVE0 warps too,
+and its fill counts the same wait plus two rows at two pixels a clock for the
 gradient unit's row delay. When SOLVE0 is divided, chain 1 starts its rows
 behind chain 0, which costs up to 21 more cycles a stage.
 
@@ -1591,9 +1589,8 @@ responses of the last rows of every level. On a narrow picture its level-0
 rows take about 13 cycles each whatever the width. A level-0 row 1,920 pixels
 wide takes about 518 cycles, 38 more than at four pixels a clock.
 
-The test ``pass_lengths`` of ``make test-top`` times every pass of the
-smallest legal sizes, of odd and narrow tall sizes, and PYR of the widest
-picture, with the required memory model, against this table.
+The Verification chapter (section Pass times and the deadline) gives the
+runs that time every pass kind against this table.
 
 Every launched pass leaves room for its own write-out and for the copies of
 the images on the way, and the only unchecked pass apart from the copies is
@@ -1952,8 +1949,8 @@ error of the low job.
 For the default job at 1920 x 1080 the largest term is SOLVE0 at level 1,
 603,328 cycles with an empty image, so W_h is 603,392 cycles, and PYR follows
 at 590,140 cycles. The largest term with an image is that of SOLVE0 at
-level 2, 6,587 + 173,248 + 6,587 = 186,422 cycles, and a level-3 pass gives
-20,267 + 50,416 + 20,267 = 90,950 cycles.
+level 2, 6,587 + 173,248 + 6,587 = 186,422 cycles, and the largest at level 3
+is that of SOLVE0 too, 2,042 + 55,408 + 20,267 = 77,717 cycles.
 
 Bound of a preempted job
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -380,13 +380,12 @@ The test or run column names the make target that runs the covering test.
        so the deadline bound can be exceeded by that margin at such levels.
        The earlier striped builds ran only narrower striped levels.
      - Medium
-     - The warp unit issues the first pixel of a pass only when its line
-       cache holds rows 0 to ``min(H - 1, 33)``, and the cache loads two
-       pixels a clock, so GRAD spends ``min(H, 34) * ceil(W / 2)`` cycles
-       (2,000 at 200 x 20) before its first output, which its formula did not
-       count. The rows after that run at one pixel a clock. The GRAD nominal
-       length now adds that term, in the interface chapter, the sequencer
-       and both testbenches.
+     - The warp unit issues the first pixel of a pass only once its line
+       cache holds every row that the first output row can sample, and the
+       cache loads two pixels a clock, so GRAD waits before its first output,
+       which its formula did not count. The rows after that run at one pixel
+       a clock. The GRAD nominal length counts that wait (interface chapter,
+       section Deadline), and the sequencer and both testbenches follow it.
      - ``test-top`` ``pass_lengths`` (builds ``chain_striped`` and
        ``striped``), ``test-seq`` (every nominal length of the deadline
        checks against the testbench's formula)
@@ -400,10 +399,10 @@ The test or run column names the make target that runs the covering test.
        for that wait. A chain lag of 32 stages hides the wait on one chain,
        and 8 stages or two chains do not.
      - Medium
-     - SOLVE0 has its own nominal length, with
-       ``(min(H, 34) + 2) * ceil(W / 2)`` cycles for the cache wait and the
-       gradient unit's row, and ``21 * STAGES`` more when it is divided, in
-       the interface chapter, the sequencer and the testbench formulas.
+     - SOLVE0 has a nominal length of its own, which counts the cache wait,
+       two rows of the gradient unit's row delay and, when the level is
+       divided, the later start of chain 1 (interface chapter, section
+       Deadline). The sequencer and the testbench formulas follow it.
      - ``test-top`` ``pass_lengths`` (build ``no_spad`` and the 8-stage
        builds), ``test-seq``
      - passing
@@ -422,9 +421,9 @@ The test or run column names the make target that runs the covering test.
        with the lead of du behind its gradient, or of chain 1 from the
        clock the divider reaches its first column, plus 32 cycles.
      - ``test-iter-pair`` (the ``_fill`` cases), ``test-seq`` (every nominal
-       length of the deadline checks against the testbench's formula).
-       ``test-top`` has not been run since.
-     - passing in the unit tests
+       length of the deadline checks against the testbench's formula),
+       ``test-top`` ``pass_lengths`` (every build that runs it)
+     - passing
    * - R32
      - A striped SOLVE over few rows runs past its nominal length: two chains
        of 8 stages with 16 core columns a stripe take 7,109 cycles at 120 x 4
@@ -434,8 +433,9 @@ The test or run column names the make target that runs the covering test.
        stripe pays the memory latency and the steps between stripes, while
        the 1,024 cycles of fixed fill were counted once for the pass.
      - Medium
-     - Every stripe of a striped SOLVE has its own 1,024 cycles of fixed fill,
-       in the interface chapter, the sequencer and the testbench formulas.
+     - Every stripe of a striped SOLVE has a fixed fill of its own in the
+       nominal length (interface chapter, section Deadline), and the
+       sequencer and the testbench formulas follow it.
      - ``test-top`` ``pass_lengths`` (the 8-stage striped builds),
        ``test-seq``
      - passing

@@ -268,8 +268,9 @@ runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline``,
 ``pass_lengths`` times every pass of jobs on the smallest legal sizes, odd
 sizes near them and narrow tall sizes (7 x 7 to 101 x 75, 13 x 200 and
 61 x 120, one to four levels, two- and three-frame mode, caps that give every
-pass kind). It also times PYR alone on pictures 1,920 pixels wide, 7 and 120
-rows tall, and on a picture 7 pixels wide and 256 rows tall. The memory model
+pass kind). It also times PYR alone on pictures twice ``LINE_W`` wide (1,920
+pixels on the build without the scratchpad), 7 and 120 rows tall, and on a
+picture 7 pixels wide and 256 rows tall. The memory model
 is the required one (200 cycles of latency and 30 % stalls). Each pass must
 end, and the next pass launch, within its nominal length, and the test prints
 the least room left for every pass kind. It runs on the build without the
@@ -294,9 +295,9 @@ check and one launch.
 
 PYR is timed in every run of ``pass_lengths``. Its first read comes after
 the start steps of the job, which grow with the chains and the stripes
-(4,856 cycles after job start in ``narrow_stripes/pass_lengths``), and its
-nominal length counts them as the interface chapter (section Deadline)
-gives.
+(4,856 cycles after job start in ``narrow_stripes/pass_lengths`` of
+``make test-top``), and its nominal length counts them as the interface
+chapter (section Deadline) gives.
 
 The layout build (8 stages, 240-pixel lines, ``SPAD_KIB = 32``) has a
 top-level variant, ``spad32``. Its test ``spad_fit`` runs jobs whose levels 3
@@ -399,7 +400,7 @@ of the two column ranges, summed over the stripes.
        preempted at every kind of pass boundary against the same job run
        alone, in two- and three-frame mode
    * - ``pass_lengths``
-     - on the build without the scratchpad, which now has two chains, the
+     - on the build without the scratchpad, which has two chains, the
        sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
        split levels have ranges of unequal width, and 600 x 100 with one
        level, whose divided SOLVE0 at 300 x 50 runs under budgets at the

@@ -62,6 +62,7 @@ The reports of each top are written to `$(BUILD)/synth/<unit>/`:
 | `netlist.v` | The linked hierarchy in one file, every kept module once, without the cell and macro modules |
 | `setup_paths.txt` | The 20 worst setup paths of each path group, in full |
 | `hold_paths.txt`, `drv.txt` | The worst hold path of each path group, and slew, capacitance and fanout violations |
+| `reset_paths.txt` | The worst setup and the worst hold path from `rst_n` into each path group that it reaches |
 | `timing.txt` | Worst setup slack, total negative slack and worst hold slack |
 | `unit_pins.txt`, `unit_pins.log` | The leaf pins that each input bus of a unit drives inside the unit, for a top with kept instances |
 | `boundary_paths.txt` | The worst setup path through each input bus of a unit, for a top with kept instances (Unit boundaries below) |
@@ -79,7 +80,7 @@ The summary lists, per unit, the standard cell and flop counts, the macros by ty
 | Output, maximum | 416.75 ps | A quarter of the period outside the block |
 | Output, minimum | -30 ps | Hold time of the receiving register (up to 10 ps) plus the same 20 ps skew budget |
 
-Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is timed like every other input, with a quarter period outside the block, and its tree is part of this buffering. The top places no register or buffer between `rst_n` and the units, so each unit sees the reset at the same quarter period after the clock edge that its own layout assumes at its `rst_n`, and `sta.tcl` writes the worst reset paths of each unit to `reset_paths.txt`. Wires are not modelled, so the slack is optimistic against the layout.
+Yosys leaves nets with hundreds of loads unbuffered, which the layout flow repairs. The timing run therefore buffers the netlist first with `repair_design -pre_placement` of OpenROAD, and the cell counts and area in the summary are those before this buffering. Every kept module without kept instances is buffered alone (`sta_module.tcl`, `SYNTH_JOBS` at a time, into `modules/<module>.buffered.v`), so the solver stage is buffered once rather than 32 times. The linked top is then repaired again, which buffers the nets of the modules with kept instances (`rtm_top` and `rtm_iter`) and the nets between units. The reset is timed like every other input, with a quarter period outside the block, and its tree is part of this buffering. The top places no register or buffer between `rst_n` and the units, so each unit sees the reset at the same quarter period after the clock edge that its own layout assumes at its `rst_n`. Wires are not modelled, so the slack is optimistic against the layout.
 
 ## Unit boundaries
 

@@ -152,7 +152,7 @@ follow the nominal lengths, have not been run again.
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
-| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 3,144,030 cycles with a budget of 3,201,824 (met, measured while the chain fill counted 16 enables a stage, and not run again since it counts 20) | `make target-deadline` |
+| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 3,144,030 cycles with a budget of 3,201,824 (met, measured with the earlier nominal lengths given above, and not run again since) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
 | Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 734 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
@@ -408,7 +408,7 @@ weakness found in review.
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |
 | Scheduler choice in equal mode | The pick in equal mode is proved only where `a_batch_abort` (`sched:batch` of `make formal`) needs it, after an abort of the context that was given the engine, and is otherwise checked in simulation (`x_equal` and the third part of `x_abort_batch` in `make test-seq`, and the random two-context runs). After reset the preference register and `run_ctx` both hold context 0, so if both contexts became ready for the first pick after reset, the engine would go to context 0 and not to the other context of `GSTATUS.RUN_CTX`. One APB port cannot make both ready in that cycle, because the first push is picked at once. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
-| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`.. The deadline runs `make target-deadline` and `target-deadline-slow` decide with the nominal lengths and have not been run since the chain fill, the SOLVE0 cache term, the per-stripe fill and the PYR start changed them. |
-| Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, `narrow_stripes/pass_lengths`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
+| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. The deadline runs `make target-deadline` and `target-deadline-slow` decide with the nominal lengths and have not been run since the chain fill, the SOLVE0 cache term, the per-stripe fill and the PYR start changed them. |
+| Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, and `narrow_stripes/pass_lengths` of `make test-top`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
 | CQ_CYCLES after a preemption at a striped GRAD | The interface chapter lets a job preempted at the boundary after GRAD at a striped coarsest level, and then refused without flow, count to its record, as after PYR. The scoreboard applies that exception only to a job whose one pass was PYR, so it would report such a job as wrong. No top-level test reaches this case, and the sequencer unit test checks only the refusal after GRAD without a preemption. |
 | Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_no_resp_in_reset` (`rtm_spad_sva`), `a_reset_quiet` (`rtm_dma_sva`) and `a_reset_streams` check only from the second reset edge, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build) never exercises them. |

@@ -200,7 +200,9 @@ class rtm_test_directed extends rtm_test_record_base;
     return length;
   endfunction
 
-  // Longest nominal pass at level 1, the slack of the deadline bound
+  // Longest nominal pass at level 1. The interface bound takes the longer of
+  // this and PYR, so a check against this pass alone is the stricter one
+  // where PYR is longer.
   function longint longest_level1_pass(rtm_job job);
     rtm_plan plan = new(env.stages, job, env.chain_w);
     longint later = plan.nominal(RTM_PASS_SOLVE, 1);

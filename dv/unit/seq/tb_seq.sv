@@ -2438,7 +2438,7 @@ module tb_seq #(
 
   // Check CQ_CYCLES of a job that the deadline ends with nothing to write
   // against the last write response of the pass before the refused check,
-  // within the 4 cycles that the Deadline section allows
+  // within the 4 cycles of the interface chapter (section Completion queue)
   function automatic void check_end_cycles(input int kind);
     longint response, cycles;
     int last;

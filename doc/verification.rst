@@ -213,8 +213,9 @@ builds. ``deadline_no_flow_cycles`` runs jobs of one and two levels from
 7 x 7 to 32 x 32 with caps of 2 and a ``BUDGET`` of 1 on the ``pair_limit``
 build. The deadline check refuses the first pass at the coarsest level, so
 each job runs PYR alone and ends with ``DEADLINE`` and ``NO_FLOW``, and its
-``CQ_CYCLES`` must be within 4 cycles of the time from the take to the last
-write response of PYR. The striped build runs
+``CQ_CYCLES`` must match the time from the take to the last write response
+of PYR within the tolerance of the interface chapter (section Completion
+queue). The striped build runs
 two to four levels with narrow last stripes, caps of zero, early stop, a
 deadline at a striped level, abort and reset in the middle of a stripe, and
 compares its flow with an unstriped model run byte for byte
@@ -463,15 +464,16 @@ other cycle after the take counts as preempted, and each unbroken run of
 such cycles is one preemption. For every done record, ``CQ_PREEMPTS`` and
 ``CQ_PREEMPT_CYCLES`` must equal these counts exactly. ``CQ_PREEMPTS`` of an
 aborted or error record must equal the count as well. For every done record
-``CQ_CYCLES`` plus ``CQ_PREEMPT_CYCLES`` must be within 4 cycles of the time
-from the take to the job's last write response at the port, which the memory
-model counts without stray responses. A job preempted at the boundary after
-PYR and then ended without flow by its deadline check is held to the cycle
-of its record instead, as the interface chapter (section Completion queue)
-gives it. When the last pass of a done job writes only to the scratchpad,
-which can happen only when the deadline ends a job without flow after GRAD
-at a striped coarsest level, its end is not seen at the port, and the sum is
-only bounded by the earliest end that the port allows and by the record. The deadline checks take the
+``CQ_CYCLES`` plus ``CQ_PREEMPT_CYCLES`` must match the time from the take
+to the job's last write response at the port, which the memory model counts
+without stray responses, within the tolerance of the interface chapter
+(section Completion queue). A job preempted at the boundary after PYR and
+then ended without flow by its deadline check is held to the cycle of its
+record instead, as that section gives it. When the last pass of a done job
+writes only to the scratchpad, which can happen only when the deadline ends a
+job without flow after GRAD at a striped coarsest level, its end is not seen
+at the port, and the sum is only bounded by the earliest end that the port
+allows and by the record. The deadline checks take the
 preempted cycles of these counts, so T has no more uncertainty with two
 contexts than with one. The counts follow ``seq_run_ctx`` and
 ``seq_preempted`` cycle by cycle, so a switch that the design makes some

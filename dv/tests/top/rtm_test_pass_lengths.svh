@@ -56,7 +56,7 @@ class rtm_test_pass_lengths extends rtm_test_directed;
                      env.chain_w, env.line_w);
   endfunction
 
-  // The memory model of the interface specification (section Deadline)
+  // Required memory model (interface chapter, section AXI manager port)
   function void required_memory();
     env.mem.lat_min = 200;
     env.mem.lat_max = 200;

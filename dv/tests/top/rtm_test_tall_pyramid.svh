@@ -14,7 +14,7 @@ class rtm_test_tall_pyramid extends rtm_test_directed;
     job_timeout = 1_500_000;
   endfunction
 
-  // The memory model of the interface specification (section Deadline)
+  // Required memory model (interface chapter, section AXI manager port)
   function void required_memory();
     env.mem.lat_min = 200;
     env.mem.lat_max = 200;

@@ -70,8 +70,8 @@ class rtm_test_pass_lengths extends rtm_test_directed;
   // Sizes of the sweep, each with its levels and mode. The striped builds run
   // narrow striped sizes, and the others the smallest legal sizes. Builds of
   // 240-pixel lines run the widest inputs, whose level 1 of 239 or 240 by 5
-  // pixels waits for every row in the warp cache and, when striped, has the
-  // most stripes.
+  // or 7 pixels waits for every row in the warp cache and, when striped, has
+  // the most stripes.
   function void shapes(ref shape_t list[$]);
     list.delete();
     if (env.line_w <= 240 && striped_build()) begin

@@ -213,8 +213,9 @@ builds. ``deadline_no_flow_cycles`` runs jobs of one and two levels from
 7 x 7 to 32 x 32 with caps of 2 and a ``BUDGET`` of 1 on the ``pair_limit``
 build. The deadline check refuses the first pass at the coarsest level, so
 each job runs PYR alone and ends with ``DEADLINE`` and ``NO_FLOW``, and its
-``CQ_CYCLES`` must be within 4 cycles of the time from the take to the last
-write response of PYR. The striped build runs
+``CQ_CYCLES`` must match the time from the take to the last write response
+of PYR within the tolerance of the interface chapter (section Completion
+queue). The striped build runs
 two to four levels with narrow last stripes, caps of zero, early stop, a
 deadline at a striped level, abort and reset in the middle of a stripe, and
 compares its flow with an unstriped model run byte for byte
@@ -268,8 +269,9 @@ runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline``,
 ``pass_lengths`` times every pass of jobs on the smallest legal sizes, odd
 sizes near them and narrow tall sizes (7 x 7 to 101 x 75, 13 x 200 and
 61 x 120, one to four levels, two- and three-frame mode, caps that give every
-pass kind). It also times PYR alone on pictures 1,920 pixels wide, 7 and 120
-rows tall, and on a picture 7 pixels wide and 256 rows tall. The memory model
+pass kind). It also times PYR alone on pictures twice ``LINE_W`` wide (1,920
+pixels on the build without the scratchpad), 7 and 120 rows tall, and on a
+picture 7 pixels wide and 256 rows tall. The memory model
 is the required one (200 cycles of latency and 30 % stalls). Each pass must
 end, and the next pass launch, within its nominal length, and the test prints
 the least room left for every pass kind. It runs on the build without the
@@ -294,9 +296,9 @@ check and one launch.
 
 PYR is timed in every run of ``pass_lengths``. Its first read comes after
 the start steps of the job, which grow with the chains and the stripes
-(4,856 cycles after job start in ``narrow_stripes/pass_lengths``), and its
-nominal length counts them as the interface chapter (section Deadline)
-gives.
+(4,856 cycles after job start in ``narrow_stripes/pass_lengths`` of
+``make test-top``), and its nominal length counts them as the interface
+chapter (section Deadline) gives.
 
 The layout build (8 stages, 240-pixel lines, ``SPAD_KIB = 32``) has a
 top-level variant, ``spad32``. Its test ``spad_fit`` runs jobs whose levels 3
@@ -399,7 +401,7 @@ of the two column ranges, summed over the stripes.
        preempted at every kind of pass boundary against the same job run
        alone, in two- and three-frame mode
    * - ``pass_lengths``
-     - on the build without the scratchpad, which now has two chains, the
+     - on the build without the scratchpad, which has two chains, the
        sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
        split levels have ranges of unequal width, and 600 x 100 with one
        level, whose divided SOLVE0 at 300 x 50 runs under budgets at the
@@ -462,9 +464,10 @@ other cycle after the take counts as preempted, and each unbroken run of
 such cycles is one preemption. For every done record, ``CQ_PREEMPTS`` and
 ``CQ_PREEMPT_CYCLES`` must equal these counts exactly. ``CQ_PREEMPTS`` of an
 aborted or error record must equal the count as well. For every done record
-``CQ_CYCLES`` plus ``CQ_PREEMPT_CYCLES`` must be within 4 cycles of the time
-from the take to the job's last write response at the port, which the memory
-model counts without stray responses. A job preempted at the boundary after
+``CQ_CYCLES`` plus ``CQ_PREEMPT_CYCLES`` must match the time from the take
+to the job's last write response at the port, which the memory model counts
+without stray responses, within the tolerance of the interface chapter
+(section Completion queue). A job preempted at the boundary after
 its last pass, PYR or GRAD at a striped coarsest level, and then ended
 without flow by its deadline check is held to the cycle of its record
 instead, as the interface chapter (section Completion queue) gives it. The

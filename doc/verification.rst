@@ -470,7 +470,7 @@ without stray responses, within the tolerance of the interface chapter
 (section Completion queue). A job preempted at the boundary after
 its last pass, PYR or GRAD at a striped coarsest level, and then ended
 without flow by its deadline check is held to the cycle of its record
-instead, as the interface chapter (section Completion queue) gives it. The
+instead, as that section gives it. The
 testbench takes the pass list from the model, decides that the level is
 striped from the descriptor and the build, and applies this only when the
 last preemption began after that pass had ended. When the last pass of

@@ -749,8 +749,9 @@ Each job state counts its own job:
        context and the engine holds its job. The record counter stops at the
        last write response of the job. A deadline check that ends the job
        with nothing to write comes some cycles later, so ``rtm_seq_report``
-       notes the count at the end of every pass and copy and returns to that
-       value, unless the job has been preempted since
+       notes the count at the end of every pass and SPILL and returns to
+       that value, unless the job has been preempted since. A RESTORE writes
+       no memory and comes only after a preemption, so it notes nothing
    * - cycles preempted
      - every cycle from the take to the record in which the job is in
        progress and the engine does not work for it

@@ -683,14 +683,22 @@ ImageSegment flow_segment(const rtm::JobCfg& cfg, int level) {
           rtm::spad_du_offset(cfg.width, cfg.height, level), du_plane_bytes(cfg, level)};
 }
 
-// Live image at the boundary after pass `boundary`, from the level of the
-// pass that follows it (interface specification, Scratchpad image). Nothing
-// is live after the last pass.
+// Level of the pass that the plan of the job puts after pass `boundary`, 0
+// when the job ends there. A job that its deadline check ended without flow
+// had planned the refused pass at DL_LEVEL after its last pass, because the
+// boundary comes before that check.
+int planned_level(const rtm::JobResult& result, size_t boundary, bool cut_without_flow) {
+  if (boundary + 1 < result.passes.size()) return result.passes[boundary + 1].level;
+  return cut_without_flow ? result.expect.dl_level : 0;
+}
+
+// Live image at the boundary after pass `boundary`, before a pass at level
+// `next` (interface specification, Scratchpad image). Nothing is live when
+// the job ends there.
 std::vector<ImageSegment> live_image(const rtm::Build& build, const rtm::JobCfg& cfg, const rtm::JobResult& result,
-                                     size_t boundary) {
+                                     size_t boundary, int next) {
   std::vector<ImageSegment> image;
-  if (boundary + 1 >= result.passes.size()) return image;
-  const int next = result.passes[boundary + 1].level;
+  if (next == 0) return image;
   bool started = false;
   for (size_t p = 1; p <= boundary; p++) started = started || result.passes[p].level == next;
   if (started && spad_level(build, cfg, next)) image.push_back(block_segment(cfg, next));
@@ -707,8 +715,9 @@ struct SavedPlanes {
   void clear() { *this = SavedPlanes(); }
 
   // A pass clears the flags of the planes it writes in the scratchpad, and
-  // the last pass of a level clears every flag when it ends
-  void after_pass(const rtm::JobCfg& cfg, const rtm::JobResult& result, size_t p) {
+  // the last pass of a level clears every flag when it ends. `next` is the
+  // level of the planned pass after it.
+  void after_pass(const rtm::JobCfg& cfg, const rtm::JobResult& result, size_t p, int next) {
     for (const rtm::PlaneWrite& plane : result.passes[p].writes) {
       if (!plane.spad || plane.rows == 0) continue;
       const uint64_t first = plane.base;
@@ -720,7 +729,7 @@ struct SavedPlanes {
         if (first < du_at + du_plane_bytes(cfg, level) && last > du_at) du[level] = false;
       }
     }
-    if (p + 1 == result.passes.size() || result.passes[p + 1].level != result.passes[p].level) clear();
+    if (next != result.passes[p].level) clear();
   }
 
   // The part of a live segment whose planes are not saved: segment A(l)
@@ -832,7 +841,8 @@ CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCf
 
   // A job whose deadline check ended it without flow can be preempted at the
   // boundary after its last pass, before that check. The last pass is PYR,
-  // or GRAD at a striped coarsest level.
+  // or GRAD at a striped coarsest level, which leaves A(l) live when that
+  // level is in the scratchpad.
   const int grad_kind = 6;
   const size_t pass_count = result.passes.size();
   const bool cut_without_flow =
@@ -881,7 +891,7 @@ CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCf
     bool repeat = false;
     const bool kept = log[i].kept;
     for (size_t b = saved_at; b < result.passes.size() && !matched; b++) {
-      if (b + 1 == pass_count && !(cut_without_flow && !kept)) continue;
+      if (b + 1 == pass_count && !cut_without_flow) continue;
       if (written[b] != pass_beats) continue;
       if (int(b) <= last_boundary) {
         repeat = true;
@@ -904,8 +914,10 @@ CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCf
 
       // The SPILL copies the planes of the live image that are not saved
       SavedPlanes flags = saved;
-      for (size_t p = saved_at + 1; p <= b; p++) flags.after_pass(cfg, result, p);
-      const std::vector<ImageSegment> image = live_image(build, cfg, result, b);
+      for (size_t p = saved_at + 1; p <= b; p++)
+        flags.after_pass(cfg, result, p, planned_level(result, p, cut_without_flow));
+      const int next_level = planned_level(result, b, cut_without_flow);
+      const std::vector<ImageSegment> image = live_image(build, cfg, result, b, next_level);
       std::vector<ImageSegment> copied;
       for (const ImageSegment& segment : image) {
         for (const ImageSegment& part : flags.unsaved(cfg, segment)) copied.push_back(part);
@@ -925,7 +937,7 @@ CopyBytes check_spills(Checker& check, const rtm::Build& build, const rtm::JobCf
       info.boundary = int(b);
       info.kind = result.passes[b].kind;
       info.level = result.passes[b].level;
-      info.next_level = b + 1 < result.passes.size() ? result.passes[b + 1].level : 0;
+      info.next_level = next_level;
       for (const ImageSegment& segment : image) {
         info.segments |= 1 << segment.bit;
         info.bytes += segment.bytes;

@@ -1650,6 +1650,124 @@ void test_dpi_stripes(const std::string& dir) {
              "run on with " + std::to_string(after_grad[1]));
 }
 
+// SPILL of the live image at the boundary after GRAD at a striped coarsest
+// level held in the scratchpad, of a job that the check before its first
+// SOLVE then ended without flow
+void test_dpi_spill_after_grad(const std::string& dir) {
+  const int w = 344, h = 32;
+  rtm_dpi_build(8, 960, 40, 1, 512, 1, 1);
+  rtm_dpi_mem_clear();
+  Fixture fixture(w, h, 3, false, 1.5, -1.0);
+  rtm::JobCfg cfg = fixture.cfg;
+  cfg.caps[0] = 2;
+  cfg.caps[1] = 2;
+  cfg.caps[2] = 2;
+
+  // Load the frames and the previous pyramid into the DPI memory
+  std::vector<uint16_t> cur(size_t(w) * h), prev(size_t(w) * h);
+  for (int y = 0; y < h; y++)
+    for (int x = 0; x < w; x++) {
+      const uint32_t a = cfg.in_base + uint32_t(y) * cfg.in_stride + 2u * uint32_t(x);
+      const uint32_t b = fixture.prev_frame + uint32_t(y) * cfg.in_stride + 2u * uint32_t(x);
+      cur[size_t(y) * w + x] = uint16_t(fixture.memory[a] | (fixture.memory[a + 1] << 8));
+      prev[size_t(y) * w + x] = uint16_t(fixture.memory[b] | (fixture.memory[b + 1] << 8));
+    }
+  write_raw(dir + "/grad_spill_cur.raw", cur);
+  write_raw(dir + "/grad_spill_prev.raw", prev);
+  bool ok = rtm_dpi_case_frame((dir + "/grad_spill_cur.raw").c_str(), cfg.in_base, cfg.in_stride, w, h) == 0;
+  ok = ok && rtm_dpi_case_frame((dir + "/grad_spill_prev.raw").c_str(), fixture.prev_frame, cfg.in_stride, w, h) == 0;
+  ok = ok && rtm_dpi_case_pyramid(fixture.prev_frame, cfg.in_stride, w, h, 3, cfg.prev_base) == 0;
+
+  // Cut before the first SOLVE at level 3, after GRAD, and before GRAD, after PYR
+  rtm::Build build = small_build(8, true);
+  build.chain_w = 40;
+  const rtm::MemRead reader = fixture.reader();
+  rtm::StopPoint first;
+  first.check = 1;
+  rtm::Engine grad_engine(build), pyr_engine(build);
+  const rtm::JobResult after_grad = grad_engine.run_job(cfg, reader, {true, 3, 0}, 2);
+  const rtm::JobResult after_pyr = pyr_engine.run_job(cfg, reader, first);
+  const int w3 = rtm::level_width(w, 3), h3 = rtm::level_height(h, 3);
+  const uint32_t block_spad = rtm::spad_grad_offset(w, h, 3);
+  const uint32_t block_work = cfg.work_base + rtm::work_grad_offset(w, h, 3);
+  const uint32_t block_bytes = uint32_t(h3) * (rtm::grad_stride(w3) + rtm::flow_stride(w3));
+  const bool shape = ok && w3 > 40 && after_grad.passes.size() == 2 && after_grad.passes[1].kind == 6 &&
+                     after_grad.passes[1].level == 3 && after_grad.expect.deadline && after_grad.expect.no_flow &&
+                     after_grad.expect.dl_level == 3 && after_pyr.passes.size() == 1 &&
+                     after_pyr.expect.deadline && after_pyr.expect.no_flow;
+  report("DPI job check, a job cut after GRAD at a striped level 3 in the scratchpad, and one cut after PYR", shape,
+         kinds_text(after_grad) + "and " + kinds_text(after_pyr) + "level 3 " + std::to_string(w3) + " x " +
+             std::to_string(h3));
+
+  enum Mark { None, Preemption, Restore };
+  struct Case {
+    const char* name;
+    const rtm::JobResult* result;
+    uint32_t spill;  // bytes of A(3) from its start written before the mark
+    int flip;        // beat whose first byte is flipped, -1 for none
+    Mark mark;
+    bool counted;    // image bytes added to the record
+    bool expect_clean;
+  };
+  const uint32_t grad_bytes = uint32_t(h3) * rtm::grad_stride(w3);
+  const Case cases[] = {
+      {"SPILL of A(3) after GRAD, then refused", &after_grad, block_bytes, -1, Preemption, true, true},
+      {"SPILL of A(3) after GRAD read back at once, then refused", &after_grad, block_bytes, -1, Restore, true, true},
+      {"SPILL of G(3) alone after GRAD", &after_grad, grad_bytes, -1, Preemption, true, false},
+      {"SPILL of A(3) after GRAD with a G byte wrong", &after_grad, block_bytes, 0, Preemption, true, false},
+      {"SPILL of A(3) after GRAD left out of the counters", &after_grad, block_bytes, -1, Preemption, false, false},
+      {"SPILL of A(3) after PYR of a job cut there, with no image", &after_pyr, block_bytes, -1, Preemption, true,
+       false},
+  };
+  uint32_t desc[19], cmpl[7];
+  pack_desc(cfg, desc);
+  for (const Case& item : cases) {
+    // Scratchpad after the last pass, from the model's scratchpad writes
+    std::vector<uint8_t> spad(512 * 1024, 0);
+    for (const auto& pass : item.result->passes) {
+      for (const auto& plane : pass.writes) {
+        if (!plane.spad) continue;
+        for (uint32_t y = 0; y < plane.rows; y++)
+          for (uint32_t x = 0; x < plane.row_bytes; x++)
+            spad[plane.base + y * plane.stride + x] = plane.data[size_t(y) * plane.row_bytes + x];
+      }
+    }
+
+    // Replay the passes, then the SPILL beats and the mark
+    replay(*item.result, -1, ~0u);
+    for (uint32_t offset = 0; offset < item.spill; offset += 32) {
+      unsigned int data[8] = {};
+      for (uint32_t b = 0; b < 32; b++) data[b / 4] |= uint32_t(spad[block_spad + offset + b]) << (8 * (b % 4));
+      if (int(offset / 32) == item.flip) data[0] ^= 1;
+      rtm_dpi_mem_write_beat(block_work + offset, data, 0xFFFFFFFFu);
+    }
+    if (item.mark == Preemption) rtm_dpi_log_mark(0);
+    if (item.mark == Restore) rtm_dpi_log_restore(0);
+
+    rtm::Completion done = item.result->expect;
+    if (item.counted) {
+      done.rd_bytes += block_bytes;
+      done.wr_bytes += item.spill;
+    }
+    rtm::pack_cmpl(done, cmpl);
+    const int mismatches = rtm_dpi_job_check(desc, cmpl, 1);
+
+    // A clean run matches the SPILL to the boundary after GRAD, before level 3
+    int boundary = -2, kind = 0, level = 0, next_level = 0, segments = 0, bytes = 0;
+    if (rtm_dpi_spill_count() > 0) rtm_dpi_spill_info(0, &boundary, &kind, &level, &next_level, &segments, &bytes);
+    const int written = rtm_dpi_spill_count() > 0 ? rtm_dpi_spill_written(0) : 0;
+    const bool kept = rtm_dpi_spill_count() > 0 && rtm_dpi_spill_kept(0) == 1;
+    const bool matched = rtm_dpi_spill_count() == 1 && boundary == 1 && kind == 6 && level == 3 &&
+                         next_level == 3 && segments == 1 && uint32_t(bytes) == block_bytes &&
+                         uint32_t(written) == block_bytes && kept == (item.mark == Restore);
+    report(std::string("DPI job check, ") + item.name,
+           shape && (item.expect_clean ? mismatches == 0 && matched : mismatches > 0),
+           std::to_string(mismatches) + " mismatches, matched after pass " + std::to_string(boundary) +
+               " before level " + std::to_string(next_level) + " with " + std::to_string(written) + " of " +
+               std::to_string(bytes) + " image bytes, A(3) has " + std::to_string(block_bytes));
+  }
+}
+
 // Two chains: the pair's width decides stripes and the size check, and the
 // output equals one chain over the whole line
 void test_two_chains() {
@@ -1856,6 +1974,7 @@ int main(int argc, char** argv) {
   test_descriptor_fields();
   test_dpi_check(dir);
   test_dpi_stripes(dir);
+  test_dpi_spill_after_grad(dir);
   test_dpi_sequence(dir);
   test_command_line(dir, program);
   std::printf("%d passed, %d failed\n", passed, failed);

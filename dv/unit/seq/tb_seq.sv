@@ -2651,6 +2651,51 @@ module tb_seq #(
     live_b = spad_fits(job) && (next_level == 2 || next_level == 3) && next_level + 1 <= job.levels;
   endfunction
 
+  // Level of the next pass of context c's job from log entry i on, -1 if none
+  function automatic int next_pass_level(input int c, input xjob_t j, input int i);
+    for (int k = i; k < xpass.size(); k++) begin
+      if (xpass[k].ctx == c && !xpass[k].copy && xpass[k].p.t_start <= j.t_record)
+        return xpass[k].p.level;
+    end
+    return -1;
+  endfunction
+
+  // A done job that its deadline check ended with nothing to write
+  function automatic bit ended_without_flow(input xjob_t j);
+    return int'(j.record[33:32]) == RTM_OUT_DONE && j.record[36] && j.record[35];
+  endfunction
+
+  // Level of the pass that follows log entry i in the plan of the job: its
+  // next pass in the log, or after its last pass the pass that its deadline
+  // check refused at DL_LEVEL, since the boundary comes before that check.
+  // -1 when the job ends with neither.
+  function automatic int planned_level(input int c, input xjob_t j, input int i);
+    int level = next_pass_level(c, j, i);
+    if (level < 0 && ended_without_flow(j)) level = int'(j.record[39:37]);
+    return level;
+  endfunction
+
+  // A preemption with no SPILL before a pass at `level` needs every live
+  // plane saved, and its image is then restored like a spilled one
+  function automatic void check_unspilled(input int c, input job_t job, input longint at,
+                                          input int last_level, input int level,
+                                          input int saved_level, inout bit saved_grad,
+                                          inout bit saved_du, inout bit saved_flow,
+                                          inout bit restore_due);
+    bit live_a;
+    bit live_b;
+    if (level < 0 || restore_due) return;
+    live_image(job, last_level, level, live_a, live_b);
+    if (saved_level != level) {saved_grad, saved_du, saved_flow} = 3'b000;
+    if (!live_a && !live_b) return;
+    check((!live_a || (saved_grad && saved_du)) && (!live_b || saved_flow), $sformatf(
+          "context %0d preempted at %0d before level %0d without a SPILL of planes not saved", c,
+          at, level));
+    seen_x_no_spill++;
+    if (live_a && striped(job, level)) seen_x_no_spill_striped++;
+    restore_due = 1'b1;
+  endfunction
+
   // Expected commands of an image copy at a level: segment A whole or from
   // its du plane on, and segment B
   function automatic void expected_copy(input job_t job, input int level, input bit restore,
@@ -2764,35 +2809,17 @@ module tb_seq #(
       if (xpass[i].ctx != c || xpass[i].p.t_start < j.t_take || xpass[i].p.t_start > j.t_record)
         continue;
 
-      // A preemption without a SPILL needs every live plane saved, and its
-      // image is then restored like a spilled one
+      // Check the preemptions before this entry
       while (next_away < away_at.size() && away_at[next_away] < xpass[i].p.t_start) begin
-        int next = -1;
-        bit live_a;
-        bit live_b;
-        for (int k = i; k < xpass.size() && next < 0; k++) begin
-          if (xpass[k].ctx == c && !xpass[k].copy) next = k;
-        end
-        if (next >= 0 && !restore_due) begin
-          live_image(j.job, last_level, xpass[next].p.level, live_a, live_b);
-          if (saved_level != xpass[next].p.level) {saved_grad, saved_du, saved_flow} = 3'b000;
-          if (live_a || live_b) begin
-            check((!live_a || (saved_grad && saved_du)) && (!live_b || saved_flow), $sformatf(
-                  "context %0d preempted at %0d before level %0d without a SPILL of planes not saved",
-                  c, away_at[next_away], xpass[next].p.level));
-            seen_x_no_spill++;
-            if (live_a && striped(j.job, xpass[next].p.level)) seen_x_no_spill_striped++;
-            restore_due = 1'b1;
-          end
-        end
+        check_unspilled(c, j.job, away_at[next_away], last_level, planned_level(c, j, i),
+                        saved_level, saved_grad, saved_du, saved_flow, restore_due);
         next_away++;
       end
 
       if (first < 0) first = i;
       if (xpass[i].p.completed && xpass[i].p.t_end > t_end) t_end = xpass[i].p.t_end;
       if (xpass[i].copy) begin
-        // The copy serves the next pass of the job
-        int next = -1;
+        // The copy serves the next pass of the job in its plan
         cmd_t expected[$];
         bit restore;
         bit live_a;
@@ -2800,16 +2827,15 @@ module tb_seq #(
         bit copy_a;
         bit a_du;
         bit copy_b;
+        bit ends;
         int level;
-        for (int k = i + 1; k < xpass.size() && next < 0; k++) begin
-          if (xpass[k].ctx == c && !xpass[k].copy) next = k;
-        end
         restore = restore_due;
-        if (next < 0) begin
+        ends = next_pass_level(c, j, i + 1) < 0 && ended_without_flow(j);
+        level = planned_level(c, j, i + 1);
+        if (level < 0) begin
           check(outcome != RTM_OUT_DONE, "a finished job ends with a pass, not a copy");
           continue;
         end
-        level = xpass[next].p.level;
         live_image(j.job, last_level, level, live_a, live_b);
         if (saved_level != level) {saved_grad, saved_du, saved_flow} = 3'b000;
         saved_level = level;
@@ -2824,15 +2850,15 @@ module tb_seq #(
         end
         expected_copy(j.job, level, restore, copy_a, a_du, copy_b, expected);
         check(expected.size() != 0, $sformatf(
-              "context %0d %s before kind %0d level %0d copies a plane that needs it", c,
-              restore ? "RESTORE" : "SPILL", xpass[next].p.kind, level));
+              "context %0d %s before level %0d copies a plane that needs it", c,
+              restore ? "RESTORE" : "SPILL", level));
         check(cmd_bytes(xpass[i].cmds) == cmd_bytes(expected), $sformatf(
-              "context %0d %s before kind %0d level %0d moves %0d bytes, the rule gives %0d", c,
-              restore ? "RESTORE" : "SPILL", xpass[next].p.kind, level,
-              cmd_bytes(xpass[i].cmds), cmd_bytes(expected)));
+              "context %0d %s before level %0d moves %0d bytes, the rule gives %0d", c,
+              restore ? "RESTORE" : "SPILL", level, cmd_bytes(xpass[i].cmds),
+              cmd_bytes(expected)));
         check(same_cmds(xpass[i].cmds, expected), $sformatf(
-              "context %0d %s before kind %0d level %0d has the image segments", c,
-              restore ? "RESTORE" : "SPILL", xpass[next].p.kind, xpass[next].p.level));
+              "context %0d %s before level %0d has the image segments", c,
+              restore ? "RESTORE" : "SPILL", level));
         if (!same_cmds(xpass[i].cmds, expected)) begin
           foreach (xpass[i].cmds[g]) begin
             $display("  got ch %0d base %h rb %0d rows %0d st %0d t %0d", xpass[i].cmds[g].channel,
@@ -2847,8 +2873,13 @@ module tb_seq #(
         end
         if (restore) begin
           seen_x_restore++;
-          check(i + 1 < xpass.size() && xpass[i+1].ctx == c && !xpass[i+1].copy,
-                "a pass of the job follows its RESTORE");
+          if (ends) begin
+            check(xpass[i].p.completed && xpass[i].p.t_end < j.t_record,
+                  "the RESTORE of a job refused after it ends before the record");
+          end else begin
+            check(i + 1 < xpass.size() && xpass[i+1].ctx == c && !xpass[i+1].copy,
+                  "a pass of the job follows its RESTORE");
+          end
         end else begin
           seen_x_spill++;
           if (copy_a && a_du) seen_x_spill_du++;
@@ -2882,6 +2913,18 @@ module tb_seq #(
       last_level = xpass[i].p.level;
       passes.push_back(xpass[i].p);
       pass_cmds.push_back(xpass[i].cmds);
+    end
+
+    // Check a preemption after the last pass of a job that its deadline
+    // check then ended with nothing to write, and the RESTORE of its image
+    while (next_away < away_at.size()) begin
+      check_unspilled(c, j.job, away_at[next_away], last_level, planned_level(c, j, xpass.size()),
+                      saved_level, saved_grad, saved_du, saved_flow, restore_due);
+      next_away++;
+    end
+    if (outcome == RTM_OUT_DONE) begin
+      check(!restore_due, $sformatf("context %0d tag %h restores its image before it ends", c,
+                                    j.job.tag));
     end
 
     // Preemptions: the engine went to the other context while the job was in progress
@@ -3203,24 +3246,44 @@ module tb_seq #(
     return 1'b0;
   endfunction
 
+  // A three-level job whose level 3 is striped and held in the scratchpad
+  function automatic job_t spad_striped_job();
+    job_t job;
+    do begin
+      job = sized_job(8 * STRIPE_W + 1 + int'($urandom % (2 * LINE_W - 8 * STRIPE_W)),
+                      32 + int'($urandom % 49), 3);
+    end while (expected_check(job) != 0 || !spad_fits(job) || !striped(job, 3));
+    return job;
+  endfunction
+
   // A low job preempted at the boundary after its last pass and then ended
   // without flow by its deadline check: after PYR with a budget of 1, and in
   // a striped build after GRAD at a striped coarsest level with a budget
-  // that refuses the first SOLVE
+  // that refuses the first SOLVE. GRAD at level 1 leaves no image, and GRAD
+  // at a level 3 in the scratchpad leaves A(3) live, which is spilled and
+  // restored around the other context's job.
   task automatic test_x_deadline_end();
-    for (int n = 0; n < (STRIPED_BUILD ? 2 : 1); n++) begin
-      bit after_grad = n == 1;
+    int variants = !STRIPED_BUILD ? 1 : (SPAD_EN != 0 && SPAD_STRIPES) ? 3 : 2;
+    if (STRIPED_BUILD && variants < 3) begin
+      $display("test: two contexts, no level 3 in the scratchpad is striped in this build (stripe line %0d, level 3 at most %0d wide)",
+               STRIPE_W, (LINE_W + 3) / 4);
+    end
+    for (int n = 0; n < variants; n++) begin
+      bit after_grad = n > 0;
+      bit spad_level3 = n == 2;
       int kind = after_grad ? K_GRAD : K_PYR;
+      int coarsest;
       int guard = 0;
       int reached_before = after_grad ? seen_x_end_after_grad : seen_x_end_after_pyr;
       longint budget;
       job_t job;
+      string where;
 
       // Choose the job and its budget
       if (after_grad) begin
-        job = striped_job(1);
+        job = spad_level3 ? spad_striped_job() : striped_job(1);
         job.caps = '{2, 2, 2, 2};
-        refusal_budget(job, K_SOLVE, 1, 1, budget);
+        refusal_budget(job, K_SOLVE, job.levels, 1, budget);
         if (budget == 0) continue;
         job.tag = $urandom;
         job.budget = budget;
@@ -3229,10 +3292,13 @@ module tb_seq #(
         job.caps = '{2, 2, 2, 2};
         job.budget = 1;
       end
+      coarsest = job.levels;
 
       // Push the high job while the last pass of the low job runs
-      x_begin($sformatf("a low job preempted after pass kind %0d and ended without flow", kind),
-              RTM_SCHED_CTX1_HIGH);
+      where = $sformatf("a low job of %0d x %0d with %0d levels preempted after pass kind %0d and ended without flow",
+                        job.width, job.height, job.levels, kind);
+      if (spad_level3) where = {where, ", level 3 striped in the scratchpad"};
+      x_begin(where, RTM_SCHED_CTX1_HIGH);
       xq0.push_back(job);
       while (!x_pass_running(0, kind) && guard < JOB_TIMEOUT) begin
         @(negedge clk);
@@ -3247,9 +3313,39 @@ module tb_seq #(
 
       // Check that the job reached the case
       check(xjobs0.size() == 1 && xjobs0[0].done && xjobs0[0].record[36] && xjobs0[0].record[35] &&
-                xjobs0[0].record[255:224] == 1 &&
+                int'(xjobs0[0].record[39:37]) == coarsest && xjobs0[0].record[55:48] == 0 &&
+                xjobs0[0].record[95:64] == 0 && xjobs0[0].record[255:224] == 1 &&
                 (after_grad ? seen_x_end_after_grad : seen_x_end_after_pyr) == reached_before + 1,
-            $sformatf("the low job was preempted after pass kind %0d and ended without flow", kind));
+            $sformatf("the low job was preempted after pass kind %0d and ended without flow at level %0d",
+                      kind, coarsest));
+
+      // Check that A(3) was spilled after GRAD and restored before the record
+      if (spad_level3 && xjobs0.size() == 1 && xjobs0[0].done) begin
+        xjob_t j = xjobs0[0];
+        longint grad_end = -1;
+        longint spill_end = -1;
+        longint restore_end = -1;
+        int copies = 0;
+        foreach (xpass[i]) begin
+          if (xpass[i].ctx != 0) continue;
+          if (!xpass[i].copy && xpass[i].p.kind == K_GRAD) grad_end = xpass[i].p.t_end;
+          if (xpass[i].copy) begin
+            copies++;
+            if (copies == 1 && xpass[i].p.completed && xpass[i].p.t_start > grad_end)
+              spill_end = xpass[i].p.t_end;
+            if (copies == 2 && xpass[i].p.completed && xpass[i].p.t_start > spill_end)
+              restore_end = xpass[i].p.t_end;
+          end
+        end
+        check(grad_end >= 0 && copies == 2 && spill_end > grad_end && restore_end > spill_end &&
+                  restore_end < j.t_record,
+              $sformatf("the low job spilled after GRAD at %0d (SPILL ended at %0d) and restored before its record (RESTORE ended at %0d, record at %0d, %0d copies)",
+                        grad_end, spill_end, restore_end, j.t_record, copies));
+        $display("test: two contexts, take at %0d, GRAD ended at %0d, SPILL at %0d, RESTORE at %0d, record at %0d: CQ_CYCLES %0d + CQ_PREEMPT_CYCLES %0d = %0d, take to record %0d",
+                 j.t_take, grad_end, spill_end, restore_end, j.t_record, j.record[127:96],
+                 j.record[287:256], longint'(j.record[127:96]) + longint'(j.record[287:256]),
+                 j.t_record + 1 - j.t_take);
+      end
       x_end();
     end
   endtask

@@ -516,7 +516,14 @@ exactly the expected planes, each byte once and on the channels of its
 segment, and the bytes of both predictions must agree. The directed tests of
 the saved planes also check that the preemptions fell at the boundaries they
 aimed at, and compare the two byte counters with the job alone plus the
-copies.
+copies. At the boundary after a job's last pass, both predictions take the
+live image of the pass that the job had planned next. For a job that its
+deadline check then ended with nothing to write, that is the refused pass at
+``DL_LEVEL``, so a GRAD at a striped coarsest level in the scratchpad leaves
+A(l) live there. Because the model places a preemption by the AXI writes
+before it, it cannot tell a preemption after PYR from one after a GRAD that
+writes only the scratchpad. ``ctx_deadline_after_grad_spad`` therefore checks
+that the model matched its SPILL to the boundary after GRAD.
 
 .. list-table::
    :header-rows: 1
@@ -605,15 +612,27 @@ copies.
      - on the striped build, two low jobs whose coarsest level is striped
        and outside the scratchpad (one level of 101 x 75 on context 0 and
        two levels of 194 x 40 on context 1), each with caps of 2 and a
-       budget of the nominal PYR and GRAD. A job of the other context is
-       pushed once GRAD reads the coarsest level, so the low job is
-       preempted at the boundary after GRAD, and the check before its first
-       SOLVE then ends it without flow. The record must show ``DEADLINE``
-       and ``NO_FLOW`` at the coarsest level with no pass counted and one
-       preemption, the model must match that preemption to the boundary
-       after GRAD, and the sum of the cycle fields must be within 4 cycles
-       of the time from the take to the record and past the last write
-       response. A job that does not end this way fails the test
+       budget of the nominal PYR and GRAD and the copies that the check
+       before GRAD reserves. A job of the other context is pushed once GRAD
+       reads the coarsest level, so the low job is preempted at the
+       boundary after GRAD, and the check before its first SOLVE then ends
+       it without flow. The record must show ``DEADLINE`` and ``NO_FLOW``
+       at the coarsest level with no pass counted and one preemption, the
+       model must match that preemption to the boundary after GRAD with the
+       image that the pass plan gives there, and the sum of the cycle fields
+       must be within 4 cycles of the time from the take to the record and
+       past the last write response. A job that does not end this way fails
+       the test
+     - R21
+   * - ``ctx_deadline_after_grad_spad``
+     - the same with the coarsest level striped and held in the scratchpad:
+       three levels of 330 x 96 on context 0 (level 3 of 42 x 12) and four
+       levels of 1000 x 100 on context 1 (level 4 of 63 x 7). The planned
+       pass after GRAD is the first SOLVE at that level, so A(l) is live at
+       the boundary. The low job must spill A(l) before the batch of the
+       other context and restore it after the batch, both whole at the port
+       and in the model's match, and the RESTORE must end before the record,
+       to which the sum of the cycle fields runs
      - R21
    * - ``ctx_traffic_tri``
      - a low job in three-frame mode preempted after SOLVE0 at level 4 and
@@ -716,8 +735,20 @@ other, that a RESTORE copies the whole live image, and that a job gives up
 the engine without a SPILL only with its live image saved.
 Its case ``x_deadline_end`` preempts a low job at the boundary after PYR
 and, on the striped build, at the boundary after GRAD at a striped coarsest
-level, and the deadline check then ends the job without flow. The sum of its
-cycle fields must be within 4 cycles of the time from the take to its record.
+level, and the deadline check then ends the job without flow. On the striped
+build it does so twice after GRAD: with level 1 coarsest, where no image is
+live, and with three levels whose level 3 is striped and held in the
+scratchpad. There the planned pass after GRAD is the first SOLVE at level 3,
+so the job must spill A(3) before the other context runs and restore it
+before its record. The testbench takes the live image at the boundary after
+a job's last pass from that planned pass, at ``DL_LEVEL`` of the record, and
+fails a job that gives up the engine there with planes that are not saved or
+that ends without the RESTORE of a spilled image. The record must show
+``DEADLINE`` and ``NO_FLOW`` at the coarsest level with no pass counted and
+one preemption, and the sum of its cycle fields must be within 4 cycles of
+the time from the take to its record. The two-chain striped build takes
+levels up to 96 pixels, so its level 3 is never striped and it runs the first
+two variants only.
 
 Boundary cycles
 ~~~~~~~~~~~~~~~

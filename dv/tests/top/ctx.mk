@@ -32,9 +32,11 @@ TOP_TESTS_striped += ctx_saved_striped
 $(TOP_DIR)/striped/ctx_saved_striped.run: $(TOP_DIR)/cases/.directed
 
 # A low job whose coarsest level is striped, preempted at the boundary after
-# its GRAD and then ended without flow by the deadline check
-TOP_TESTS_striped += ctx_deadline_after_grad
-$(TOP_DIR)/striped/ctx_deadline_after_grad.run: $(TOP_DIR)/cases/.directed
+# its GRAD and then ended without flow by the deadline check. In the second
+# test that level is held in the scratchpad, so A(l) is spilled and restored.
+TOP_TESTS_striped += ctx_deadline_after_grad ctx_deadline_after_grad_spad
+$(TOP_DIR)/striped/ctx_deadline_after_grad.run $(TOP_DIR)/striped/ctx_deadline_after_grad_spad.run: \
+  $(TOP_DIR)/cases/.directed
 
 # Boundary cycles of a preemption, against B_sw and W_h
 TOP_TESTS_default += ctx_bsw

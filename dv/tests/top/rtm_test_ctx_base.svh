@@ -464,6 +464,16 @@ class rtm_test_ctx_base extends rtm_test_directed;
         (kind == RTM_PASS_SOLVE && !(plan.striped(level) && solves % 2 == 0));
   endfunction
 
+  // Level of the pass that the plan puts after pass i, 0 when the job ends
+  // there. After the last pass of a job that its deadline check ended with
+  // nothing to write, it is the refused pass at DL_LEVEL, because the
+  // boundary comes before that check.
+  static function int planned_level(rtm_plan plan, int i);
+    if (i + 1 < plan.passes.size()) return plan.passes[i+1].level;
+    if (plan.deadline && plan.write_out >= plan.passes.size()) return plan.dl_level;
+    return 0;
+  endfunction
+
   // Copies of the preemptions of a job at the given boundaries, each the
   // index of the last pass before it, in order and read-backs included. A
   // RESTORE reads the whole live image back, and a SPILL writes the planes
@@ -480,7 +490,7 @@ class rtm_test_ctx_base extends rtm_test_directed;
       int next;
       bit started = 0;
       copies.push_back(set);
-      if (b < 0 || b + 1 >= plan.passes.size()) continue;
+      if (b < 0 || b >= plan.passes.size() || planned_level(plan, b) == 0) continue;
 
       // Flags through the passes since the last boundary, every flag clear
       // at the end of a level
@@ -489,7 +499,7 @@ class rtm_test_ctx_base extends rtm_test_directed;
         plane_writes(job, plan, i, grad, du);
         if (grad) saved_grad[plan.passes[i].level] = 0;
         if (du) saved_du[plan.passes[i].level] = 0;
-        if (plan.passes[i+1].level != plan.passes[i].level) begin
+        if (planned_level(plan, i) != plan.passes[i].level) begin
           saved_grad = '{default: 0};
           saved_du = '{default: 0};
         end
@@ -497,7 +507,7 @@ class rtm_test_ctx_base extends rtm_test_directed;
       if (b > at) at = b;
 
       // Live image at the boundary and its unsaved planes
-      next = plan.passes[b+1].level;
+      next = planned_level(plan, b);
       for (int i = 1; i <= b; i++) if (plan.passes[i].level == next) started = 1;
       if (has_image(job) && started && next >= 3) begin
         longint grad_bytes = longint'(rtm_level_height(job.height, next)) *

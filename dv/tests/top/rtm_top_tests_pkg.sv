@@ -270,6 +270,10 @@ package rtm_top_tests_pkg;
         rtm_test_ctx_deadline_after_grad test = new(env);
         return test;
       end
+      "ctx_deadline_after_grad_spad": begin
+        rtm_test_ctx_deadline_after_grad test = new(env, 1);
+        return test;
+      end
       "ctx_traffic_tri": begin
         rtm_test_ctx_traffic_tri test = new(env, 4);
         return test;

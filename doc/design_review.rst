@@ -56,11 +56,11 @@ The test or run column names the make target that runs the covering test.
        passes, 688,560 cycles against the 649,664 allowed.
      - High
      - PYR always runs. Before any flow exists the write-out is empty and the
-       record says so. The "one pass" of the bound is the longest level-1
-       pass.
+       record says so. A job completes within its budget plus the longer of
+       PYR and the longest level-1 pass.
      - ``test-seq`` (deadline scenarios), ``test-top`` ``four_levels`` (budget
-       sweep at 128 x 96 checking job cycles against budget plus one level-1
-       pass and the written flow against the model), ``stripe_deadline``,
+       sweep at 128 x 96 checking job cycles against that bound and the
+       written flow against the model), ``stripe_deadline``,
        ``target-deadline`` (one full-size point)
      - passing
    * - R4

@@ -265,6 +265,14 @@ T becomes the engine time of the job's context. The check runs in every test, am
 runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline``,
 ``pass_lengths`` and ``target_deadline``.
 
+With the required memory model the scoreboard also holds every job with a
+budget to the bound of the same section. ``CQ_CYCLES`` must not exceed the
+budget plus the longer of PYR and the longest level-1 pass, both taken at
+their nominal lengths, so PYR includes its start term J. The tests
+``four_levels``, ``stripe_deadline``, ``ctx_deadline``, ``ctx_high_flood``
+and ``target_deadline`` check the same bound themselves, taken from the same
+function of the testbench's plan.
+
 ``pass_lengths`` times every pass of jobs on the smallest legal sizes, odd
 sizes near them and narrow tall sizes (7 x 7 to 101 x 75, 13 x 200 and
 61 x 120, one to four levels, two- and three-frame mode, caps that give every
@@ -391,7 +399,7 @@ of the two column ranges, summed over the stripes.
        level 1 is read at full width, with the required memory model: once
        without a budget and then at budgets of one to five sixths of its
        nominal length. The scoreboard applies the deadline rule at every
-       check and the bound of one level-1 pass, and the test needs refusals
+       check and the deadline bound on the job, and the test needs refusals
        at both levels (design review R25)
    * - ``pair_preempt_boundaries``
      - ``ctx_preempt_boundaries`` on 200 x 96 pictures, whose level 1 of 100

@@ -201,6 +201,24 @@ class rtm_plan;
     return longint'(rtm_level_width(job.width, level)) * height;
   endfunction
 
+  // Longest nominal pass of the kinds that level 1 runs
+  function longint longest_level1_pass();
+    int kinds[$];
+    longint longest = 0;
+    if (striped(1)) kinds = '{RTM_PASS_GRAD, RTM_PASS_SOLVE, RTM_PASS_PROP, RTM_PASS_ZERO};
+    else kinds = '{RTM_PASS_SOLVE0, RTM_PASS_SOLVE, RTM_PASS_FINAL, RTM_PASS_PROP, RTM_PASS_ZERO};
+    foreach (kinds[i]) if (nominal(kinds[i], 1) > longest) longest = nominal(kinds[i], 1);
+    return longest;
+  endfunction
+
+  // Cycles past the budget that the deadline bound allows, the longer of PYR
+  // (nominal, start term J included) and the longest level-1 pass
+  function longint overrun_limit();
+    longint pyr = nominal(RTM_PASS_PYR, 0);
+    longint level1 = longest_level1_pass();
+    return pyr > level1 ? pyr : level1;
+  endfunction
+
   // Nominal write-out from the state that a pass leaves
   function longint writeout_after(int kind, int level);
     longint total = 0;

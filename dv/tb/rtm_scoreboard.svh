@@ -587,13 +587,12 @@ class rtm_scoreboard;
 
     // With memory that sustains the pass rates
     if (memory_nominal) begin
-      longint level1_pass = plan.nominal(RTM_PASS_SOLVE, 1);
-      if (!plan.striped(1) && plan.nominal(RTM_PASS_SOLVE0, 1) > level1_pass)
-        level1_pass = plan.nominal(RTM_PASS_SOLVE0, 1);
+      longint allowed = plan.overrun_limit();
       rtm_report::check(budget < job_nominal || !status[RTM_CQS_DEADLINE],
                         $sformatf("%s: no DEADLINE with the budget at or above the nominal job length", what));
-      rtm_report::check(cycles <= budget + level1_pass,
-                        $sformatf("%s: job within the budget plus one level-1 pass of %0d", what, level1_pass));
+      rtm_report::check(cycles <= budget + allowed,
+                        $sformatf({"%s: job within the budget plus %0d, the longer of PYR and ",
+                                   "the longest level-1 pass"}, what, allowed));
     end
   endfunction
 

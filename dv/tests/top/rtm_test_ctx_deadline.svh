@@ -74,9 +74,9 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
     rtm_report::note($sformatf("%s: CQ_CYCLES %0d, CQ_PREEMPTS %0d, CQ_PREEMPT_CYCLES %0d, CQ_STATUS 0x%08h",
                                what, cycles, field(record, RTM_CMPL_PREEMPTS_LSB),
                                field(record, RTM_CMPL_PREEMPT_CYCLES_LSB), status));
-    rtm_report::check(cycles <= budget + longest_level1_pass(job),
-                      $sformatf("%s: %0d cycles of engine time within the budget plus one level-1 pass (%0d)",
-                                what, cycles, budget + longest_level1_pass(job)));
+    rtm_report::check(cycles <= budget + overrun_limit(job),
+                      $sformatf("%s: %0d cycles of engine time within the deadline bound of %0d",
+                                what, cycles, budget + overrun_limit(job)));
 
     // Passes end within their nominal lengths on this memory, and every
     // launch reserved a SPILL and a RESTORE, so no preemption takes the job
@@ -118,7 +118,7 @@ class rtm_test_ctx_deadline extends rtm_test_ctx_base;
 
   // Wall-time bound of the high jobs, which are never preempted
   task check_high_records(int high, rtm_job model);
-    longint bound = longint'(model.budget) + longest_level1_pass(model);
+    longint bound = longint'(model.budget) + overrun_limit(model);
     longint longest = 0;
     int count = 0;
     while (popped[high].size() > 0) begin

@@ -44,15 +44,15 @@ class rtm_test_ctx_high_flood extends rtm_test_ctx_base;
       rtm_report::fail($sformatf("%s: model pass list", job.describe()));
     end
 
-    // Deadline in engine time: budget plus the longest level-1 pass
+    // Check the deadline bound in engine time
     status = record[RTM_CMPL_STATUS_LSB+:32];
     cycles = field(record, RTM_CMPL_CYCLES_LSB);
-    bound = longint'(job.budget) + longest_level1_pass(job);
+    bound = longint'(job.budget) + overrun_limit(job);
     rtm_report::note($sformatf("%s: budget %0d, CQ_CYCLES %0d, CQ_PREEMPT_CYCLES %0d, %0d preemptions, CQ_STATUS 0x%08h",
                                job.describe(), job.budget, cycles,
                                field(record, RTM_CMPL_PREEMPT_CYCLES_LSB), batches.size(), status));
     rtm_report::check(cycles <= bound,
-                      $sformatf("%s: %0d cycles of engine time within the budget plus one level-1 pass (%0d)",
+                      $sformatf("%s: %0d cycles of engine time within the deadline bound of %0d",
                                 job.describe(), cycles, bound));
     if (check_no_cut)
       rtm_report::check(!status[RTM_CQS_DEADLINE],

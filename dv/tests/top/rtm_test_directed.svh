@@ -200,13 +200,10 @@ class rtm_test_directed extends rtm_test_record_base;
     return length;
   endfunction
 
-  // Longest nominal pass at level 1, the slack of the deadline bound
-  function longint longest_level1_pass(rtm_job job);
+  // Cycles past the budget that the deadline bound allows
+  function longint overrun_limit(rtm_job job);
     rtm_plan plan = new(env.stages, job, env.chain_w);
-    longint later = plan.nominal(RTM_PASS_SOLVE, 1);
-    longint first = plan.striped(1) ? plan.nominal(RTM_PASS_GRAD, 1) :
-        plan.nominal(RTM_PASS_SOLVE0, 1);
-    return later > first ? later : first;
+    return plan.overrun_limit();
   endfunction
 
   // Nominal length of every pass a level runs to its cap, without early stop

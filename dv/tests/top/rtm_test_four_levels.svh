@@ -15,15 +15,6 @@ class rtm_test_four_levels extends rtm_test;
     return job;
   endfunction
 
-  // Nominal length of the longest level-1 pass, the slack of the deadline
-  // bound. FINAL is never longer than SOLVE0.
-  function longint level1_pass(rtm_job job);
-    rtm_plan plan = new(env.stages, job, env.chain_w);
-    longint later = plan.nominal(RTM_PASS_SOLVE, 1);
-    longint first = plan.nominal(RTM_PASS_SOLVE0, 1);
-    return later > first ? later : first;
-  endfunction
-
   virtual task run();
     rtm_job job;
     longint budgets[$] = '{1, 6000, 15000, 30000};
@@ -47,15 +38,18 @@ class rtm_test_four_levels extends rtm_test;
                                 env.sb.last_record[RTM_CMPL_STATUS_LSB+:32]));
 
     foreach (budgets[i]) begin
-      longint cycles;
+      longint cycles, allowed;
+      rtm_plan plan;
       phase($sformatf("deadline with a budget of %0d cycles", budgets[i]));
       job = four_level_job($sformatf("budget %0d", budgets[i]), '{8'd3, 8'd3, 8'd3, 8'd3});
       job.budget = 32'(budgets[i]);
+      plan = new(env.stages, job, env.chain_w);
+      allowed = plan.overrun_limit();
       run_job(job);
       cycles = longint'(env.sb.last_record[RTM_CMPL_CYCLES_LSB+:32]);
-      rtm_report::check(cycles <= budgets[i] + level1_pass(job),
-                        $sformatf("job of %0d cycles within budget %0d plus one pass of %0d",
-                                  cycles, budgets[i], level1_pass(job)));
+      rtm_report::check(cycles <= budgets[i] + allowed,
+                        $sformatf({"job of %0d cycles within budget %0d plus %0d, the longer of PYR ",
+                                   "and the longest level-1 pass"}, cycles, budgets[i], allowed));
     end
   endtask
 endclass

@@ -263,7 +263,7 @@ class rtm_test_pass_lengths extends rtm_test_directed;
     required_memory();
 
     // Budgets apply the deadline rule at every check, and on this memory
-    // the bound of one level-1 pass as well
+    // the deadline bound on the job as well
     env.sb.memory_nominal = 1;
 
     // PYR alone on the widest pictures, short and tall, and on a narrow tall

@@ -137,10 +137,11 @@ class rtm_test_stripe_deadline extends rtm_test_stripe_base;
     foreach (budgets[i]) begin
       bit [31:0] status;
       int level;
-      longint slack = longest_level1_pass(job);
+      longint allowed;
       job = stripe_job($sformatf("budget %0d", budgets[i]), 344, 56, 4,
                        '{8'd3, 8'd3, 8'd3, 8'd3});
       job.budget = 32'(budgets[i]);
+      allowed = overrun_limit(job);
       phase($sformatf("deadline with a budget of %0d cycles", budgets[i]));
       run_job(job);
       status = last_status();
@@ -148,9 +149,10 @@ class rtm_test_stripe_deadline extends rtm_test_stripe_base;
       rtm_report::note($sformatf("budget %0d: %0d cycles, DEADLINE %0b at level %0d after %0d passes",
                                  budgets[i], last_cycles(), status[RTM_CQS_DEADLINE], level,
                                  status[RTM_CQS_DL_PASS_LSB+:8]));
-      rtm_report::check(last_cycles() <= budgets[i] + slack,
-                        $sformatf("%s: %0d cycles within the budget plus one level-1 pass of %0d",
-                                  job.describe(), last_cycles(), slack));
+      rtm_report::check(last_cycles() <= budgets[i] + allowed,
+                        $sformatf({"%s: %0d cycles within the budget plus %0d, the longer of PYR ",
+                                   "and the longest level-1 pass"}, job.describe(), last_cycles(),
+                                  allowed));
       if (status[RTM_CQS_DEADLINE] && level >= 1 && level <= 3) begin
         striped_refusals++;
         if (status[RTM_CQS_DL_PASS_LSB+:8] != 0) mid_level++;

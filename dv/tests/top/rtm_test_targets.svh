@@ -63,7 +63,7 @@ class rtm_test_target_deadline extends rtm_test_full_size;
 
   virtual task run();
     rtm_job job;
-    longint budget, slack, overrun;
+    longint budget, allowed, overrun;
     bit [31:0] status;
 
     if (slow) begin
@@ -81,7 +81,7 @@ class rtm_test_target_deadline extends rtm_test_full_size;
         level_nominal(job, 2) / 2 + iterate_nominal(480, 270) + copy_nominal(480, 270) +
         copy_nominal(960, 540);
     job.budget = 32'(budget);
-    slack = longest_level1_pass(job);
+    allowed = overrun_limit(job);
     phase($sformatf("default job, budget %0d cycles, memory latency %0d, %0d %% stalls", budget,
                     env.mem.lat_max, env.mem.stall_pct));
     run_job(job);
@@ -90,7 +90,7 @@ class rtm_test_target_deadline extends rtm_test_full_size;
     status = last_status();
     overrun = last_cycles() - budget;
     rtm_report::note($sformatf("%s: budget %0d, job %0d cycles, overrun %0d against the bound's %0d",
-                               name, budget, last_cycles(), overrun, slack));
+                               name, budget, last_cycles(), overrun, allowed));
     rtm_report::check(status[RTM_CQS_DEADLINE],
                       $sformatf("%s: the budget ended the job (CQ_STATUS 0x%08h)", name, status));
     if (slow) begin
@@ -99,9 +99,9 @@ class rtm_test_target_deadline extends rtm_test_full_size;
     end else begin
       rtm_report::check(status[RTM_CQS_DL_LEVEL_LSB+:3] inside {1, 2},
                         $sformatf("%s: cut at level 1 or 2 (CQ_STATUS 0x%08h)", name, status));
-      rtm_report::check(last_cycles() <= budget + slack,
+      rtm_report::check(last_cycles() <= budget + allowed,
                         $sformatf("%s: %0d cycles within budget %0d plus %0d", name,
-                                  last_cycles(), budget, slack));
+                                  last_cycles(), budget, allowed));
     end
   endtask
 endclass

@@ -54,10 +54,7 @@ Every simulation starts from random state (``+verilator+rand+reset+2`` with
 ``--x-assign unique --x-initial unique``), has a cycle watchdog and ends with
 a line ``N passed, N failed``. A top-level test that fails for a listed known
 issue is named in ``TOP_KNOWN_FAIL`` of the Makefile and in the README. It
-still runs and is reported, but it does not fail the target. Where a known
-issue touches one check of a test only, that check is printed as
-``KNOWN FAILURE`` and counted on a line of its own, and the run still fails
-on any other check.
+still runs and is reported, but it does not fail the target.
 
 Every unit test target runs its builds through ``scripts/unit_run.sh``, which
 prints the counts of each build and their total. A build passes only when

@@ -3,7 +3,6 @@
 class rtm_report;
   static int unsigned passed = 0;
   static int unsigned failed = 0;
-  static int unsigned known = 0;
   static bit verbose = 0;
 
   // Count one check and print failures
@@ -26,18 +25,6 @@ class rtm_report;
     check(0, what);
   endfunction
 
-  // A check that a listed known issue is expected to fail. Its failure is
-  // printed and counted on its own line, and it does not fail the run.
-  static function void check_known(bit ok, string issue, string what);
-    if (ok) begin
-      check(1, what);
-    end else begin
-      known++;
-      $display("[%0t] KNOWN FAILURE (%s) %s", $time, issue, what);
-      $fflush();
-    end
-  endfunction
-
   static function void note(string what);
     $display("[%0t] %s", $time, what);
     $fflush();
@@ -49,7 +36,6 @@ class rtm_report;
       $display("[%0t] FAIL the test made no check", $time);
       failed = 1;
     end
-    if (known > 0) $display("%0d known failures, not counted as failed", known);
     $display("%0d passed, %0d failed", passed, failed);
     return failed == 0;
   endfunction

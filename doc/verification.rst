@@ -1126,9 +1126,9 @@ that starts at a reset edge is disabled, so those properties need no such
 guard. The checker registers that keep design state for the next clock are
 cleared or gated by ``rst_n``.
 
-``make formal`` runs every task of the table below but twenty-five, which
-``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
-cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
+``make formal`` runs every task of the table below except those of
+``FORMAL_LONG_RUNS``, which ``make formal-long`` runs outside ``make ci`` so
+that CI fits its time on two cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
 ``iter_chain:stall_cover``, ``iter_chain:bug_shift``,
 ``dma:copy_switch_cover``, ``iter_pair:final`` and ``iter_pair:solve``). The other four, ``sched:batch``,

@@ -119,9 +119,10 @@ generated sources and objects once its executable is linked, the top-level
 builds bypass the compile cache, and the mutant builds read the cache without
 adding to it. `make formal` deletes the model folder of every task that
 passed, in CI and outside it, and a failed task keeps its whole folder.
-`make formal` runs 89 proof and cover tasks, and `make formal-long` runs 25
-more outside CI (they are listed in the Formal proofs section of the
-verification chapter). `make help` lists the
+`make formal` runs the proof and cover tasks of CI, and `make formal-long`
+runs the longest ones outside CI (the counts are in Measured results below,
+and the tasks are listed in the Formal proofs section of the verification
+chapter). `make help` lists the
 other targets, among them `make target-default` (the full-size default job
 on the two-chain default build) and `make target-default-one-chain` (the same
 job on one chain),

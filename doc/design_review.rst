@@ -276,11 +276,10 @@ The test or run column names the make target that runs the covering test.
        three-frame job over 60 MB.
      - Low
      - The low job runs at least one pass other than RESTORE before the next
-       preemption. Two preemptions that each spilled the whole level-3 image
-       still took a default three-frame job to 60,074,304 bytes, so a SPILL
-       now copies only the planes written since the last SPILL of the level
-       (Interface chapter, section Saved planes), which gives 59,782,464
-       bytes.
+       preemption. A SPILL copies only the planes written since the last
+       SPILL of the level (Interface chapter, section Saved planes), which
+       gives a default three-frame job preempted twice at level 3 59,782,464
+       bytes. Two SPILLs of the whole level-3 image would give 60,074,304.
      - ``test-top`` ``ctx_traffic_tri`` (traffic of a low job preempted
        twice in three-frame mode, against 60 MB), ``ctx_traffic_tri_level3``
        and ``ctx_traffic_level3`` (both preemptions at level 3, three-frame
@@ -383,10 +382,9 @@ The test or run column names the make target that runs the covering test.
      - The warp unit issues the first pixel of a pass only when its line
        cache holds rows 0 to ``min(H - 1, 33)``, and the cache loads two
        pixels a clock, so GRAD spends ``min(H, 34) * ceil(W / 2)`` cycles
-       (2,000 at 200 x 20) before its first output, which its formula did not
-       count. The rows after that run at one pixel a clock. The GRAD nominal
-       length now adds that term, in the interface chapter, the sequencer
-       and both testbenches.
+       (2,000 at 200 x 20) before its first output. The rows after that run
+       at one pixel a clock. The GRAD nominal length includes that term in
+       the interface chapter, the sequencer and both testbenches.
      - ``test-top`` ``pass_lengths`` (builds ``chain_striped`` and
        ``striped``), ``test-seq`` (every nominal length of the deadline
        checks against the testbench's formula)

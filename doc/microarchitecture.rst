@@ -598,11 +598,11 @@ c in lane c.
 
 ``rtm_seq`` has the mirror of these ports, and ``dma_copy`` and ``run_ctx``
 towards ``rtm_dma``, whose inputs are ``copy`` and ``id_context``. The
-drained bits are computed in the sequencer, so ``dma_drained`` no longer
-reaches ``rtm_csr``. ``rtm_top`` keeps the wires ``desc_valid``,
-``desc_ready``, ``desc_data``, ``cmpl_valid``, ``cmpl_ready`` and
-``cmpl_data`` between the two units, now with a lane for each context,
-because the testbench observes them by name.
+drained bits are computed in the sequencer, and ``rtm_csr`` takes them as
+``seq_drained`` and ``seq_gdrained``. ``rtm_top`` names the wires between the
+two units ``desc_valid``, ``desc_ready``, ``desc_data``, ``cmpl_valid``,
+``cmpl_ready`` and ``cmpl_data``, with a lane for each context, because the
+testbench observes them by name.
 
 Register pages
 ~~~~~~~~~~~~~~

@@ -404,7 +404,7 @@ of the two column ranges, summed over the stripes.
        preempted at every kind of pass boundary against the same job run
        alone, in two- and three-frame mode
    * - ``pass_lengths``
-     - on the build without the scratchpad, which now has two chains, the
+     - on the build without the scratchpad, which has two chains, the
        sweep also runs 200 x 96, 330 x 96 and 600 x 100 pictures, whose
        split levels have ranges of unequal width, and 600 x 100 with one
        level, whose divided SOLVE0 at 300 x 50 runs under budgets at the
@@ -2846,16 +2846,16 @@ and ``clear`` are both high, so the slice leaves reset with random occupancy,
 and the testbench sees beats on RD0 to RD3 that no transfer delivered.
 ``make mutants MUTANT_UNITS="dma warp"`` killed all eleven rows of the two
 units, M67 and M68 included, in about 21 minutes of wall time.
-Their rows now name the case ``random_light`` alone, which is cheaper than
-every case of the testbench, and a run of both rows on it showed
+Their rows name the case ``random_light`` alone, which is cheaper than every
+other case of the testbench, and a run of both rows on it showed
 ``a_route_data`` catching M67 and ``a_reset_streams`` catching M68.
 
 The rows M69 and M70 were drawn with ``make mutants-draw MUTANT_COUNT=2
 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=9f48401`` from the 20 unique candidate
 lines that the request slots and the request order added to the scratchpad.
 ``make mutants MUTANT_UNITS=spad`` killed both, and M45 after its move.
-The rows now name the ``kib32`` build alone, where ``a_in_flight`` catches
-M69 and ``a_one_grant`` catches M70.
+The rows name the ``kib32`` build alone, where ``a_in_flight`` catches M69
+and ``a_one_grant`` catches M70.
 
 .. list-table::
    :header-rows: 1
@@ -3023,8 +3023,8 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
 - M20 and M27 (solver stage) lost their lines when the stage products were
   split for timing.
 - M16, M17, M18 and M28 changed case labels of the generated reciprocal seed
-  table and fail the lint checks of the unit build. Generated tables have
-  since been left out of the draw.
+  table and fail the lint checks of the unit build. Generated tables are left
+  out of the draw.
 - M26 (post) lost its line when post began to write G alone.
 - M40 (pyramid level) lost its line when the four row buffers of a level
   became one buffer of packed columns.
@@ -3046,14 +3046,9 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   65,148 partitions, so the run was stopped after 10 minutes.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
-their file. Their lines moved when the solver, the gradient unit and the
-sequencer were extended, and the sequencer's record logic moved to
-``rtm_seq_report.v`` with M34 and M35. Their new line numbers were set by
-hand from the edits that moved them. The draw now takes only lines whose
-text is unique in their file. When the pass configuration and descriptor
-buses got named widths, ``make mutants-relocate`` moved eleven rows of csr,
-seq, iter, grad and post, and M11 and M30 were moved by hand to the line two
-below, as the other rows of their files were.
+their file, so ``make mutants-relocate`` cannot follow them, and their line
+numbers must be set by hand when their files change. The draw takes only
+lines whose text is unique in their file.
 
 Before the rows M63 to M66 were added, ``make mutants MUTANT_JOBS=2`` over
 the whole table of 49 rows passed: 44

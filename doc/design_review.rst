@@ -56,11 +56,11 @@ The test or run column names the make target that runs the covering test.
        passes, 688,560 cycles against the 649,664 allowed.
      - High
      - PYR always runs. Before any flow exists the write-out is empty and the
-       record says so. The "one pass" of the bound is the longest level-1
-       pass.
+       record says so. A job completes within its budget plus the longer of
+       PYR and the longest level-1 pass.
      - ``test-seq`` (deadline scenarios), ``test-top`` ``four_levels`` (budget
-       sweep at 128 x 96 checking job cycles against budget plus one level-1
-       pass and the written flow against the model), ``stripe_deadline``,
+       sweep at 128 x 96 checking job cycles against that bound and the
+       written flow against the model), ``stripe_deadline``,
        ``target-deadline`` (one full-size point)
      - passing
    * - R4
@@ -276,11 +276,10 @@ The test or run column names the make target that runs the covering test.
        three-frame job over 60 MB.
      - Low
      - The low job runs at least one pass other than RESTORE before the next
-       preemption. Two preemptions that each spilled the whole level-3 image
-       still took a default three-frame job to 60,074,304 bytes, so a SPILL
-       now copies only the planes written since the last SPILL of the level
-       (Interface chapter, section Saved planes), which gives 59,782,464
-       bytes.
+       preemption. A SPILL copies only the planes written since the last
+       SPILL of the level (Interface chapter, section Saved planes), which
+       gives a default three-frame job preempted twice at level 3 59,782,464
+       bytes. Two SPILLs of the whole level-3 image would give 60,074,304.
      - ``test-top`` ``ctx_traffic_tri`` (traffic of a low job preempted
        twice in three-frame mode, against 60 MB), ``ctx_traffic_tri_level3``
        and ``ctx_traffic_level3`` (both preemptions at level 3, three-frame

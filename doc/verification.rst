@@ -54,10 +54,7 @@ Every simulation starts from random state (``+verilator+rand+reset+2`` with
 ``--x-assign unique --x-initial unique``), has a cycle watchdog and ends with
 a line ``N passed, N failed``. A top-level test that fails for a listed known
 issue is named in ``TOP_KNOWN_FAIL`` of the Makefile and in the README. It
-still runs and is reported, but it does not fail the target. Where a known
-issue touches one check of a test only, that check is printed as
-``KNOWN FAILURE`` and counted on a line of its own, and the run still fails
-on any other check.
+still runs and is reported, but it does not fail the target.
 
 Every unit test target runs its builds through ``scripts/unit_run.sh``, which
 prints the counts of each build and their total. A build passes only when
@@ -266,6 +263,14 @@ T becomes the engine time of the job's context. The check runs in every test, am
 runs, ``four_levels``, ``deadline_reset``, ``stripe_deadline``,
 ``pass_lengths`` and ``target_deadline``.
 
+With the required memory model the scoreboard also holds every job with a
+budget to the bound of the same section. ``CQ_CYCLES`` must not exceed the
+budget plus the longer of PYR and the longest level-1 pass, both taken at
+their nominal lengths, so PYR includes its start term J. The tests
+``four_levels``, ``stripe_deadline``, ``ctx_deadline``, ``ctx_high_flood``
+and ``target_deadline`` check the same bound themselves, taken from the same
+function of the testbench's plan.
+
 ``pass_lengths`` times every pass of jobs on the smallest legal sizes, odd
 sizes near them and narrow tall sizes (7 x 7 to 101 x 75, 13 x 200 and
 61 x 120, one to four levels, two- and three-frame mode, caps that give every
@@ -393,7 +398,7 @@ of the two column ranges, summed over the stripes.
        level 1 is read at full width, with the required memory model: once
        without a budget and then at budgets of one to five sixths of its
        nominal length. The scoreboard applies the deadline rule at every
-       check and the bound of one level-1 pass, and the test needs refusals
+       check and the deadline bound on the job, and the test needs refusals
        at both levels (design review R25)
    * - ``pair_preempt_boundaries``
      - ``ctx_preempt_boundaries`` on 200 x 96 pictures, whose level 1 of 100
@@ -1187,9 +1192,9 @@ taken neither as a clock of operation nor as following a reset edge. The
 checker registers that keep design state for the next clock are cleared or
 gated by ``rst_n``.
 
-``make formal`` runs every task of the table below but twenty-five, which
-``make formal-long`` runs outside ``make ci``, so that CI fits its time on two
-cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
+``make formal`` runs every task of the table below except those of
+``FORMAL_LONG_RUNS``, which ``make formal-long`` runs outside ``make ci`` so
+that CI fits its time on two cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
 ``sched:restore``, ``sched:cover_image``, ``iter_chain:stall``,
 ``iter_chain:stall_cover``, ``iter_chain:bug_shift``,
 ``dma:copy_switch_cover``, ``iter_pair:final`` and ``iter_pair:solve``). The other four, ``sched:batch``,
@@ -2909,16 +2914,16 @@ and ``clear`` are both high, so the slice leaves reset with random occupancy,
 and the testbench sees beats on RD0 to RD3 that no transfer delivered.
 ``make mutants MUTANT_UNITS="dma warp"`` killed all eleven rows of the two
 units, M67 and M68 included, in about 21 minutes of wall time.
-Their rows now name the case ``random_light`` alone, which is cheaper than
-every case of the testbench, and a run of both rows on it showed
+Their rows name the case ``random_light`` alone, which is cheaper than every
+other case of the testbench, and a run of both rows on it showed
 ``a_route_data`` catching M67 and ``a_reset_streams`` catching M68.
 
 The rows M69 and M70 were drawn with ``make mutants-draw MUTANT_COUNT=2
 MUTANT_DRAW_UNITS=spad MUTANT_SINCE=9f48401`` from the 20 unique candidate
 lines that the request slots and the request order added to the scratchpad.
 ``make mutants MUTANT_UNITS=spad`` killed both, and M45 after its move.
-The rows now name the ``kib32`` build alone, where ``a_in_flight`` catches
-M69 and ``a_one_grant`` catches M70.
+The rows name the ``kib32`` build alone, where ``a_in_flight`` catches M69
+and ``a_one_grant`` catches M70.
 
 .. list-table::
    :header-rows: 1
@@ -3086,8 +3091,8 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
 - M20 and M27 (solver stage) lost their lines when the stage products were
   split for timing.
 - M16, M17, M18 and M28 changed case labels of the generated reciprocal seed
-  table and fail the lint checks of the unit build. Generated tables have
-  since been left out of the draw.
+  table and fail the lint checks of the unit build. Generated tables are left
+  out of the draw.
 - M26 (post) lost its line when post began to write G alone.
 - M40 (pyramid level) lost its line when the four row buffers of a level
   became one buffer of packed columns.
@@ -3109,14 +3114,9 @@ Rows that left the table are listed in ``dv/mutants/retired.csv``:
   65,148 partitions, so the run was stopped after 10 minutes.
 
 The rows M10, M11, M30 and M35 hold texts that stand on several lines of
-their file. Their lines moved when the solver, the gradient unit and the
-sequencer were extended, and the sequencer's record logic moved to
-``rtm_seq_report.v`` with M34 and M35. Their new line numbers were set by
-hand from the edits that moved them. The draw now takes only lines whose
-text is unique in their file. When the pass configuration and descriptor
-buses got named widths, ``make mutants-relocate`` moved eleven rows of csr,
-seq, iter, grad and post, and M11 and M30 were moved by hand to the line two
-below, as the other rows of their files were.
+their file, so ``make mutants-relocate`` cannot follow them, and their line
+numbers must be set by hand when their files change. The draw takes only
+lines whose text is unique in their file.
 
 Before the rows M63 to M66 were added, ``make mutants MUTANT_JOBS=2`` over
 the whole table of 49 rows passed: 44

@@ -14,7 +14,7 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
   task abort_running();
     rtm_job low, high, dropped;
     rtm_ctx_batch batches[$];
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
 
     phase("abort of the running context 1 while context 0's job is preempted");
     set_mode(RTM_SCHED_CTX1_HIGH);
@@ -25,12 +25,12 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
     submit_on(1, dropped);
     while (event_cycle(CtxTake, 1, high.tag) < 0) env.wait_cycles(8);
     wait_reads_in_flight($urandom_range(200, 2000), 20000, "high job running");
-    gstatus(global);
-    rtm_report::check(global[RTM_GSTATUS_RUNNING] && global[RTM_GSTATUS_RUN_CTX] &&
-                      global[RTM_GSTATUS_PREEMPTED_LSB+:2] == 2'b01 &&
-                      global[RTM_GSTATUS_SAVED_LSB+:2] == 2'b01 && !global[RTM_GSTATUS_DRAINED],
+    gstatus(gstatus_word);
+    rtm_report::check(gstatus_word[RTM_GSTATUS_RUNNING] && gstatus_word[RTM_GSTATUS_RUN_CTX] &&
+                      gstatus_word[RTM_GSTATUS_PREEMPTED_LSB+:2] == 2'b01 &&
+                      gstatus_word[RTM_GSTATUS_SAVED_LSB+:2] == 2'b01 && !gstatus_word[RTM_GSTATUS_DRAINED],
                       $sformatf("GSTATUS: context 1 runs, context 0 preempted and saved (0x%08h)",
-                                global));
+                                gstatus_word));
     env.abort(1);
     wait_quiet(1, 40000, "after the abort of context 1");
     expect_on(1, high, RTM_OUT_ABORTED, RTM_ERR_NONE, 1000);
@@ -51,7 +51,7 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
   // The low job is aborted while it waits preempted
   task abort_preempted();
     rtm_job low, high, dropped, after;
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     bit [31:0] status;
     longint aborted_at, record_at, high_end;
 
@@ -65,7 +65,7 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
                  (32'd2 << RTM_GSTATUS_PREEMPTED_LSB) | (32'd2 << RTM_GSTATUS_SAVED_LSB),
                  (32'd1 << RTM_GSTATUS_RUNNING) | (32'd2 << RTM_GSTATUS_PREEMPTED_LSB) |
                      (32'd2 << RTM_GSTATUS_SAVED_LSB),
-                 40000, "context 1 preempted with its image saved", global);
+                 40000, "context 1 preempted with its image saved", gstatus_word);
     submit_on(1, dropped);
     env.wait_cycles($urandom_range(0, 400));
     rtm_report::check(event_cycle(CtxRecord, 0, high.tag) < 0, "abort lands while the high job runs");
@@ -80,10 +80,10 @@ class rtm_test_ctx_abort extends rtm_test_ctx_base;
     status_on(1, status);
     rtm_report::check(!status[RTM_STATUS_PREEMPTED],
                       $sformatf("context 1 STATUS.PREEMPTED clear (0x%08h)", status));
-    gstatus(global);
-    rtm_report::check(global[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0 && global[RTM_GSTATUS_SAVED_LSB+:2] == 0 &&
-                      global[RTM_GSTATUS_RUNNING] && !global[RTM_GSTATUS_RUN_CTX],
-                      $sformatf("GSTATUS: image dropped, context 0 still runs (0x%08h)", global));
+    gstatus(gstatus_word);
+    rtm_report::check(gstatus_word[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0 && gstatus_word[RTM_GSTATUS_SAVED_LSB+:2] == 0 &&
+                      gstatus_word[RTM_GSTATUS_RUNNING] && !gstatus_word[RTM_GSTATUS_RUN_CTX],
+                      $sformatf("GSTATUS: image dropped, context 0 still runs (0x%08h)", gstatus_word));
     env.apb.read_check(page(1, RTM_REG_IRQ_RAW), 32'd1 << RTM_IRQ_ABORTED,
                        "context 1 IRQ_RAW.ABORTED", 32'd1 << RTM_IRQ_ABORTED);
     rtm_report::check(env.sys.irq === 2'b10, "irq of context 1 alone raised by its abort");

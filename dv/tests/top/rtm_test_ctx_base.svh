@@ -981,11 +981,11 @@ class rtm_test_ctx_base extends rtm_test_directed;
   endtask
 
   task wait_gstatus(bit [31:0] mask, bit [31:0] value, int unsigned timeout, string what,
-                    output bit [31:0] global);
+                    output bit [31:0] gstatus_word);
     longint deadline = cycle() + timeout;
-    do gstatus(global); while ((global & mask) != value && cycle() < deadline);
-    rtm_report::check((global & mask) == value,
-                      $sformatf("%s: GSTATUS 0x%08h, expected 0x%08h under 0x%08h", what, global,
+    do gstatus(gstatus_word); while ((gstatus_word & mask) != value && cycle() < deadline);
+    rtm_report::check((gstatus_word & mask) == value,
+                      $sformatf("%s: GSTATUS 0x%08h, expected 0x%08h under 0x%08h", what, gstatus_word,
                                 value, mask));
   endtask
 

@@ -7,34 +7,34 @@ class rtm_test_ctx_global_abort extends rtm_test_ctx_base;
   endfunction
 
   // Read GSTATUS, and check DRAINED against the memory and the jobs in progress
-  task checked_gstatus(string what, output bit [31:0] global, output int outstanding);
-    gstatus(global);
+  task checked_gstatus(string what, output bit [31:0] gstatus_word, output int outstanding);
+    gstatus(gstatus_word);
     outstanding = env.mem.outstanding();
-    if (global[RTM_GSTATUS_DRAINED])
+    if (gstatus_word[RTM_GSTATUS_DRAINED])
       rtm_report::check(outstanding == 0 && open_jobs[0] == 0 && open_jobs[1] == 0,
                         $sformatf("%s: GSTATUS.DRAINED with %0d bursts outstanding and %0d, %0d jobs in progress",
                                   what, outstanding, open_jobs[0], open_jobs[1]));
   endtask
 
   task global_abort_and_drain(string what);
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     int outstanding;
     int reads = 0;
     longint deadline;
     env.global_abort();
     deadline = cycle() + 40000;
     do begin
-      checked_gstatus(what, global, outstanding);
+      checked_gstatus(what, gstatus_word, outstanding);
       reads++;
-    end while (!global[RTM_GSTATUS_DRAINED] && cycle() < deadline);
-    rtm_report::check(global[RTM_GSTATUS_DRAINED] && !global[RTM_GSTATUS_RUNNING] &&
-                      global[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0 && global[RTM_GSTATUS_SAVED_LSB+:2] == 0,
+    end while (!gstatus_word[RTM_GSTATUS_DRAINED] && cycle() < deadline);
+    rtm_report::check(gstatus_word[RTM_GSTATUS_DRAINED] && !gstatus_word[RTM_GSTATUS_RUNNING] &&
+                      gstatus_word[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0 && gstatus_word[RTM_GSTATUS_SAVED_LSB+:2] == 0,
                       $sformatf("%s: GSTATUS 0x%08h after %0d reads, drained with nothing preempted or saved",
-                                what, global, reads));
+                                what, gstatus_word, reads));
   endtask
 
   task registers();
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     longint deadline;
 
     phase("global registers read the same from both pages");
@@ -50,15 +50,15 @@ class rtm_test_ctx_global_abort extends rtm_test_ctx_base;
     env.apb.read_check(page(1, RTM_REG_SCHED), {30'd0, RTM_SCHED_CTX1_HIGH},
                        "SCHED unchanged by the refused mode 3");
     deadline = cycle() + 64;
-    do gstatus(global); while (global[RTM_GSTATUS_MODE_LSB+:2] != RTM_SCHED_CTX1_HIGH && cycle() < deadline);
-    rtm_report::check_eq(global[RTM_GSTATUS_MODE_LSB+:2], RTM_SCHED_CTX1_HIGH,
+    do gstatus(gstatus_word); while (gstatus_word[RTM_GSTATUS_MODE_LSB+:2] != RTM_SCHED_CTX1_HIGH && cycle() < deadline);
+    rtm_report::check_eq(gstatus_word[RTM_GSTATUS_MODE_LSB+:2], RTM_SCHED_CTX1_HIGH,
                          "GSTATUS.MODE takes the mode while idle");
   endtask
 
   // Both contexts have a job and a queued job when the global abort comes
   task abort_both();
     rtm_job low, high, low_queued, high_queued;
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     bit [31:0] status;
     int outstanding;
 
@@ -73,12 +73,12 @@ class rtm_test_ctx_global_abort extends rtm_test_ctx_base;
     submit_on(1, high_queued);
     while (event_cycle(CtxTake, 1, high.tag) < 0) env.wait_cycles(8);
     wait_reads_in_flight($urandom_range(200, 2000), 20000, "high job running");
-    checked_gstatus("before the global abort", global, outstanding);
-    rtm_report::check(!global[RTM_GSTATUS_DRAINED] && global[RTM_GSTATUS_RUNNING] &&
-                      global[RTM_GSTATUS_RUN_CTX] && global[RTM_GSTATUS_PREEMPTED_LSB+:2] == 2'b01 &&
-                      global[RTM_GSTATUS_SAVED_LSB+:2] == 2'b01,
+    checked_gstatus("before the global abort", gstatus_word, outstanding);
+    rtm_report::check(!gstatus_word[RTM_GSTATUS_DRAINED] && gstatus_word[RTM_GSTATUS_RUNNING] &&
+                      gstatus_word[RTM_GSTATUS_RUN_CTX] && gstatus_word[RTM_GSTATUS_PREEMPTED_LSB+:2] == 2'b01 &&
+                      gstatus_word[RTM_GSTATUS_SAVED_LSB+:2] == 2'b01,
                       $sformatf("GSTATUS before the abort: context 1 runs, context 0 saved (0x%08h)",
-                                global));
+                                gstatus_word));
     global_abort_and_drain("global abort");
     expect_on(0, low, RTM_OUT_ABORTED, RTM_ERR_NONE, 1000);
     expect_on(1, high, RTM_OUT_ABORTED, RTM_ERR_NONE, 1000);
@@ -101,7 +101,7 @@ class rtm_test_ctx_global_abort extends rtm_test_ctx_base;
   // outstanding, then the block is reset with the memory in mid-traffic
   task abort_one_then_reset();
     rtm_job low, high, cut, waiting, after[2];
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     bit [31:0] status;
     int outstanding;
     longint deadline;
@@ -117,14 +117,14 @@ class rtm_test_ctx_global_abort extends rtm_test_ctx_base;
     deadline = cycle() + 2000;
     do status_on(0, status);
     while (!(status[RTM_STATUS_DRAINED] && !status[RTM_STATUS_BUSY]) && cycle() < deadline);
-    checked_gstatus("context 0 aborted, context 1 running", global, outstanding);
+    checked_gstatus("context 0 aborted, context 1 running", gstatus_word, outstanding);
     rtm_report::check(status[RTM_STATUS_DRAINED] && !status[RTM_STATUS_BUSY],
                       $sformatf("context 0 drained and idle soon after its abort (STATUS 0x%08h)",
                                 status));
-    rtm_report::check(!global[RTM_GSTATUS_DRAINED] && global[RTM_GSTATUS_RUNNING] &&
-                      global[RTM_GSTATUS_RUN_CTX],
+    rtm_report::check(!gstatus_word[RTM_GSTATUS_DRAINED] && gstatus_word[RTM_GSTATUS_RUNNING] &&
+                      gstatus_word[RTM_GSTATUS_RUN_CTX],
                       $sformatf("GSTATUS not drained while context 1 runs, %0d bursts outstanding (0x%08h)",
-                                outstanding, global));
+                                outstanding, gstatus_word));
     expect_on(0, low, RTM_OUT_ABORTED, RTM_ERR_NONE, 1000);
 
     phase("the job of context 1 completes");

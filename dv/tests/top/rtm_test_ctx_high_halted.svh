@@ -85,7 +85,7 @@ class rtm_test_ctx_high_halted extends rtm_test_ctx_base;
     rtm_job low, late;
     rtm_ctx_batch batches[$];
     bit [31:0] status;
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     bit [RTM_CMPL_W-1:0] record;
     longint from, limit;
 
@@ -112,11 +112,11 @@ class rtm_test_ctx_high_halted extends rtm_test_ctx_base;
     image_job[1] = low;
     submit_on(1, low);
     wait_solve0(1, low, 4, 60000);
-    gstatus(global);
-    rtm_report::check(global[RTM_GSTATUS_RUNNING] && global[RTM_GSTATUS_RUN_CTX] &&
-                      global[RTM_GSTATUS_MODE_LSB+:2] == RTM_SCHED_CTX0_HIGH &&
-                      global[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0,
-                      $sformatf("GSTATUS: context 1 runs in mode 1, nothing preempted (0x%08h)", global));
+    gstatus(gstatus_word);
+    rtm_report::check(gstatus_word[RTM_GSTATUS_RUNNING] && gstatus_word[RTM_GSTATUS_RUN_CTX] &&
+                      gstatus_word[RTM_GSTATUS_MODE_LSB+:2] == RTM_SCHED_CTX0_HIGH &&
+                      gstatus_word[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0,
+                      $sformatf("GSTATUS: context 1 runs in mode 1, nothing preempted (0x%08h)", gstatus_word));
     expect_on(1, low, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
     record = last_record_on(1);
     check_low_job(1, low, record, batches);

@@ -264,7 +264,7 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
     rtm_copy_set copies[$];
     rtm_plan plan;
     bit [RTM_CMPL_W-1:0] record;
-    bit [31:0] global;
+    bit [31:0] gstatus_word;
     longint read, written, restore_at;
     int solve0;
     int delay;
@@ -291,9 +291,9 @@ class rtm_test_ctx_saved extends rtm_test_ctx_base;
     wait_quiet(0, 40000, "after the abort of the low job");
     expect_on(0, low, RTM_OUT_ABORTED, RTM_ERR_NONE, 1000);
     expect_on(1, first, RTM_OUT_DONE, RTM_ERR_NONE, job_timeout);
-    gstatus(global);
-    rtm_report::check(global[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0 && global[RTM_GSTATUS_SAVED_LSB+:2] == 0,
-                      $sformatf("GSTATUS: no preempted or saved image after the abort (0x%08h)", global));
+    gstatus(gstatus_word);
+    rtm_report::check(gstatus_word[RTM_GSTATUS_PREEMPTED_LSB+:2] == 0 && gstatus_word[RTM_GSTATUS_SAVED_LSB+:2] == 0,
+                      $sformatf("GSTATUS: no preempted or saved image after the abort (0x%08h)", gstatus_word));
     write_on(0, RTM_REG_IRQ_RAW, (32'd1 << RTM_IRQ_W) - 1);
 
     phase("new job of context 0 on the same buffers, preempted twice at level 3");

@@ -1596,8 +1596,10 @@ Every launched pass leaves room for its own write-out and for the copies of
 the images on the way, and the only unchecked pass apart from the copies is
 PYR. A job therefore completes within ``BUDGET`` plus the longer of PYR and
 the longest level-1 pass of engine time for its context, as counted in
-``CQ_CYCLES``. The longest level-1 pass is SOLVE0, 603,328
-cycles at 1920 x 1080 in the default build. For a job that was never
+``CQ_CYCLES``. Both are taken at their nominal lengths in the table above,
+and the longest level-1 pass is the longest of every pass kind that level 1
+can run, whatever the caps of the job. It is SOLVE0, 603,328 cycles at
+1920 x 1080 in the default build. For a job that was never
 preempted the bound is also the time from job start, and the time that a
 preempted job waits is given in section Bound of a preempted job. The bound
 assumes that memory sustains the pass and copy rates, which the required

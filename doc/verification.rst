@@ -1274,8 +1274,8 @@ scheduler, the solver stage or chains or the DMA copy path.
        channel is refused at most 2 x channels - 2 cycles in a row. The
        harness counts the age of each request itself. Both bounds are
        reached.
-     - unbounded (k-induction, smtbmc yices, 3 steps), four channels on two
-       banks (bounds 7 and 6), cover at 12 steps
+     - unbounded (k-induction, smtbmc bitwuzla, 3 steps), four channels on
+       two banks (bounds 7 and 6), cover at 12 steps
    * - ``spad:prove_full``, ``spad:cover_full``
      - the same at the eleven channels and four banks of the design (bounds
        21 and 20)
@@ -1300,7 +1300,7 @@ scheduler, the solver stage or chains or the DMA copy path.
        access phase after a setup phase or a wait state, with the address
        held), and the read decode is proved to see the address of the
        transfer.
-     - unbounded (k-induction, 4 steps), cover at 40 steps
+     - unbounded (k-induction, smtbmc yices, 4 steps), cover at 40 steps
    * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``
      - every channel command of a pass lies in the buffer of its plane, with
        the plane's stride and no more than its rows (for segment A of a copy,
@@ -1367,12 +1367,12 @@ scheduler, the solver stage or chains or the DMA copy path.
        of the widest skew, FINAL at full rate and SOLVE with ``m_rec``
        taking every second clock (ends at steps 276 and 389)
      - bounded, 322, 227, 287 and 402 steps (the whole pass), one fixed
-       environment each, 23 to 57 s each
+       environment each, ``abc bmc3``, 4 to 7 s each
    * - ``iter_pair:final_w10`` to ``final_w16``
      - the same and the row flags, in FINAL passes of 19 rows at full rate
        at widths of 10, 11, 12, 13, 15 and 16 columns
      - bounded, 19 x W + 122 steps (the whole pass), one fixed environment
-       each, 47 to 68 s each, in ``make formal-long``
+       each, ``abc bmc3``, 7 to 9 s each, in ``make formal-long``
    * - ``iter_pair:route_final``, ``route_solve``
      - row flags of both lanes, the gradient of every record's own place on
        ``m_rec``, each chain fed its own columns, and the end of the pass,
@@ -1386,7 +1386,8 @@ scheduler, the solver stage or chains or the DMA copy path.
    * - ``iter_pair:bug_depth``
      - the progress check rejects a copy of ``rtm_iter`` with pair queues
        too shallow for the skew (see Solver pair)
-     - bounded, expected to fail, ``a_no_deadlock`` at step 188, 28 s
+     - bounded, expected to fail, ``a_no_deadlock`` at step 188, ``abc
+       bmc3``, 9 s
    * - ``iter_pair:chain_feed``
      - one chain, its stages cut out, feeds its first stage as the
        harnesses of ``iter_stage`` and ``iter_chain`` do, for any input
@@ -1456,6 +1457,74 @@ scheduler, the solver stage or chains or the DMA copy path.
      - each scheduler proof rejects a copy with a deliberate test bug (see
        Context scheduler)
      - unbounded (PDR), expected to fail
+
+Engines were compared task by task on the same harness, properties and
+depth, one task at a time on an otherwise quiet machine of 8 cores, and a
+task keeps the fastest engine that gives the same verdict. The times below
+are the process times of SymbiYosys, the new ones as printed by
+``make formal FORMAL_JOBS=1`` with ``FORMAL_RUNS`` set to these tasks. The
+old times were taken with SymbiYosys on the same machine, on the task before
+the change or on a copy with its engine line replaced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Old engine
+     - CPU time
+     - New engine
+     - CPU time
+   * - ``spad:prove``
+     - smtbmc yices
+     - 109 s
+     - smtbmc bitwuzla
+     - 6 s
+   * - ``csr:queues``, ``fields``, ``queues_ctx1``, ``fields_ctx1``
+     - smtbmc bitwuzla
+     - 19, 22, 16 and 19 s
+     - smtbmc yices
+     - 7, 7, 6 and 14 s
+   * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``,
+       ``solve_skew``
+     - smtbmc yices
+     - 45, 28, 44 and 51 s
+     - abc bmc3
+     - 7, 4, 7 and 4 s
+   * - ``iter_pair:bug_depth``
+     - smtbmc yices
+     - 29 s, fails at step 188
+     - abc bmc3
+     - 9 s, fails at step 188
+   * - ``iter_pair:final_w10`` to ``final_w16``
+     - smtbmc yices
+     - 47 to 68 s (earlier ``make formal-long`` runs on a shared machine)
+     - abc bmc3
+     - 7 to 9 s
+
+Together the ten tasks of ``make formal`` in this table took 382 s with the
+old engines and 71 s with the new ones. On ``spad:prove``, boolector took
+191 s, and ``abc pdr`` cannot run on that harness, because the model keeps
+undefined bits. On ``csr:queues``, boolector gave no answer within 30 s.
+
+The other large tasks kept their engines, because no variant was faster:
+
+* ``dma:copy_restore`` (167 s with ``abc scorr; bmc3``): ``bmc3`` with
+  Glucose, CaDiCaL or Satoko, without ``scorr``, with ``dc2`` after
+  ``scorr`` and with ``scorr -F 2`` each reached the last steps later. The
+  other copy tasks run on the same harness and were not tried.
+* ``dma:copy_cover`` (74 s with yices) gave no answer with boolector or
+  bitwuzla within 100 s, and ``dma:limit_context_cover`` (63 s with
+  boolector) none with yices or bitwuzla within 80 s.
+* ``seq:windows`` (52 s with bitwuzla) gave no answer with yices or
+  boolector within 80 s.
+* ``pack:bmc_wide`` took 49 s and 44 s with ``abc bmc3`` in two runs, and
+  44 s twice with ``scorr`` ahead of it. Smtbmc with yices, bitwuzla or
+  boolector gave no answer within 120 s.
+* ``iter_chain:w8h3`` took 36 s with ``abc bmc3``, 40 s with ``scorr``
+  ahead of it, and gave no answer with smtbmc yices within 70 s.
+* ``dma:limit_prove`` took 12 s with yices and 11 s with bitwuzla, and
+  ``iter_hold:chain`` 19 s with bitwuzla and no answer with yices within
+  60 s.
 
 One proof planned for two contexts is not yet written: the register field
 proof of ``csr:fields`` for the registers of page 1 and for the global
@@ -2528,8 +2597,10 @@ kinds. In the stall tasks every stream may stay idle in any clock, for at
 most one clock in a row (``STALL_MAX=1``). Both inputs offer on the same
 clocks, because the divider takes du and its gradient in one transfer. In
 the rate tasks every stream offers at a fixed rate, so the run has no free
-choice and a tall frame can be followed to its end. The place tasks run at
-full rate.
+choice and a tall frame can be followed to its end. They and
+``iter_pair:bug_depth`` run ``abc bmc3``, which took 4 to 10 s on each of
+them where smtbmc with yices took 28 to 51 s. The place tasks run at full
+rate.
 
 A stall task does not reach the end of a pass. A 14 x 3 FINAL pass without
 stalls ends at step 130, and a stall can lengthen it by a clock for every
@@ -2596,7 +2667,9 @@ pass ending after stalls on the inputs and the record stream
 
 The task times in the table are those that ``formal/run_formal.sh``, the
 runner of ``make formal`` and ``make formal-long``, printed for the
-``iter_pair`` tasks run alone, two at a time, on a shared machine.
+``iter_pair`` tasks run alone, two at a time, on a shared machine. The times
+of the tasks on ``abc bmc3`` were printed by ``make formal`` with one task at
+a time on a quiet machine.
 
 The checks leave these gaps:
 

@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove_tasks: smtbmc bitwuzla
+prove_tasks: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -51,7 +51,14 @@ bug_feed: depth 30
 bug: expect fail
 
 [engines]
-~pdr: smtbmc yices
+stall: smtbmc yices
+rate: abc bmc3
+route: smtbmc yices
+cover: smtbmc yices
+bug_depth: abc bmc3
+bug_lead: smtbmc yices
+bug_feed: smtbmc yices
+feed: smtbmc yices
 pdr: abc pdr
 
 [script]

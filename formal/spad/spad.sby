@@ -23,7 +23,7 @@ resp_cover: mode cover
 resp_cover: depth 8
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 prove_mid: smtbmc yices
 prove_full: smtbmc yices

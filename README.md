@@ -177,7 +177,7 @@ follow the nominal lengths, have not been run again.
 | Scratchpad order and fairness, eleven channels | | each bank serves in handshake order, every waiting channel accepted within 21 cycles and every read answered within 24 of its handshake, as the bound checker asserts; proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 24 cycles after the handshake (the bound of the interface chapter, 22 before the fifth write channel) | `make test-spad` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 67 rows (M73 to M84 drawn on the lines of the second chain, M75 and M79 retired because they do not build): 61 killed by the target of their row, M41, M55 and M76 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. M80 and M82, which make a FIFO of the pair shallower, are killed only by a 32-stage pair build (`s32w512`) that only their rows run | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 95 tasks in `make formal` and 28 in `make formal-long`. The solver pair's new tasks (`iter_pair:chain_feed`, `start_final`, `start_solve`, `bug_lead`, `bug_feed` and `iter_chain:w8h3` in `make formal`, `iter_pair:stages_final`, `stages_solve` and `iter_chain:w10h3` in `make formal-long`) passed in their own runs; the other tasks of `make formal` passed in the last `make ci`, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2`, now in `make formal-long`, in the last `.ci/run`. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 23 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
+| Formal proofs and covers | every task passes | 95 tasks in `make formal` and 28 in `make formal-long`. The solver pair's new tasks (`iter_pair:chain_feed`, `start_final`, `start_solve`, `bug_lead`, `bug_feed` and `iter_chain:w8h3` in `make formal`, `iter_pair:stages_final`, `stages_solve` and `iter_chain:w10h3` in `make formal-long`) passed in their own runs, and so did the ten tasks with a new engine and `iter_pair:final_w10` to `final_w16`; the other tasks of `make formal` passed in the last `make ci`, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2`, now in `make formal-long`, in the last `.ci/run`. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 23 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.6 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, on the data of the last `.ci/run` (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 26 min 41 s on 8 cores with nothing else running, 209 CPU-minutes in all (`mutants` 68, `test-top` 57, `formal` 51). This run had the earlier build options and proof list, and left about 16 GB under `build/` | `.ci/run` |
@@ -375,11 +375,11 @@ weakness found in review.
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +147.3 ps in the full-size top and +102.0 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`). The layout of `rtm_seq` has not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | The last `make ci` used 219 CPU-minutes at 4 jobs on a shared machine and the last `.ci/run` 209 on 8 quiet cores, so a 2-core machine may need up to about 110 minutes, within the 120-minute limit but well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Most of it is the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. |
+| CI time on two cores | The last `make ci` used 219 CPU-minutes at 4 jobs on a shared machine and the last `.ci/run` 209 on 8 quiet cores, so a 2-core machine may need up to about 110 minutes, within the 120-minute limit but well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Most of it is the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. Since those runs ten tasks of `make formal` have a faster engine (`spad:prove` on bitwuzla, the four `csr` proofs on yices, the four `iter_pair` rate tasks and `iter_pair:bug_depth` on `abc bmc3`), which took them from 382 to 71 CPU-seconds together, one task at a time on a quiet machine (`make formal FORMAL_JOBS=1` with these tasks in `FORMAL_RUNS`, see the Formal proofs section of the verification chapter). No `make ci` has been run since. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
-| DMA proof time | The DMA proofs took 18.5 CPU-minutes together in the last `make formal` run of the DMA tasks, at a load average of 13 to 16, and 14 CPU-minutes at 9 to 11 in the run before, over the aim of 10. |
+| DMA proof time | The DMA proofs took 18.5 CPU-minutes together in the last `make formal` run of the DMA tasks, at a load average of 13 to 16, and 14 CPU-minutes at 9 to 11 in the run before, over the aim of 10. No faster engine was found for `dma:copy_restore`, `dma:copy_cover` or `dma:limit_context_cover` (see the Formal proofs section of the verification chapter), and the other DMA tasks were not tried again. |
 | DMA read limit | The 16-burst read limit is proved unbounded (`dma:limit_prove`) with memory that answers only outstanding bursts, so under stray responses it is proved only to 20 steps at a limit of two bursts (`dma:read`), and `dma:limit_cover` reaches the limit only with memory that holds R back. |
 | DMA walks | The formal walks cover RD5 and WR3 at full memory rate, and three rows of 16-beat writes (about 55 steps) are checked only by `rtm_dma_burst_sva` in `test-dma`, which the top-level tests do not bind. |
 | DMA route after abort | The route proof allows extra beats after an abort, which only the simulation checker rejects, and in simulation the scratchpad bound is the port's 512 KiB, not `SPAD_KIB`. |

@@ -309,41 +309,52 @@ module tb_seq #(
   // Layout formulas
   // ------------------------------------------------------------------
 
+  // Every function that reads no module variable is kept out of line. Verilator
+  // would otherwise copy it into each call site, which made the C++ of a build
+  // ten times larger and its compile four times longer.
   function automatic longint roundup32(input longint value);
+    /*verilator no_inline_task*/
     return ((value + 31) / 32) * 32;
   endfunction
 
   function automatic longint level_w(input job_t job, input int level);
+    /*verilator no_inline_task*/
     longint w = job.width;
     for (int i = 0; i < level; i++) w = (w + 1) / 2;
     return w;
   endfunction
 
   function automatic longint level_h(input job_t job, input int level);
+    /*verilator no_inline_task*/
     longint h = job.height;
     for (int i = 0; i < level; i++) h = (h + 1) / 2;
     return h;
   endfunction
 
   function automatic longint luma_stride(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return roundup32(2 * level_w(job, level));
   endfunction
 
   function automatic longint flow_stride(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return roundup32(4 * level_w(job, level));
   endfunction
 
   function automatic longint grad_stride(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return roundup32(8 * level_w(job, level));
   endfunction
 
   function automatic longint pyr_offset(input job_t job, input int level);
+    /*verilator no_inline_task*/
     longint offset = 0;
     for (int l = 1; l < level; l++) offset += luma_stride(job, l) * level_h(job, l);
     return offset;
   endfunction
 
   function automatic longint work_grad_offset(input job_t job, input int level);
+    /*verilator no_inline_task*/
     longint offset = 0;
     for (int l = 1; l < level; l++) begin
       offset += level_h(job, l) * (grad_stride(job, l) + 2 * flow_stride(job, l));
@@ -352,15 +363,18 @@ module tb_seq #(
   endfunction
 
   function automatic longint work_du_offset(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return work_grad_offset(job, level) + level_h(job, level) * grad_stride(job, level);
   endfunction
 
   function automatic longint work_du2_offset(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return work_du_offset(job, level) + level_h(job, level) * flow_stride(job, level);
   endfunction
 
   // Scratchpad places, sized as if the job had four levels
   function automatic longint spad_grad_offset(input job_t job, input int level);
+    /*verilator no_inline_task*/
     longint offset = 0;
     for (int l = 4; l > level; l--) begin
       offset += level_h(job, l) * (grad_stride(job, l) + flow_stride(job, l));
@@ -369,15 +383,18 @@ module tb_seq #(
   endfunction
 
   function automatic longint spad_du_offset(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return spad_grad_offset(job, level) + level_h(job, level) * grad_stride(job, level);
   endfunction
 
   function automatic bit spad_fits(input job_t job);
+    /*verilator no_inline_task*/
     return SPAD_EN != 0 &&
         spad_du_offset(job, 3) + level_h(job, 3) * flow_stride(job, 3) <= longint'(SPAD_KIB) * 1024;
   endfunction
 
   function automatic bit in_spad(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return spad_fits(job) && level >= 3;
   endfunction
 
@@ -389,6 +406,7 @@ module tb_seq #(
   } place_t;
 
   function automatic place_t grad_place(input job_t job, input int level);
+    /*verilator no_inline_task*/
     place_t pl;
     pl.spad = in_spad(job, level);
     pl.base =
@@ -398,6 +416,7 @@ module tb_seq #(
   endfunction
 
   function automatic place_t du_place(input job_t job, input int level);
+    /*verilator no_inline_task*/
     place_t pl;
     pl.spad = in_spad(job, level);
     pl.base =
@@ -407,6 +426,7 @@ module tb_seq #(
   endfunction
 
   function automatic place_t du2_place(input job_t job, input int level);
+    /*verilator no_inline_task*/
     place_t pl;
     pl.spad   = 1'b0;
     pl.base   = 32'(job.work_base + work_du2_offset(job, level));
@@ -419,10 +439,12 @@ module tb_seq #(
   // ------------------------------------------------------------------
 
   function automatic bit striped(input job_t job, input int level);
+    /*verilator no_inline_task*/
     return level >= 1 && level_w(job, level) > STRIPE_W;
   endfunction
 
   function automatic int stripe_count(input job_t job, input int level);
+    /*verilator no_inline_task*/
     longint w = level_w(job, level);
     return int'((w + CORE - 1) / CORE);
   endfunction
@@ -431,6 +453,7 @@ module tb_seq #(
   function automatic void stripe_window(input job_t job, input int level, input int s,
                                         output int lo, output int hi, output int read_lo,
                                         output int read_hi);
+    /*verilator no_inline_task*/
     int w = int'(level_w(job, level));
     lo = s * CORE;
     hi = (lo + CORE < w) ? lo + CORE : w;
@@ -455,6 +478,7 @@ module tb_seq #(
   // beats of eight columns. Both chains must keep a core column.
   function automatic division_t division(input job_t job, input int kind, input int level,
                                          input int s);
+    /*verilator no_inline_task*/
     division_t d;
     int lo, hi, read_lo, read_hi;
     int near_hi, far_lo;
@@ -479,6 +503,7 @@ module tb_seq #(
 
   // Wider of the two column ranges the chains are fed, or the read width
   function automatic int wider_range(input division_t d);
+    /*verilator no_inline_task*/
     int near_end, far_begin;
     if (!d.split) return d.width;
     near_end = (d.cut + STAGES < d.width) ? d.cut + STAGES : d.width;
@@ -488,6 +513,7 @@ module tb_seq #(
 
   // Two-chain length of one pure SOLVE window, without the fixed 1024
   function automatic longint pair_term(input division_t d, input longint h);
+    /*verilator no_inline_task*/
     longint wm, beats, rows, reads;
     wm = wider_range(d);
     beats = (d.width + 7) / 8 + (d.width + 3) / 4;
@@ -502,6 +528,7 @@ module tb_seq #(
 
   function automatic cmd_t make_cmd(input int channel, input bit [31:0] base, input int row_bytes,
                                     input int rows, input bit [31:0] stride);
+    /*verilator no_inline_task*/
     cmd_t c;
     c.channel = channel;
     c.base = base;
@@ -515,6 +542,7 @@ module tb_seq #(
   function automatic cmd_t place_cmd(input int channel, input place_t pl,
                                      input longint column_bytes, input int row_bytes,
                                      input int rows);
+    /*verilator no_inline_task*/
     cmd_t c;
     c = make_cmd(channel, 32'(pl.base + column_bytes), row_bytes, rows, pl.stride);
     c.target = pl.spad;
@@ -525,6 +553,7 @@ module tb_seq #(
   // the number of SOLVE passes run before it
   function automatic void expected_cmds(input job_t job, input int kind, input int level,
                                         input int s, input int n, ref cmd_t cmds[$]);
+    /*verilator no_inline_task*/
     longint w, wa;
     int h, ha;
     bit coarsest, out_level, writes_flow, warps, stripe;
@@ -618,6 +647,7 @@ module tb_seq #(
 
   function automatic bit [RTM_PCFG_W-1:0] expected_pcfg(input job_t job, input int kind,
                                                         input int level, input int s, input int n);
+    /*verilator no_inline_task*/
     bit [RTM_PCFG_W-1:0] p;
     bit stripe;
     division_t d;
@@ -664,6 +694,7 @@ module tb_seq #(
   // ------------------------------------------------------------------
 
   function automatic int expected_check(input job_t job);
+    /*verilator no_inline_task*/
     bit too_small;
     bit align;
     longint w1;
@@ -696,6 +727,7 @@ module tb_seq #(
   endfunction
 
   function automatic bit [582:0] pack_desc(input job_t job);
+    /*verilator no_inline_task*/
     bit [582:0] d;
     d = '0;
     d[31:0] = job.tag;
@@ -1086,6 +1118,7 @@ module tb_seq #(
 
   // A stripe other than the first of its pass
   function automatic bit mid_stripe(input pass_t p);
+    /*verilator no_inline_task*/
     return p.pcfg[143] && (p.pcfg[155:144] + p.pcfg[179:168]) != 0;
   endfunction
 
@@ -1150,6 +1183,7 @@ module tb_seq #(
   } sb_t;
 
   function automatic longint nominal(input job_t job, input int kind, input int level);
+    /*verilator no_inline_task*/
     longint w, h, rows;
     w = level_w(job, level);
     h = level_h(job, level);
@@ -1190,22 +1224,26 @@ module tb_seq #(
 
   // Scratchpad image segments in beats: G and du of level l, and du of level l
   function automatic longint block_beats(input job_t job, input int level);
+    /*verilator no_inline_task*/
     if (!spad_fits(job) || level < 3 || level > 4 || level > job.levels) return 0;
     return level_h(job, level) * (grad_stride(job, level) + flow_stride(job, level)) / 32;
   endfunction
 
   function automatic longint flow_beats(input job_t job, input int level);
+    /*verilator no_inline_task*/
     if (!spad_fits(job) || level < 3 || level > 4 || level > job.levels) return 0;
     return level_h(job, level) * flow_stride(job, level) / 32;
   endfunction
 
   function automatic longint copy_length(input longint beats);
+    /*verilator no_inline_task*/
     return (beats == 0) ? 0 : beats + beats / 2 + RTM_COPY_OVERHEAD;
   endfunction
 
   // Reserve of two copies of the image left by the planned pass and by each
   // pass of its write-out
   function automatic longint copy_reserve(input job_t job, input int kind, input int level);
+    /*verilator no_inline_task*/
     longint total;
     bit continues = kind inside {K_SOLVE0, K_SOLVE, K_GRAD};
     bit has_rest = (kind == K_SOLVE0 || kind == K_SOLVE) ||
@@ -1242,6 +1280,7 @@ module tb_seq #(
   endfunction
 
   function automatic int level_start(input job_t job, input int level);
+    /*verilator no_inline_task*/
     if (job.caps[level-1] == 0) return K_ZERO;
     return striped(job, level) ? K_GRAD : K_SOLVE0;
   endfunction
@@ -1249,6 +1288,7 @@ module tb_seq #(
   // Advance the state over a completed pass
   function automatic sb_t after_pass(input job_t job, input sb_t st_in, input pass_t p,
                                      input bit seq_start);
+    /*verilator no_inline_task*/
     sb_t st = st_in;
     int  cap;
     if (p.kind == K_PYR) begin
@@ -1837,10 +1877,12 @@ module tb_seq #(
   // ------------------------------------------------------------------
 
   function automatic bit [31:0] aligned_address();
+    /*verilator no_inline_task*/
     return {$urandom % 32'h4000_0000, 5'd0} & 32'hFFFF_FFE0;
   endfunction
 
   function automatic job_t base_job(input int width_span = 150, input int height_span = 110);
+    /*verilator no_inline_task*/
     job_t job;
     int   max_levels;
     job.tag = $urandom;
@@ -1889,6 +1931,7 @@ module tb_seq #(
 
   // Nominal cost of the whole job without early stop, for budget choices
   function automatic longint nominal_job(input job_t job);
+    /*verilator no_inline_task*/
     longint total = 0;
     for (int l = job.levels; l >= 1; l--) begin
       if (job.caps[l-1] == 0) total += nominal(job, K_ZERO, l);
@@ -2189,6 +2232,7 @@ module tb_seq #(
   // Largest input height of a 2 * LINE_W wide four-level job whose planes
   // of levels 3 and 4 fit the scratchpad
   function automatic int fitting_height();
+    /*verilator no_inline_task*/
     job_t job;
     job = base_job();
     job.width = 2 * LINE_W;
@@ -2231,6 +2275,7 @@ module tb_seq #(
   // A job whose level 1 is striped and ends in a narrow stripe, with
   // inputs up to 2 * LINE_W wide
   function automatic job_t striped_job(input int levels);
+    /*verilator no_inline_task*/
     job_t job;
     int w1, cores;
     job = base_job();
@@ -2379,6 +2424,7 @@ module tb_seq #(
 
   // A job of the given input size with strides that fit it
   function automatic job_t sized_job(input int width, input int height, input int levels);
+    /*verilator no_inline_task*/
     job_t job;
     job = base_job();
     job.width = width;
@@ -2634,6 +2680,7 @@ module tb_seq #(
   // once level n has run a pass, and B(n+1) while level n runs
   function automatic void live_image(input job_t job, input int last_level, input int next_level,
                                      output bit live_a, output bit live_b);
+    /*verilator no_inline_task*/
     live_a = spad_fits(job) && (next_level == 3 || next_level == 4) && last_level == next_level;
     live_b = spad_fits(job) && (next_level == 2 || next_level == 3) && next_level + 1 <= job.levels;
   endfunction
@@ -2643,6 +2690,7 @@ module tb_seq #(
   function automatic void expected_copy(input job_t job, input int level, input bit restore,
                                         input bit copy_a, input bit a_du, input bit copy_b,
                                         ref cmd_t cmds[$]);
+    /*verilator no_inline_task*/
     cmd_t c;
     cmds.delete();
     if (copy_a) begin
@@ -2675,12 +2723,14 @@ module tb_seq #(
 
   // Bytes that a list of commands moves
   function automatic longint cmd_bytes(input cmd_t cmds[$]);
+    /*verilator no_inline_task*/
     longint total = 0;
     foreach (cmds[i]) total += longint'(cmds[i].row_bytes) * cmds[i].rows;
     return total;
   endfunction
 
   function automatic bit same_cmds(input cmd_t a[$], input cmd_t b[$]);
+    /*verilator no_inline_task*/
     if (a.size() != b.size()) return 1'b0;
     foreach (a[i]) begin
       bit found = 1'b0;
@@ -3089,6 +3139,7 @@ module tb_seq #(
 
   // A job with four levels whose levels 3 and 4 sit in the scratchpad
   function automatic job_t image_job(input int levels = 0);
+    /*verilator no_inline_task*/
     job_t job;
     do begin
       job = base_job();
@@ -3099,6 +3150,7 @@ module tb_seq #(
   endfunction
 
   function automatic job_t small_job();
+    /*verilator no_inline_task*/
     job_t job;
     do job = base_job(40, 40); while (expected_check(job) != 0);
     return job;
@@ -3182,6 +3234,7 @@ module tb_seq #(
   // often a striped level 3 in the scratchpad, or a striped level 1 where
   // level 3 cannot stripe
   function automatic job_t repeat_job(input bit wide);
+    /*verilator no_inline_task*/
     job_t job;
     do begin
       job = wide ? base_job(2 * LINE_W - 20, 60) : base_job();
@@ -3441,6 +3494,7 @@ module tb_seq #(
   // Pick of the table in equal mode at a job end or while the engine holds
   // no job: the other context of RUN_CTX if it is ready, else the same one
   function automatic int equal_pick(input int last, input bit [1:0] ready);
+    /*verilator no_inline_task*/
     if (ready[1-last]) return 1 - last;
     if (ready[last]) return last;
     return -1;

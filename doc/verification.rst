@@ -2917,8 +2917,7 @@ M82"`` killed the other two.
      - What catches it
    * - M73
      - the descriptor check refuses every level of nonzero width
-     - ``flow`` of the ``two`` build: the job ends with no pass, and the
-       cycle watchdog ends the case
+     - ``reset_start`` of the ``two`` build: the job ends with no pass
    * - M74, M83
      - the nominal length of a two-chain SOLVE window takes a height or a
        beat count 4,096 too large
@@ -2983,6 +2982,39 @@ in 8 min 12 s of wall time.
 M12 and M47 name the 240-pixel build alone (``PYR_BUILDS=line240``), so that
 their mutants build one testbench instead of two. A run of both rows on it
 killed M12 in the case ``after_reset`` and M47 in ``default_64x48``.
+
+A row names the cheapest case that a run of the row showed to kill its
+mutant. A mutant that stops the sequencer or a DMA channel makes a case wait
+out the job timeout of each job (200,000 cycles in the sequencer testbench)
+or the case watchdog (400,000 cycles in the DMA testbench), which takes
+longer than the build, so such rows name a short case that fails early. A
+row on the solver chain or stage names a case of the ``s8w60`` pair build,
+because the ``test-iter`` build holds the chain at five sizes and a mutant
+takes about three times the CPU time there. ``make mutants MUTANT_IDS=<row>``
+killed each row below with the target it names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Target
+     - What catches it
+   * - M06
+     - ``test-dma DMA_CASES=copy_rate``
+     - ``a_valid`` of the copy path, at cycle 165
+   * - M10
+     - ``test-seq SEQ_BUILDS=default SEQ_CASES=reset_start``
+     - the single job after a reset gets no record before the job timeout
+   * - M42
+     - ``test-seq SEQ_BUILDS=default SEQ_CASES=reset_start``
+     - the pass sequence and cycle count of the job against the testbench's
+       own
+   * - M15, M22
+     - ``test-iter-pair ITER_PAIR_BUILDS=s8w60 ITER_PAIR_CASES=width_9``
+     - records against the model
+   * - M73
+     - ``test-seq SEQ_BUILDS=two SEQ_CASES=reset_start``
+     - see the table above
 
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,

@@ -233,12 +233,17 @@ module tb_csr #(
   bit [287:0] model_cq[2][$];
   bit model_inflight[2];
 
+  // Every function that reads no module variable is kept out of line. Verilator
+  // would otherwise copy it into each call site, which made the C++ of a build
+  // three times larger.
   function automatic bit [11:0] offset_of(input bit [11:0] addr);
+    /*verilator no_inline_task*/
     return addr & 12'h1FF;
   endfunction
 
   // Access type of a full address, from the register map of both pages
   function automatic access_t reg_access(input bit [11:0] addr);
+    /*verilator no_inline_task*/
     bit [11:0] off;
     if (addr >= 12'h400) return ACC_NONE;
     off = offset_of(addr);
@@ -260,6 +265,7 @@ module tb_csr #(
 
   // Implemented bits of each read-write register
   function automatic bit [31:0] rw_mask(input bit [11:0] off);
+    /*verilator no_inline_task*/
     case (off)
       12'h044: return 32'h0000_0003;
       12'h080: return 32'h0FFF_0FFF;
@@ -273,6 +279,7 @@ module tb_csr #(
   endfunction
 
   function automatic bit [31:0] rw_reset(input bit [11:0] off);
+    /*verilator no_inline_task*/
     case (off)
       12'h080: return {4'd0, 12'd1080, 4'd0, 12'd1920};
       12'h084: return 32'h0000_0004;
@@ -288,6 +295,7 @@ module tb_csr #(
   endfunction
 
   function automatic bit [31:0] strobe_mask(input bit [3:0] strb);
+    /*verilator no_inline_task*/
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
@@ -660,6 +668,7 @@ module tb_csr #(
   endtask
 
   function automatic bit [287:0] random_record(input bit [1:0] outcome);
+    /*verilator no_inline_task*/
     bit [287:0] r;
     for (int i = 0; i < 9; i++) r[i*32+:32] = $urandom;
     r[33:32] = outcome;

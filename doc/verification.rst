@@ -2724,8 +2724,12 @@ compiles only the files that its line changes and takes every other object
 from the unit test build of the same variant. The unit builds compile each
 file that Verilator writes on its own (``--output-groups 0``), because
 Verilator would otherwise join the files into one per build job, and a
-mutant would compile half of its model again on two cores. The copies read
-the cache without adding to it, because no later build needs their objects.
+mutant would compile half of its model again on two cores. The sequencer and
+register file testbenches mark every function that reads no module variable
+``no_inline_task``, because Verilator would otherwise copy each function into
+every call site, which makes the C++ of a build three to ten times larger.
+The copies read the cache without adding to it, because no later build needs
+their objects.
 The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out

@@ -375,7 +375,7 @@ weakness found in review.
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +147.3 ps in the full-size top and +102.0 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`). The layout of `rtm_seq` has not been run on this RTL. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | The last `make ci` used 219 CPU-minutes at 4 jobs on a shared machine and the last `.ci/run` 209 on 8 quiet cores, so a 2-core machine may need up to about 110 minutes, within the 120-minute limit but well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Most of it is the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. |
+| CI time on two cores | A `.ci/run` on 8 cores used 241 CPU-minutes in 31 minutes (`test-top` 83, `formal` 66, `mutants` 48, `test-seq` 17, `test-dma` 8) and the last `make ci` 219 at 4 jobs on a shared machine, so a 2-core machine may need up to about 120 minutes, at the limit, well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Both runs came before the sequencer and register file testbenches kept their pure functions out of line and six mutant rows were given cheaper cases (verification chapter, section Mutants), and no whole `make ci` or `.ci/run` has been run since. Measured at unit level, the six cold builds of `make test-seq` took 261 CPU-seconds at two jobs instead of 792, the two of `make test-csr` 77 at one job instead of 130, and a sequencer mutant about 11 CPU-seconds instead of 23 (`make mutants MUTANT_IDS=M07`). The 19 sequencer rows that finished in both runs of `make mutants MUTANT_UNITS=seq` took 129 s of wall time at one job instead of 522, and M06, M15, M22 and M42 took 34, 13, 12 and 8 CPU-seconds instead of 82, 34, 45 and 75 (`make mutants MUTANT_IDS=<row>`). In the `make ci` run most of the time was the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build while its functions were still copied into every call). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

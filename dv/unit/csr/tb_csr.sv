@@ -233,9 +233,9 @@ module tb_csr #(
   bit [287:0] model_cq[2][$];
   bit model_inflight[2];
 
-  // Every function that reads no module variable is kept out of line. Verilator
-  // would otherwise copy it into each call site, which made the C++ of a build
-  // three times larger.
+  // Keep every function that reads no module variable out of line. Verilator
+  // would otherwise copy it into each call site, which makes the C++ of a build
+  // about three times larger.
   function automatic bit [11:0] offset_of(input bit [11:0] addr);
     /*verilator no_inline_task*/
     return addr & 12'h1FF;

@@ -309,9 +309,9 @@ module tb_seq #(
   // Layout formulas
   // ------------------------------------------------------------------
 
-  // Every function that reads no module variable is kept out of line. Verilator
-  // would otherwise copy it into each call site, which made the C++ of a build
-  // ten times larger and its compile four times longer.
+  // Keep every function that reads no module variable out of line. Verilator
+  // would otherwise copy it into each call site, which makes the C++ of a build
+  // about ten times larger and its compile about four times longer.
   function automatic longint roundup32(input longint value);
     /*verilator no_inline_task*/
     return ((value + 31) / 32) * 32;

@@ -2987,12 +2987,10 @@ M12 and M47 name the 240-pixel build alone (``PYR_BUILDS=line240``), so that
 their mutants build one testbench instead of two. A run of both rows on it
 killed M12 in the case ``after_reset`` and M47 in ``default_64x48``.
 
-A row names the cheapest case that a run of the row showed to kill its
-mutant. A mutant that stops the sequencer or a DMA channel makes a case wait
-out the job timeout of each job (200,000 cycles in the sequencer testbench)
-or the case watchdog (400,000 cycles in the DMA testbench), which takes
-longer than the build, so such rows name a short case that fails early. A
-row on the solver chain or stage names a case of the ``s8w60`` pair build,
+A mutant that stops the sequencer or a DMA channel makes a case wait out the
+job timeout of each job (200,000 cycles in the sequencer testbench) or the
+case watchdog (400,000 cycles in the DMA testbench), which takes longer than
+the build, so such rows name a short case that fails early. A row on the solver chain or stage names a case of the ``s8w60`` pair build,
 because the ``test-iter`` build holds the chain at five sizes and a mutant
 takes about three times the CPU time there. ``make mutants MUTANT_IDS=<row>``
 killed each row below with the target it names.

@@ -2870,8 +2870,12 @@ compiles only the files that its line changes and takes every other object
 from the unit test build of the same variant. The unit builds compile each
 file that Verilator writes on its own (``--output-groups 0``), because
 Verilator would otherwise join the files into one per build job, and a
-mutant would compile half of its model again on two cores. The copies read
-the cache without adding to it, because no later build needs their objects.
+mutant would compile half of its model again on two cores. The sequencer and
+register file testbenches mark every function that reads no module variable
+``no_inline_task``, because Verilator would otherwise copy each function into
+every call site, which makes the C++ of a build three to ten times larger.
+The copies read the cache without adding to it, because no later build needs
+their objects.
 The baselines and the mutants
 share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
@@ -3063,8 +3067,7 @@ M82"`` killed the other two.
      - What catches it
    * - M73
      - the descriptor check refuses every level of nonzero width
-     - ``flow`` of the ``two`` build: the job ends with no pass, and the
-       cycle watchdog ends the case
+     - ``reset_start`` of the ``two`` build: the job ends with no pass
    * - M74, M83
      - the nominal length of a two-chain SOLVE window takes a height or a
        beat count 4,096 too large
@@ -3129,6 +3132,37 @@ in 8 min 12 s of wall time.
 M12 and M47 name the 240-pixel build alone (``PYR_BUILDS=line240``), so that
 their mutants build one testbench instead of two. A run of both rows on it
 killed M12 in the case ``after_reset`` and M47 in ``default_64x48``.
+
+A mutant that stops the sequencer or a DMA channel makes a case wait out the
+job timeout of each job (200,000 cycles in the sequencer testbench) or the
+case watchdog (400,000 cycles in the DMA testbench), which takes longer than
+the build, so such rows name a short case that fails early. A row on the solver chain or stage names a case of the ``s8w60`` pair build,
+because the ``test-iter`` build holds the chain at five sizes and a mutant
+takes about three times the CPU time there. ``make mutants MUTANT_IDS=<row>``
+killed each row below with the target it names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Target
+     - What catches it
+   * - M06
+     - ``test-dma DMA_CASES=copy_rate``
+     - ``a_valid`` of the copy path, at cycle 165
+   * - M10
+     - ``test-seq SEQ_BUILDS=default SEQ_CASES=reset_start``
+     - the single job after a reset gets no record before the job timeout
+   * - M42
+     - ``test-seq SEQ_BUILDS=default SEQ_CASES=reset_start``
+     - the pass sequence and cycle count of the job against the testbench's
+       own
+   * - M15, M22
+     - ``test-iter-pair ITER_PAIR_BUILDS=s8w60 ITER_PAIR_CASES=width_9``
+     - records against the model
+   * - M73
+     - ``test-seq SEQ_BUILDS=two SEQ_CASES=reset_start``
+     - see the table above
 
 A row whose target is ``eqy`` is not simulated. The runner writes the
 mutated copy of its file and proves it equivalent to the original with eqy,

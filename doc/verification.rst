@@ -1531,73 +1531,43 @@ scheduler, the solver stage or chains or the DMA copy path.
        Context scheduler)
      - unbounded (PDR), expected to fail
 
-Engines were compared task by task on the same harness, properties and
-depth, one task at a time on an otherwise quiet machine of 8 cores, and a
-task keeps the fastest engine that gives the same verdict. The times below
-are the process times of SymbiYosys, the new ones as printed by
-``make formal FORMAL_JOBS=1`` with ``FORMAL_RUNS`` set to these tasks. The
-old times were taken with SymbiYosys on the same machine, on the task before
-the change or on a copy with its engine line replaced.
+Each task keeps the fastest engine of those tried on the same harness,
+properties and depth that gives the same verdict, compared one task at a
+time on an otherwise quiet machine of 8 cores. The times in the table above
+are the process times of SymbiYosys as printed by ``make formal
+FORMAL_JOBS=1`` with ``FORMAL_RUNS`` set to the task. On the fixed
+environment of the ``iter_pair`` rate tasks ``abc bmc3`` needs no SAT call,
+and ``iter_pair:bug_depth`` on the same flow still fails at step 188, which
+shows that the property is checked. ``abc pdr`` cannot run on
+``spad:prove``, because the model keeps undefined bits. Every other engine
+tried on the following tasks was slower or gave no answer within 60 to
+120 s:
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Old engine
-     - CPU time
-     - New engine
-     - CPU time
-   * - ``spad:prove``
-     - smtbmc yices
-     - 109 s
-     - smtbmc bitwuzla
-     - 6 s
-   * - ``csr:queues``, ``fields``, ``queues_ctx1``, ``fields_ctx1``
-     - smtbmc bitwuzla
-     - 19, 22, 16 and 19 s
-     - smtbmc yices
-     - 7, 7, 6 and 14 s
-   * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``,
-       ``solve_skew``
-     - smtbmc yices
-     - 45, 28, 44 and 51 s
-     - abc bmc3
-     - 7, 4, 7 and 4 s
-   * - ``iter_pair:bug_depth``
-     - smtbmc yices
-     - 29 s, fails at step 188
-     - abc bmc3
-     - 9 s, fails at step 188
-   * - ``iter_pair:final_w10`` to ``final_w16``
-     - smtbmc yices
-     - 47 to 68 s (earlier ``make formal-long`` runs on a shared machine)
-     - abc bmc3
-     - 7 to 9 s
-
-Together the ten tasks of ``make formal`` in this table took 382 s with the
-old engines and 71 s with the new ones. On ``spad:prove``, boolector took
-191 s, and ``abc pdr`` cannot run on that harness, because the model keeps
-undefined bits. On ``csr:queues``, boolector gave no answer within 30 s.
-
-The other large tasks kept their engines, because no variant was faster:
-
-* ``dma:copy_restore`` (167 s with ``abc scorr; bmc3``): ``bmc3`` with
-  Glucose, CaDiCaL or Satoko, without ``scorr``, with ``dc2`` after
-  ``scorr`` and with ``scorr -F 2`` each reached the last steps later. The
-  other copy tasks run on the same harness and were not tried.
-* ``dma:copy_cover`` (74 s with yices) gave no answer with boolector or
-  bitwuzla within 100 s, and ``dma:limit_context_cover`` (63 s with
-  boolector) none with yices or bitwuzla within 80 s.
-* ``seq:windows`` (52 s with bitwuzla) gave no answer with yices or
-  boolector within 80 s.
-* ``pack:bmc_wide`` took 49 s and 44 s with ``abc bmc3`` in two runs, and
-  44 s twice with ``scorr`` ahead of it. Smtbmc with yices, bitwuzla or
-  boolector gave no answer within 120 s.
-* ``iter_chain:w8h3`` took 36 s with ``abc bmc3``, 40 s with ``scorr``
-  ahead of it, and gave no answer with smtbmc yices within 70 s.
-* ``dma:limit_prove`` took 12 s with yices and 11 s with bitwuzla, and
-  ``iter_hold:chain`` 19 s with bitwuzla and no answer with yices within
-  60 s.
+     - Engine kept, CPU time alone
+     - Slower or without an answer
+   * - ``dma:copy_restore``
+     - ``abc scorr; bmc3``, 167 s
+     - ``bmc3`` with Glucose, CaDiCaL or Satoko, without ``scorr``, with
+       ``dc2`` after ``scorr``, with ``scorr -F 2``
+   * - ``dma:copy_cover``, ``dma:limit_context_cover``
+     - smtbmc yices 74 s, smtbmc boolector 63 s
+     - the two other SMT solvers
+   * - ``seq:windows``
+     - smtbmc bitwuzla, 52 s
+     - yices, boolector
+   * - ``pack:bmc_wide``
+     - ``abc bmc3``, 44 to 49 s
+     - ``scorr`` ahead of it (same time), smtbmc with each solver
+   * - ``iter_chain:w8h3``
+     - ``abc bmc3``, 36 s
+     - ``scorr`` ahead of it, smtbmc yices
+   * - ``spad:prove``, ``csr:*``
+     - smtbmc bitwuzla 6 s, smtbmc yices 6 to 14 s
+     - boolector, and the other SMT solver (up to 109 s)
 
 One proof planned for two contexts is not yet written: the register field
 proof of ``csr:fields`` for the registers of page 1 and for the global

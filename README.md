@@ -295,7 +295,7 @@ at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
 reads the results. A run passes when every net is routed, the router reports
 no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
-The first four rows were laid out at the present layout size. The rows below
+The first five rows were laid out at the present layout size. The rows below
 them were laid out with one chain of 240 columns (`CHAINS=1`,
 `CHAIN_W=240`), the layout size before the second chain, and have not been
 laid out again since.
@@ -306,6 +306,7 @@ laid out again since.
 | `rtm_iter` (two chain blocks) | | | | | | | not started, because it needs the chain block | not started |
 | `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | first with two chains | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min of flow steps on 4 cores, 9.9 GB (five detailed routing iterations: 4,700, 228, 106, 1 and 0 violations) | passed |
 | `rtm_pyr` (`LEVELS=2`), with the row count of a 4095-row picture | second | 28,986, 3 | 11,681.5 um2, 41.3 % | +264.1, +38.4 | +796.3, +3.6 | 0, 0 | 41 min on 4 cores, 9.4 GB, beside unit and top-level test builds | passed |
+| `rtm_seq`, two contexts | second, alone | 69,976, 0 | 23,544.1 um2, 41.5 % | +90.9, +30.6 | +646.5, +21.4 | 0, 0 | 1 h 9 min on 6 cores, 21.3 GB (eight detailed routing iterations: 16,557, 2,028, 1,188, 53, 3, 2, 2 and 0 violations) | passed |
 | `rtm_csr`, two contexts | fifth, alone | | | | | no overflow after global routing, 11,483, 1,524 and 932 violations after the first three detailed routing iterations, 702 at 30 % of the fourth | stopped at the end of the round after 1 h 40 min on 2 cores, with about 15 GB of the machine in use | not finished |
 | `rtm_csr`, two contexts | fourth | 46,335 after placement, 26 | 21,454.9 um2, 40 % | +122.1 after global routing | | no overflow after global routing, 11,483 and 1,524 violations after the first two detailed routing iterations | stopped by hand at 20 % of the third detailed routing iteration, 1 h 15 min after the start on 3 cores at 15.6 GB, because the machine's memory was needed by the final CI run | not finished |
 | `rtm_spad` | fifth, with the request slots, macros at the core sides, alone | 33,296 after placement, 4 | 38,265.2 um2, 40.1 % | +291.1 after global routing | | no overflow after global routing, 10,685 violations after the first detailed routing iteration | stopped by the out-of-memory killer at 19.8 GB in the second detailed routing iteration, 52 min after the start on 6 cores | not finished |
@@ -342,7 +343,7 @@ attempt of `rtm_spad` were made one at a time, each with no other layout on
 the machine, and read with `make pnr-report`. The detailed router's memory
 grows with its threads: `rtm_warp` peaked at 16.0 GB on 6 cores, and
 `rtm_spad` reached 19.8 GB on 6 cores in its second routing iteration,
-against 15.2 GB on 4 cores in its fourth attempt. `rtm_csr` with two contexts needed 15.6 GB on 3 cores, twice the 7.6 GB of its one-context layout, and ran beside the CI runs of the round until it was stopped. Most of the violations of
+against 15.2 GB on 4 cores in its fourth attempt. `rtm_csr` with two contexts needed 15.6 GB on 3 cores, twice the 7.6 GB of its one-context layout, and ran beside the CI runs of the round until it was stopped. `rtm_seq` with two contexts peaked at 21.3 GB on 6 cores, alone on a machine of 24 GB. Most of the violations of
 `rtm_spad` lie at the pins of its four RAM macros, which hold a 256-bit beat
 each, and its detailed routing has not converged in any attempt (best: 894
 violations at 30 % of the fourth iteration of the fourth attempt).
@@ -369,11 +370,11 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); `rtm_seq` with two contexts (one attempt, stopped in its first detailed routing iteration, and its scheduler has changed since); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` with two contexts (laid out with the repaired nominal lengths and cycle count, alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
-| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +147.3 ps in the full-size top and +102.0 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`). The layout of `rtm_seq` has not been run on this RTL. |
+| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the RTL before the cycle count stopped noting a RESTORE, `rtm_seq` gave +147.3 ps in the full-size top and +102.0 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`). The layout of the present RTL with two contexts passed at +90.9 ps setup at WC (layout table). |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | A `.ci/run` on 8 cores used 241 CPU-minutes in 31 minutes (`test-top` 83, `formal` 66, `mutants` 48, `test-seq` 17, `test-dma` 8) and the last `make ci` 219 at 4 jobs on a shared machine, so a 2-core machine may need up to about 120 minutes, at the limit, well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Both runs came before the sequencer and register file testbenches kept their pure functions out of line and six mutant rows were given cheaper cases (verification chapter, section Mutants), and no whole `make ci` or `.ci/run` has been run since. Measured at unit level, the six cold builds of `make test-seq` took 261 CPU-seconds at two jobs instead of 792, the two of `make test-csr` 77 at one job instead of 130, and a sequencer mutant about 11 CPU-seconds instead of 23 (`make mutants MUTANT_IDS=M07`). The 19 sequencer rows that finished in both runs of `make mutants MUTANT_UNITS=seq` took 129 s of wall time at one job instead of 522, and M06, M15, M22 and M42 took 34, 13, 12 and 8 CPU-seconds instead of 82, 34, 45 and 75 (`make mutants MUTANT_IDS=<row>`). In the `make ci` run most of the time was the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build while its functions were still copied into every call). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. Since those runs ten tasks of `make formal` have a faster engine (`spad:prove` on bitwuzla, the four `csr` proofs on yices, the four `iter_pair` rate tasks and `iter_pair:bug_depth` on `abc bmc3`), which took them from 382 to 71 CPU-seconds together, one task at a time on a quiet machine (`make formal FORMAL_JOBS=1` with these tasks in `FORMAL_RUNS`, see the Formal proofs section of the verification chapter). |
@@ -388,7 +389,7 @@ weakness found in review.
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
-| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` and `rtm_seq` with their two-chain changes. One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128, and `rtm_seq` (64,897 cells after synthesis with two chains, `make pnr-check`) is past the size that has been laid out flat on this flow. The simulation builds named after the layout size (`spad32`, the gate-level build, the sequencer's `pnr` build) still use the one-chain line length. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` with its two-chain changes. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the gate-level build, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |

@@ -170,7 +170,7 @@ After the final step of each run, `pnr_corners.tcl` loads the routed layout with
 
 The report (`pnr_sta.rpt` in `$(BUILD)/pnr-sta/reports/asap7/<run>/base/`) adds the clock latency of each corner and the worst path of every class in full. The target fails when a flow folder is missing or the tool stops with an error. It does not judge the slack.
 
-The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of `config.mk`, so delete the folders of a run made with an earlier configuration before `make pnr` lays it out again. A run needs about 18 GB of memory for 60,000 cells, so run one layout at a time on a shared machine, under `nice` and with `PNR_CORES` below the number of cores.
+The flow writes everything below `$(BUILD)/pnr`. It does not notice a change of `config.mk`, so delete the folders of a run made with an earlier configuration before `make pnr` lays it out again. The detailed router's memory grows with the cells and with its threads: `rtm_seq` with two contexts (70,000 cells) peaked at 21.3 GB on 6 cores. Run one layout at a time, under `nice`, and lower `PNR_CORES` where memory is short.
 
 ## Limits
 

@@ -135,13 +135,13 @@ the mutant table.
 
 Every figure below names the make target that measured it. The memory model
 of the target runs gives 200 cycles of read and write latency and 30 % random
-stalls on every channel. The full-size runs (`make target-*`) were made with
-the earlier nominal lengths: a chain fill of 16 enables a stage, no cache term
-for SOLVE0, one fixed fill for a striped SOLVE and a PYR fill of 2,048. Every
-change since has made the nominal lengths longer, so the passes of those runs
-lie within the present ones with more room than the table gives, but the
-deadline runs (`make target-deadline`, `target-deadline-slow`), whose refusals
-follow the nominal lengths, have not been run again.
+stalls on every channel. The deadline runs (`make target-deadline`,
+`target-deadline-slow`) were made with the present nominal lengths. The other
+full-size runs (`make target-*`) were made with the earlier ones: a chain fill
+of 16 enables a stage, no cache term for SOLVE0, one fixed fill for a striped
+SOLVE and a PYR fill of 2,048. Every change since has made the nominal
+lengths longer, so the passes of those runs lie within the present ones with
+more room than the table gives.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
@@ -153,8 +153,8 @@ follow the nominal lengths, have not been run again.
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
 | Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
-| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 3,144,030 cycles with a budget of 3,201,824 (met, measured with the earlier nominal lengths given above, and not run again since) | `make target-deadline` |
-| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 3,153,266 cycles, refused at level 2 after three of its passes, within the budget | `make target-deadline-slow` |
+| Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 2,473,409 cycles with a budget of 2,791,820, 318,411 cycles under the budget (met, 74 checks passed) | `make target-deadline` |
+| The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,644,333 cycles with the same budget, refused at level 2 after three of its passes, within the budget (63 checks passed) | `make target-deadline-slow` |
 | Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 734 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
@@ -178,10 +178,10 @@ follow the nominal lengths, have not been run again.
 | Scratchpad order and fairness, eleven channels | | each bank serves in handshake order, every waiting channel accepted within 21 cycles and every read answered within 24 of its handshake, as the bound checker asserts; proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 24 cycles after the handshake (the bound of the interface chapter, 22 before the fifth write channel) | `make test-spad` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 67 rows (M73 to M84 drawn on the lines of the second chain, M75 and M79 retired because they do not build): 61 killed by the target of their row, M41, M55 and M76 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. M80 and M82, which make a FIFO of the pair shallower, are killed only by a 32-stage pair build (`s32w512`) that only their rows run | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 95 tasks in `make formal` and 28 in `make formal-long`. The solver pair's new tasks (`iter_pair:chain_feed`, `start_final`, `start_solve`, `bug_lead`, `bug_feed` and `iter_chain:w8h3` in `make formal`, `iter_pair:stages_final`, `stages_solve` and `iter_chain:w10h3` in `make formal-long`) passed in their own runs, and so did the ten tasks with a new engine and `iter_pair:final_w10` to `final_w16`; the other tasks of `make formal` passed in the last `make ci`, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2`, now in `make formal-long`, in the last `.ci/run`. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 23 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
+| Formal proofs and covers | every task passes | 95 tasks in `make formal`, which all passed in the last `.ci/run`, and 28 in `make formal-long`. Of these `iter_pair:stages_final`, `stages_solve`, `iter_chain:w10h3` and `iter_pair:final_w10` to `final_w16` passed in their own runs, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2` in an earlier `.ci/run`, when they were part of `make formal`. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 23 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.6 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, on the data of the last `.ci/run` (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 26 min 41 s on 8 cores with nothing else running, 209 CPU-minutes in all (`mutants` 68, `test-top` 57, `formal` 51). This run had the earlier build options and proof list, and left about 16 GB under `build/` | `.ci/run` |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 29 min 20 s on 8 cores, on a machine that also ran a synthesis of `rtm_seq`, the netlist synthesis of `make gls-netlist` and two full-size simulations, 218 CPU-minutes in all (`test-top` 80, `formal` 67, `mutants` 37, `test-dma` 9, `test-seq` 7) | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
@@ -224,7 +224,9 @@ The worst setup path of the top, +144.1 ps, lies in the bilinear sampler of
 the level of a job state into the stripe unit. The memory layout of
 `rtm_seq` reads registered copies of the level it walks, so no step selects an
 operand by the level index ahead of an add, and it is not among the
-worst paths. `rst_n` is timed like every other input, with a quarter
+worst paths. This run was made before the completion record stopped
+noting the count at the end of a RESTORE. On the present RTL `rtm_seq` alone
+gives +85.4 ps (`make synth SYNTH_TOP=rtm_seq`). `rst_n` is timed like every other input, with a quarter
 period outside the block. It reaches the units without a cell before
 placement, as the layouts of the units assume, and its worst paths are
 +524.2 ps of setup (18 cells into the issue logic of RD5 in `rtm_dma`) and
@@ -374,10 +376,10 @@ weakness found in review.
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
-| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the RTL before the cycle count stopped noting a RESTORE, `rtm_seq` gave +147.3 ps in the full-size top and +102.0 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`). The layout of the present RTL with two contexts passed at +90.9 ps setup at WC (layout table). |
+| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). The +147.3 ps of the full-size top are from the RTL before the cycle count stopped noting a RESTORE, a change of one gate on the enable of two registers. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | A `.ci/run` on 8 cores used 241 CPU-minutes in 31 minutes (`test-top` 83, `formal` 66, `mutants` 48, `test-seq` 17, `test-dma` 8) and the last `make ci` 219 at 4 jobs on a shared machine, so a 2-core machine may need up to about 120 minutes, at the limit, well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. Both runs came before the sequencer and register file testbenches kept their pure functions out of line and six mutant rows were given cheaper cases (verification chapter, section Mutants), and no whole `make ci` or `.ci/run` has been run since. Measured at unit level, the six cold builds of `make test-seq` took 261 CPU-seconds at two jobs instead of 792, the two of `make test-csr` 77 at one job instead of 130, and a sequencer mutant about 11 CPU-seconds instead of 23 (`make mutants MUTANT_IDS=M07`). The 19 sequencer rows that finished in both runs of `make mutants MUTANT_UNITS=seq` took 129 s of wall time at one job instead of 522, and M06, M15, M22 and M42 took 34, 13, 12 and 8 CPU-seconds instead of 82, 34, 45 and 75 (`make mutants MUTANT_IDS=<row>`). In the `make ci` run most of the time was the top-level simulations (41 CPU-minutes), the top-level and unit builds (31 and about 38) and the proofs (58). The unit builds compile every file that Verilator writes on its own, which costs about a quarter more CPU time in a cold unit build at 4 jobs (the unit tests took 41 CPU-minutes against 31 with Verilator's joined files), because otherwise Verilator joins the files into one per build job, and on two cores every mutant would compile half of its model again (M10 and M34 took 86 CPU-seconds together with the files compiled alone and about 160 with two joined files, in a test on the sequencer build while its functions were still copied into every call). CPU times under that load are larger than on a quiet machine (`sched:batch` took 364 s alone and 1,623 s of wall time in a loaded `.ci/run`). To keep within the limit 25 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. Since those runs ten tasks of `make formal` have a faster engine (`spad:prove` on bitwuzla, the four `csr` proofs on yices, the four `iter_pair` rate tasks and `iter_pair:bug_depth` on `abc bmc3`), which took them from 382 to 71 CPU-seconds together, one task at a time on a quiet machine (`make formal FORMAL_JOBS=1` with these tasks in `FORMAL_RUNS`, see the Formal proofs section of the verification chapter). |
+| CI time on two cores | The last `.ci/run` used 218 CPU-minutes on 8 cores beside other builds (`test-top` 80, `formal` 67, `mutants` 37), so a 2-core machine may need about 110 minutes, within the 120-minute limit but near it, well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. CPU times under load are larger than on a quiet machine (`dma:copy_restore` took 317 CPU-seconds in a loaded `.ci/run` and 167 alone). The sequencer and register file testbenches keep their pure functions out of line, so Verilator writes 9.5 MB of C++ for a sequencer build instead of about 100 MB, and `test-seq` took 7 CPU-minutes in that run against 17 before. The unit builds compile every file that Verilator writes on its own, because otherwise Verilator joins the files into one per build job and on two cores every mutant would compile half of its model again. To keep within the limit 28 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. Each task of `make formal` keeps the fastest engine found for it, tried one task at a time on a quiet machine (verification chapter, section Formal proofs). |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
@@ -410,7 +412,7 @@ weakness found in review.
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |
 | Scheduler choice in equal mode | The pick in equal mode is proved only where `a_batch_abort` (`sched:batch` of `make formal`) needs it, after an abort of the context that was given the engine, and is otherwise checked in simulation (`x_equal` and the third part of `x_abort_batch` in `make test-seq`, and the random two-context runs). After reset the preference register and `run_ctx` both hold context 0, so if both contexts became ready for the first pick after reset, the engine would go to context 0 and not to the other context of `GSTATUS.RUN_CTX`. One APB port cannot make both ready in that cycle, because the first push is picked at once. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
-| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. The deadline runs `make target-deadline` and `target-deadline-slow` decide with the nominal lengths and have not been run since the chain fill, the SOLVE0 cache term, the per-stripe fill and the PYR start changed them. |
+| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. Of them only the deadline runs have been made with the present nominal lengths. |
 | Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, and `narrow_stripes/pass_lengths` of `make test-top`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
 | CQ_CYCLES after a preemption at a striped GRAD | The scoreboard, the model's job check and the sequencer testbench accept a job preempted at the boundary after GRAD at a striped coarsest level and then ended without flow, and hold the sum of its cycle fields to its record, as the interface chapter gives it. At that boundary they take the live image of the pass that the job had planned next, the first SOLVE at that level, so a level in the scratchpad has A(l) spilled before the other context runs and restored before the record. `x_deadline_end` of `make test-seq` reaches both cases on the striped unit build, with level 1 coarsest and with a striped level 3 in the scratchpad (335 x 41 at seed 1, where the sum is 2,309 cycles against 2,311 from the take to the record and the RESTORE ends 12 cycles before the record). The two-chain striped unit build cannot stripe level 3, so it runs the case without the scratchpad only. `ctx_deadline_after_grad` (coarsest levels 1 and 2) and `ctx_deadline_after_grad_spad` (levels 3 and 4 in the scratchpad) of `make test-top` (striped build) pass `verilator --lint-only` but have not been run. The model places a preemption by the AXI writes before it, and a GRAD in the scratchpad writes none, so it would match a preemption after such a GRAD without a SPILL to the boundary after PYR, where the image is empty. The scoreboard does not compare that boundary with the taps, so of the testbench's own checks at the top level only those of `ctx_deadline_after_grad_spad` would fail such a job. A SPILL read back at once at that boundary is accepted by the model and reached by no test, and the interface chapter does not say where the sum of the cycle fields of such a job ends, because the job is not preempted and its RESTORE follows its last write response. No test covers the case in three-frame mode or on a build whose stripes are divided between two chains. |
 | Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_reset_streams` (`rtm_dma_path_sva`, and its copy in `dma:ready`) checks the read and write streams of the DMA only from the second reset edge, because the microarchitecture chapter does not say what they show in the first cycle after a reset of one clock, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build, `reset_one_clock` of `make test-dma`) never exercises it. |

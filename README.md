@@ -414,5 +414,5 @@ weakness found in review.
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
 | Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. Of them only the deadline runs have been made with the present nominal lengths. |
 | Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, and `narrow_stripes/pass_lengths` of `make test-top`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
-| Preemption after a striped GRAD | A job preempted at the boundary after GRAD at a striped coarsest level and then ended without flow is reached by `x_deadline_end` of `make test-seq` (striped unit build, level 1 coarsest, and a striped level 3 in the scratchpad) and by `ctx_deadline_after_grad` and `ctx_deadline_after_grad_spad` of `make test-top` (striped build, coarsest levels 1 to 4, levels 3 and 4 in the scratchpad, where A(l) is spilled before the other context runs and restored before the record). The model places a preemption by the AXI writes before it, and a GRAD in the scratchpad writes none, so it would match a preemption after such a GRAD without a SPILL to the boundary after PYR, where the image is empty, and at the top level only the checks of `ctx_deadline_after_grad_spad` itself would fail such a job. If a SPILL at that boundary is read back at once because the other context is no longer ready, the job is not preempted and its RESTORE follows its last write response, and the interface chapter does not say where the sum of the cycle fields of such a job ends. No test reaches that case, nor the preemption after GRAD in three-frame mode or on a build whose stripes are divided between two chains. |
+| Preemption after a striped GRAD | A job preempted at the boundary after GRAD at a striped coarsest level and then ended without flow is reached by `x_deadline_end` of `make test-seq` (striped unit build, level 1 coarsest, and a striped level 3 in the scratchpad) and by `ctx_deadline_after_grad` and `ctx_deadline_after_grad_spad` of `make test-top` (striped build, coarsest levels 1 to 4, levels 3 and 4 in the scratchpad, where A(l) is spilled before the other context runs and restored before the record). The model places a preemption by the AXI writes before it, and a GRAD in the scratchpad writes none, so it would match a preemption after such a GRAD without a SPILL to the boundary after PYR, where the image is empty, and at the top level only the checks of `ctx_deadline_after_grad_spad` itself would fail such a job. If a SPILL at that boundary is read back at once because the other context is no longer ready, the job is not preempted, so the general rule of the interface chapter applies and the count ends at the last write response of the SPILL, which the sequencer keeps because a RESTORE notes no count. The sequencer testbench would hold such a job to the end of the RESTORE and the scoreboard accepts any end from GRAD's to the record. No test reaches that case, nor the preemption after GRAD in three-frame mode or on a build whose stripes are divided between two chains. |
 | Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_reset_streams` (`rtm_dma_path_sva`, and its copy in `dma:ready`) checks the read and write streams of the DMA only from the second reset edge, because the microarchitecture chapter does not say what they show in the first cycle after a reset of one clock, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build, `reset_one_clock` of `make test-dma`) never exercises it. |

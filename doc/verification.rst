@@ -2741,7 +2741,7 @@ Gate-level check
 ----------------
 
 The gate-level checks run on the synthesized netlist of the layout build
-(8 stages, 240-pixel lines, ``SPAD_KIB=32``). ``make gls-netlist`` writes it
+(two chains of 8 stages and 128 columns, 240-pixel lines, ``SPAD_KIB=32``). ``make gls-netlist`` writes it
 with the hierarchical synthesis of ``syn/README.md`` and reuses the module
 cache of ``make synth``. The macros are simulated with the models in
 ``syn/models`` in both checks. ``make gls`` runs the two checks on an

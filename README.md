@@ -184,10 +184,10 @@ more room than the table gives.
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 29 min 20 s on 8 cores, on a machine that also ran a synthesis of `rtm_seq`, the netlist synthesis of `make gls-netlist` and two full-size simulations, 218 CPU-minutes in all (`test-top` 80, `formal` 67, `mutants` 37, `test-dma` 9, `test-seq` 7) | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
-| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 258 cycles after reset, AXI ready low in the first 100, 264 checks (passed, 223 s of wall time), on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls` (`gls-xstart`) |
-| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed). The build of the eight unit libraries and the testbench took most of the 1,899 s of the target, with a cold C++ compile cache on a shared machine. | `make gls-test` |
-| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the netlist of the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) (passed) | `make gls-test GLS_TEST=spad_fit` |
-| Netlist synthesis of the layout build (8 stages, 240-pixel lines, `SPAD_KIB=32`) | | 610,745 cells in the linked hierarchy from the RTL before the saved planes, the scratchpad slots and the read stream slices (not run again since) | `make gls-netlist` |
+| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 200 idle cycles after reset, AXI ready low in the first 100, and in the APB reads after them, 276 checks (passed, 191 s of wall time) | `make gls` (`gls-xstart`) |
+| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, record equal (passed, 574 s of wall time with the build of the unit libraries and the testbench) | `make gls` (`gls-test`) |
+| A netlist of the one-chain layout build (`CHAIN_W=240`) with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the RTL before the saved planes, the scratchpad slots and the read stream slices (not run on the present netlist) | `make gls-test GLS_TEST=spad_fit` |
+| Netlist synthesis of the layout build (two chains of 8 stages and 128 columns, 240-pixel lines, `SPAD_KIB=32`) | | 974,650 cells in the linked hierarchy, 199 s with the module cache of an earlier run | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -375,7 +375,7 @@ weakness found in review.
 | `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` with two contexts (laid out with the repaired nominal lengths and cycle count, alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
-| Gate-level checks on the present RTL | `make gls-netlist`, `gls-xstart`, `gls_one_job` and `spad_fit` were not run on the RTL of this round (saved planes, scratchpad slots, read stream slices, warp output register). Their figures in the results are those of the RTL before. |
+| Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). The +147.3 ps of the full-size top are from the RTL before the cycle count stopped noting a RESTORE, a change of one gate on the enable of two registers. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
@@ -391,7 +391,7 @@ weakness found in review.
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
-| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` with its two-chain changes. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the gate-level build, the sequencer's `pnr` build) still use the one-chain line length. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block has passed, but the first run of the chain block of eight stages was stopped in its first detailed routing iteration (+5.5 ps of setup slack after global routing, layout table), so `rtm_iter` with two chain blocks, the divider and the joiner has not been laid out, nor `rtm_dma` with its two-chain changes. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |

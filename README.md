@@ -297,7 +297,7 @@ at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
 reads the results. A run passes when every net is routed, the router reports
 no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
-The first five rows were laid out at the present layout size. The rows below
+The first six rows were laid out at the present layout size. The rows below
 them were laid out with one chain of 240 columns (`CHAINS=1`,
 `CHAIN_W=240`), the layout size before the second chain, and have not been
 laid out again since.
@@ -309,6 +309,7 @@ laid out again since.
 | `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | first with two chains | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min of flow steps on 4 cores, 9.9 GB (five detailed routing iterations: 4,700, 228, 106, 1 and 0 violations) | passed |
 | `rtm_pyr` (`LEVELS=2`), with the row count of a 4095-row picture | second | 28,986, 3 | 11,681.5 um2, 41.3 % | +264.1, +38.4 | +796.3, +3.6 | 0, 0 | 41 min on 4 cores, 9.4 GB, beside unit and top-level test builds | passed |
 | `rtm_seq`, two contexts | second, alone | 69,976, 0 | 23,544.1 um2, 41.5 % | +90.9, +30.6 | +646.5, +21.4 | 0, 0 | 1 h 9 min on 6 cores, 21.3 GB (eight detailed routing iterations: 16,557, 2,028, 1,188, 53, 3, 2, 2 and 0 violations) | passed |
+| `rtm_csr`, two contexts | sixth, alone | 50,050, 26 | 21,375.9 um2, 43.5 % | +181.0, +36.0 | +562.0, +5.3 | 0, 0 | 47 min on 6 cores, 16.8 GB (five detailed routing iterations: 12,489, 1,804, 1,131, 17 and 0 violations) | passed |
 | `rtm_csr`, two contexts | fifth, alone | | | | | no overflow after global routing, 11,483, 1,524 and 932 violations after the first three detailed routing iterations, 702 at 30 % of the fourth | stopped at the end of the round after 1 h 40 min on 2 cores, with about 15 GB of the machine in use | not finished |
 | `rtm_csr`, two contexts | fourth | 46,335 after placement, 26 | 21,454.9 um2, 40 % | +122.1 after global routing | | no overflow after global routing, 11,483 and 1,524 violations after the first two detailed routing iterations | stopped by hand at 20 % of the third detailed routing iteration, 1 h 15 min after the start on 3 cores at 15.6 GB, because the machine's memory was needed by the final CI run | not finished |
 | `rtm_spad` | fifth, with the request slots, macros at the core sides, alone | 33,296 after placement, 4 | 38,265.2 um2, 40.1 % | +291.1 after global routing | | no overflow after global routing, 10,685 violations after the first detailed routing iteration | stopped by the out-of-memory killer at 19.8 GB in the second detailed routing iteration, 52 min after the start on 6 cores | not finished |
@@ -372,7 +373,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` with two contexts (laid out with the repaired nominal lengths and cycle count, alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; the parent `rtm_dma` (one attempt, still in global routing when its round ended); and `rtm_csr` with two contexts (two attempts, neither finished: the first stopped by hand at 1,524 violations in its third detailed routing iteration to free memory for the final CI run, the second alone on 2 cores and stopped at the end of its round at 702 violations in its fourth iteration, with the violations still falling). Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` and `rtm_csr` with two contexts (alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: the chain block `rtm_iter_chain` (one attempt, stopped in its first detailed routing iteration) and `rtm_iter` with two chain blocks (not started, because it needs the chain block; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; and the parent `rtm_dma` (one attempt, still in global routing when its round ended). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |

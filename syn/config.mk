@@ -90,6 +90,13 @@ ifeq ($(DESIGN_NAME),rtm_iter)
   RTM_BLOCK_BC_LIBS = $(RTM_BLOCK_DIR)/rtm_iter_chain_BC.lib
   export PDN_TCL = $(RTM_ROOT)/syn/pdn_blocks.tcl
   export RTM_BLOCK_GRID = M6
+
+  # Tap the clock of each chain block early by its own insertion delay
+  # before the timing repair of the clock tree step
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export POST_CTS_TCL = $(RTM_ROOT)/syn/block_clock.tcl
+  export RTM_CLOCK_BLOCKS = rtm_iter_chain
+  export RTM_CLOCK_BLOCK_LIBS = $(RTM_BLOCK_WC_LIBS)
 endif
 
 # Lay out one read and one write channel and place them ten times as hard
@@ -125,6 +132,12 @@ export HOLD_SLACK_MARGIN = 5
 # global-routing estimate left a macro data pin at -0.0 ps at BC, and such
 # pins lost up to 29 ps between global and detailed routing in the stage
 ifeq ($(DESIGN_NAME),rtm_grad)
+  export HOLD_SLACK_MARGIN = 40
+endif
+
+# Repair the scratchpad's hold to 40 ps as well: with the 5 ps margin its
+# detailed routing left -2.9 ps at BC
+ifeq ($(DESIGN_NAME),rtm_spad)
   export HOLD_SLACK_MARGIN = 40
 endif
 

@@ -199,8 +199,10 @@ PNR_TOP ?=
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
 # The detailed router's memory grows with its threads, so a parent with hard
-# blocks can run on fewer cores than its blocks
+# blocks can run on fewer cores than its blocks. The solver with its two
+# chain blocks peaked at 21.8 GB on 5 cores, so it takes at most 5.
 PNR_BLOCK_CORES ?= $(PNR_CORES)
+PNR_ITER_CORES ?= 5
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
 PNR_BLOCK = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk NUM_CORES=$(PNR_BLOCK_CORES)
 PNR_DESIGN = $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_ONE)
@@ -222,7 +224,9 @@ pnr_runs = $(foreach block,$(call pnr_blocks,$(1)),$(call pnr_block_run,$(1),$(b
 pnr: synth-tools
 	@fail=0; \
 	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
-	  $(MAKE) --no-print-directory -f syn/syn.mk pnr-one BUILD=$(BUILD) PNR_ONE=$$top PNR_CORES=$(PNR_CORES) \
+	  cores=$(PNR_CORES); \
+	  if [ $$top = rtm_iter ] && [ $$cores -gt $(PNR_ITER_CORES) ]; then cores=$(PNR_ITER_CORES); fi; \
+	  $(MAKE) --no-print-directory -f syn/syn.mk pnr-one BUILD=$(BUILD) PNR_ONE=$$top PNR_CORES=$$cores \
 	    PNR_BLOCK_CORES=$(PNR_BLOCK_CORES) \
 	    || { echo "pnr: $$top FAILED in the flow"; fail=1; }; \
 	done; \

@@ -14,23 +14,26 @@ set rtm_clock_spacing 80.0
 # Read the clock tree path of a block from its Liberty model
 proc rtm_clock_tree_path { lib_file } {
   set channel [open $lib_file r]
-  set text [read $channel]
-  close $channel
   set values {}
-  foreach type {min_clock_tree_path max_clock_tree_path} {
-    set pattern "timing_type\\s*:\\s*\"?${type}\"?\\s*;.*?values\\s*\\(\\s*\"(\[^\"\]+)\""
-    if { ![regexp $pattern $text -> numbers] } {
-      error "block_clock.tcl: no $type in $lib_file"
+  set type ""
+  while { [gets $channel line] >= 0 } {
+    if { [regexp {timing_type\s*:\s*"?(min|max)_clock_tree_path} $line -> type] } {
+      continue
     }
-    foreach value [split $numbers ", "] {
-      if { $value ne "" } {
-        lappend values $value
+    if { $type ne "" && [regexp {values\s*\(\s*"([^"]+)"} $line -> numbers] } {
+      foreach value [split $numbers ", "] {
+        if { $value ne "" } {
+          lappend values $value
+        }
       }
+      set type ""
     }
   }
-  set low [tcl::mathfunc::min {*}$values]
-  set high [tcl::mathfunc::max {*}$values]
-  return [list $low $high]
+  close $channel
+  if { [llength $values] < 2 } {
+    error "block_clock.tcl: no clock tree path in $lib_file"
+  }
+  return [list [tcl::mathfunc::min {*}$values] [tcl::mathfunc::max {*}$values]]
 }
 
 proc rtm_arrival { pin_name } {
@@ -41,8 +44,8 @@ proc rtm_arrival { pin_name } {
   return $value
 }
 
-proc rtm_center { inst } {
-  set box [$inst getBBox]
+proc rtm_center { object } {
+  set box [$object getBBox]
   return [list [expr { ([$box xMin] + [$box xMax]) / 2 }] [expr { ([$box yMin] + [$box yMax]) / 2 }]]
 }
 
@@ -77,7 +80,7 @@ proc rtm_tree_nets { block } {
     error "block_clock.tcl: no clock port clk"
   }
   set queue [list [$port getNet]]
-  set nets {}
+  set nets [list [list [$port getNet] $port 0.0]]
   while { [llength $queue] > 0 } {
     set net [lindex $queue 0]
     set queue [lrange $queue 1 end]
@@ -125,12 +128,27 @@ proc rtm_prune { block net } {
     if { $loads > 0 || [llength [$net getBTerms]] > 0 || $driver == "NULL" } {
       return
     }
-    set input [rtm_input_iterm $driver]
-    set next [$input getNet]
+    set next [[rtm_input_iterm $driver] getNet]
     odb::dbInst_destroy $driver
     odb::dbNet_destroy $net
     set net $next
   }
+}
+
+# Put a buffer in front of one load of a net
+proc rtm_buffer { block buffer_cell name net load x y } {
+  set master [[ord::get_db] findMaster $buffer_cell]
+  set inst [odb::dbInst_create $block $master $name]
+  set out [odb::dbNet_create $block ${name}_net]
+  $out setSigType CLOCK
+  $load disconnect
+  $load connect $out
+  [$inst findITerm Y] connect $out
+  [$inst findITerm A] connect $net
+  set dbu [$block getDbUnitsPerMicron]
+  $inst setLocation [expr { int($x * $dbu) }] [expr { int($y * $dbu) }]
+  $inst setPlacementStatus PLACED
+  return $inst
 }
 
 # Buffer the wire from a tree net to a block's clock pin, one buffer every
@@ -149,38 +167,36 @@ proc rtm_tap { block tap iterm buffer_cell tag } {
   rtm_prune $block $old
 
   # Place the buffers from the pin back to the tap
-  set load_name [[$iterm getInst] getName]/[[$iterm getMTerm] getName]
+  set load $iterm
   set buffers {}
   for { set index 0 } { $index < $count } { incr index } {
     set fraction [expr { 1.0 - double($index) / $count }]
     set x [expr { ($x0 + ($x1 - $x0) * $fraction) / double($dbu) }]
     set y [expr { ($y0 + ($y1 - $y0) * $fraction) / double($dbu) }]
-    set name ${tag}_buf$index
-    set net_name [[lindex $tap 0] getName]
-    insert_buffer -buffer_cell $buffer_cell -net $net_name -load_pins [list $load_name] \
-      -location [list $x $y] -buffer_name $name -net_name ${tag}_net$index
-    set load_name $name/A
-    lappend buffers $name
+    set inst [rtm_buffer $block $buffer_cell ${tag}_buf$index [lindex $tap 0] $load $x $y]
+    set load [$inst findITerm A]
+    lappend buffers $inst
   }
   return $buffers
 }
 
-proc rtm_mark_clock { block tag } {
-  foreach net [$block getNets] {
-    if { [string match ${tag}_net* [$net getName]] } {
-      $net setSigType CLOCK
-    }
+# Take the buffers of a tap out again and leave the pin on the tap net
+proc rtm_untap { block iterm tap buffers } {
+  $iterm disconnect
+  foreach inst $buffers {
+    set net [[$inst findITerm Y] getNet]
+    odb::dbInst_destroy $inst
+    odb::dbNet_destroy $net
   }
+  $iterm connect [lindex $tap 0]
 }
 
 # Pad a block's clock pin with one buffer beside it
 proc rtm_pad { block iterm buffer_cell name } {
   set dbu [$block getDbUnitsPerMicron]
   lassign [rtm_iterm_center $iterm] x y
-  set load_name [[$iterm getInst] getName]/[[$iterm getMTerm] getName]
-  insert_buffer -buffer_cell $buffer_cell -net [[$iterm getNet] getName] -load_pins [list $load_name] \
-    -location [list [expr { $x / double($dbu) - 5.0 }] [expr { $y / double($dbu) }]] \
-    -buffer_name $name -net_name ${name}_net
+  rtm_buffer $block $buffer_cell $name [$iterm getNet] $iterm \
+    [expr { $x / double($dbu) - 5.0 }] [expr { $y / double($dbu) }]
 }
 
 # Pick the tree net whose driver, with the buffered wire to the pin, comes
@@ -203,7 +219,15 @@ proc rtm_pick { block nets iterm target per_um skip } {
     }
   }
   if { $best eq {} } {
-    error "block_clock.tcl: no tree net reaches [[$iterm getInst] getName] before $target ps"
+    foreach tap $nets {
+      lassign [rtm_center [lindex $tap 1]] x0 y0
+      set length [expr { (abs($x1 - $x0) + abs($y1 - $y0)) / double($dbu) }]
+      set estimate [expr { [lindex $tap 2] + $per_um * $length }]
+      if { $best eq {} || $estimate < $best_estimate } {
+        set best $tap
+        set best_estimate $estimate
+      }
+    }
   }
   return [list $best $best_estimate]
 }
@@ -230,11 +254,12 @@ proc rtm_block_clock { } {
     error "block_clock.tcl: no flip-flop in the parent"
   }
   set register_median [rtm_median $arrivals]
+  set per_um 1.0
   puts "block_clock: [llength $arrivals] flip-flops, clock arrival [format %.1f [tcl::mathfunc::min {*}$arrivals]] to [format %.1f [tcl::mathfunc::max {*}$arrivals]] ps, median [format %.1f $register_median] ps"
 
   set nets [rtm_tree_nets $block]
   set counts [dict create]
-  foreach tap $nets {
+  foreach tap [lrange $nets 1 end] {
     dict incr counts [[[lindex $tap 1] getMaster] getName]
   }
   set buffer_cell [lindex [lsort -stride 2 -index 1 -integer -decreasing $counts] 0]
@@ -253,8 +278,7 @@ proc rtm_block_clock { } {
       set iterm [$inst findITerm clk]
       set pin_name [$inst getName]/clk
       set before [rtm_arrival $pin_name]
-      set tag rtm_clock_[string map {. _ / _} [$inst getName]]
-      set per_um 0.25
+      set tag rtm_clock_[string map {\\ {} . _ / _ [ _ ] _} [$inst getName]]
       set skip {}
       for { set attempt 0 } { $attempt < 4 } { incr attempt } {
         set nets [rtm_tree_nets $block]
@@ -263,23 +287,25 @@ proc rtm_block_clock { } {
         estimate_parasitics -placement
         set reached [rtm_arrival $pin_name]
         puts "block_clock: [$inst getName] tapped at [[lindex $tap 1] getName] ([format %.1f [lindex $tap 2]] ps) through [llength $buffers] buffers, [format %.1f $reached] ps, estimate [format %.1f $estimate] ps"
+
+        # Learn the delay of the buffered wire
+        lassign [rtm_center [lindex $tap 1]] x0 y0
+        lassign [rtm_iterm_center $iterm] x1 y1
+        set length [expr { (abs($x1 - $x0) + abs($y1 - $y0)) / double([$block getDbUnitsPerMicron]) }]
+        if { $length > 20 } {
+          set per_um [expr { ($reached - [lindex $tap 2]) / $length }]
+        }
         if { $reached <= $target + $rtm_clock_tolerance } {
           break
         }
 
-        # Too late: learn the wire delay and take an earlier net
-        lassign [rtm_center [lindex $tap 1]] x0 y0
-        lassign [rtm_iterm_center $iterm] x1 y1
-        set length [expr { (abs($x1 - $x0) + abs($y1 - $y0)) / double([$block getDbUnitsPerMicron]) }]
-        if { $length > 0 } {
-          set per_um [expr { ($reached - [lindex $tap 2]) / $length }]
-        }
+        # Too late: take an earlier net
         lappend skip [[lindex $tap 0] getName]
-        remove_buffers $buffers
+        rtm_untap $block $iterm $tap $buffers
         estimate_parasitics -placement
       }
       if { $reached > $target + $rtm_clock_tolerance } {
-        error "block_clock.tcl: [$inst getName] reached at $reached ps, later than $target ps"
+        puts "block_clock: [$inst getName] reached at [format %.1f $reached] ps, later than its target"
       }
 
       # Pad up to the target
@@ -290,7 +316,6 @@ proc rtm_block_clock { } {
         set reached [rtm_arrival $pin_name]
         incr pad
       }
-      rtm_mark_clock $block $tag
       puts "block_clock: [$inst getName] clock pin from [format %.1f $before] ps to [format %.1f $reached] ps ($pad delay buffers)"
       incr index
     }

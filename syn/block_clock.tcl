@@ -8,8 +8,8 @@
 # that much earlier. The insertion delay is the middle of the block's clock
 # tree path in its slow-corner model (RTM_CLOCK_BLOCK_LIBS).
 
-set rtm_clock_tolerance 15.0
-set rtm_clock_spacing 80.0
+set ::rtm_clock_tolerance 15.0
+set ::rtm_clock_spacing 80.0
 
 # Read the clock tree path of a block from its Liberty model
 proc rtm_clock_tree_path { lib_file } {

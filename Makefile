@@ -6,6 +6,8 @@ SHELL := /bin/bash
 
 BUILD ?= build
 VERILATOR ?= verilator
+# Threads of Verilator, and the C++ compile jobs of a Verilator build under a
+# make without -j. Under make -j Verilator leaves the compile to the job server.
 VL_JOBS ?= 2
 PYTHON ?= python3
 
@@ -95,6 +97,7 @@ MUTANT_TABLE := dv/mutants/table.csv
 # Units whose mutants run in CI, added as each unit's own tests pass
 MUTANT_UNITS ?= csr seq dma spad pyr warp grad iter prop post
 MUTANT_TIMEOUT ?= 1800
+# Mutant runs at once. Under make -j each run also takes a job slot.
 MUTANT_JOBS ?= 1
 # Mutants not killed, still without a new test or an equivalence proof, each a line of
 # the README's known issues. They are reported but do not fail the target.

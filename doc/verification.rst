@@ -2847,7 +2847,8 @@ every call site, which makes the C++ of a build three to ten times larger.
 The copies read the cache without adding to it, because no later build needs
 their objects.
 The baselines and the mutants
-share ``MUTANT_JOBS`` workers. A mutant counts as killed only when its
+share ``MUTANT_JOBS`` workers, and under ``make -j`` each run also waits for
+a job slot of the build. A mutant counts as killed only when its
 target reports a failed check or an assertion. A build error or a time-out
 is not a kill. Nor is a run that a unit test wrapper reports as ended without
 its summary while no check failed and no assertion fired, because the

@@ -50,9 +50,18 @@ FORMAL_LONG_RUNS := sched:image sched:restore sched:cover_image \
   iter_pair:final_w11 iter_pair:final_w10 iter_pair:stages_final iter_pair:stages_solve \
   iter_chain:w10h3 iter_stage:w6h3 iter_stage:w5h4 iter_chain:w8h2
 
-.PHONY: formal formal-long
-formal:
-	bash formal/run_formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_RUNS)
+# Start each task as a make job of its own, in the order of the list. Under
+# make -j the tasks take job slots like every other job of the build, so
+# FORMAL_JOBS only sets the tasks at once of a make without -j.
+formal_jobs = $(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
 
-formal-long:
-	bash formal/run_formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_LONG_RUNS)
+.PHONY: formal formal-long
+formal: formal_list = $(FORMAL_RUNS)
+formal-long: formal_list = $(FORMAL_LONG_RUNS)
+formal formal-long:
+	@rm -f $(foreach run,$(formal_list),$(FORMAL_DIR)/$(subst :,-,$(run)).result)
+	@$(MAKE) --no-print-directory -k $(formal_jobs) $(addprefix formal-task/,$(subst :,/,$(formal_list))) || true
+	@bash formal/run_formal.sh summary $(FORMAL_DIR) $(formal_list)
+
+formal-task/%:
+	@bash formal/run_formal.sh task $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(subst /,:,$*)

@@ -3,10 +3,19 @@
 
 set -u
 
-build_dir=$1
-limit=$2
-jobs=$3
-shift 3
+# Check the arguments
+case ${1:-} in
+  task) [ $# -eq 4 ] ;;
+  summary) [ $# -ge 3 ] ;;
+  *) false ;;
+esac || {
+  echo "usage: $0 task FOLDER TIMEOUT PROOF:TASK" >&2
+  echo "       $0 summary FOLDER PROOF:TASK..." >&2
+  exit 2
+}
+action=$1
+build_dir=$2
+shift 2
 
 mkdir -p "$build_dir"
 
@@ -104,17 +113,15 @@ run_one() {
   echo "formal: $(cat "$work_dir.result")"
 }
 
-# Run the tasks, at most JOBS at once
-for run in "$@"; do
-  proof=${run%%:*}
-  task=${run#*:}
-  rm -f "$build_dir/$proof-$task.result"
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  run_one "$run" &
-done
-wait
+# Run one task. Make starts each task as a job of its own, so that the
+# tasks share the job slots of make -j with the other targets.
+if [ "$action" = task ]; then
+  limit=$1
+  run=$2
+  rm -f "$build_dir/${run%%:*}-${run#*:}.result"
+  run_one "$run"
+  exit 0
+fi
 
 # Summarise in the order given
 passed=0

@@ -7,11 +7,13 @@ import csv
 import hashlib
 import os
 import re
+import select
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -470,6 +472,52 @@ def run_baselines(texts, tree, build, timeout, make_args, folder=None):
     return results
 
 
+class JobSlots:
+    """Job slots of the make that runs this script, taken one for each run."""
+
+    def __init__(self):
+        # Join the job server of make -j when MAKEFLAGS names its fifo. The
+        # pipe form is not passed to this script, and without a job server
+        # only the worker count limits the runs.
+        self.fifo = None
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            if flag.startswith("--jobserver-auth=fifo:"):
+                try:
+                    self.fifo = os.open(flag.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+                except OSError as error:
+                    print("mutants: job server not reached (%s), the worker count alone limits the runs"
+                          % error, flush=True)
+        self.own = threading.Lock()
+
+    def take(self):
+        """Wait for a slot: the make job of this script, or a token read from the job server."""
+        if self.fifo is None:
+            return None
+        while True:
+            if self.own.acquire(blocking=False):
+                return None
+            # Wake up every second to look at the own slot again
+            ready, _, _ = select.select([self.fifo], [], [], 1.0)
+            if ready:
+                try:
+                    return os.read(self.fifo, 1)
+                except BlockingIOError:
+                    pass
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            self.own.release()
+
+    def run(self, function, *arguments):
+        token = self.take()
+        try:
+            return function(*arguments)
+        finally:
+            self.give(token)
+
+
 def run_one(row, build, timeout, make_args, keep_tree):
     tree = os.path.join(build, row["id"])
     copy_tree(tree, os.path.join(build, "source"))
@@ -556,17 +604,21 @@ def run(args):
     for text in targets:
         key = split_target(text)[0] if args.baseline_build else build_key(text)
         groups.setdefault(key, []).append(text)
-    print("mutants: %d rows, %d baselines in %d groups, %d at a time" % (
-        len(rows), len(targets), len(groups), args.jobs), flush=True)
+    # Every run holds a job slot of make -j, so that the workers share the
+    # cores with the other targets of the build
+    slots = JobSlots()
+    print("mutants: %d rows, %d baselines in %d groups, at most %d at a time%s" % (
+        len(rows), len(targets), len(groups), args.jobs,
+        " in the job slots of make -j" if slots.fifo is not None else ""), flush=True)
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(run_baselines, texts, baseline, build, args.timeout, args.make_args,
-                               args.baseline_build)
+        pending = [pool.submit(slots.run, run_baselines, texts, baseline, build, args.timeout,
+                               args.make_args, args.baseline_build)
                    for texts in groups.values()]
-        mutants = {pool.submit(run_one, row, build, args.timeout, args.make_args,
+        mutants = {pool.submit(slots.run, run_one, row, build, args.timeout, args.make_args,
                                args.keep_trees): row
                    for row in tests}
-        mutants.update({pool.submit(run_proof, row, build, args.timeout): row
+        mutants.update({pool.submit(slots.run, run_proof, row, build, args.timeout): row
                         for row in rows if row not in tests})
         done = {}
         for future in concurrent.futures.as_completed(pending + list(mutants)):

@@ -131,6 +131,36 @@ checks (`make gls-netlist`, then `make gls`). The verification
 chapter (`doc/verification.rst`) describes the tests, the formal proofs and
 the mutant table.
 
+`.ci/run` runs `make -jN VL_JOBS=1 MUTANT_JOBS=N FORMAL_JOBS=N ci`, where N
+is the number of cores that `nproc` reports. Every build, simulation, proof
+task and mutant run then waits for one of the N job slots of make, so the
+run keeps about N processes busy and each long target takes cores as they
+come free. No share of the cores is set aside for a target. Each part takes
+its slots from the same job server:
+
+| Part | Job slots |
+|---|---|
+| Verilator build | Verilator finds the job server in `MAKEFLAGS` and passes no `-j` to the make of its C++ files, so each compile takes a slot. `VL_JOBS` sets only the threads of Verilator itself |
+| Unit and top-level simulation | one slot each |
+| `make formal` | each task is a make job of its own, started in the order of the task list. SymbiYosys takes a further slot for each engine past its first |
+| `make mutants` | each baseline, mutant and equivalence proof waits for a slot before it starts, and the make of a mutant copy takes further slots for its compiles |
+
+Without `-j`, or with `-j1`, make runs no job server. `VL_JOBS` is then also
+the number of compile jobs of each Verilator build, `FORMAL_JOBS` the number
+of proof tasks at once and `MUTANT_JOBS` the number of mutant runs at once.
+The mutant script reaches the job server through the fifo that GNU make 4.4
+uses by default. Under an older make, which passes a pipe instead, its
+workers run `MUTANT_JOBS` at once beside the job slots.
+
+Before this rule, CI ran the same command with `VL_JOBS=N`, and the proof
+runner and the mutant script each ran their N tasks in a single job slot.
+That gave up to 3N - 2 processes on N cores, and every Verilator build ran
+N threads on top. A `.ci/run` with that setting used about 240
+CPU-minutes (`test-top` 81, `formal` 66, `mutants` 48, `test-seq` 17) on a
+machine shared with other builds, which on two cores comes near the
+120-minute limit. The wall time of a full run under the new rule has not
+been measured yet.
+
 ## Measured results
 
 Every figure below names the make target that measured it. The memory model

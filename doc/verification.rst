@@ -36,6 +36,8 @@ Tests
        seconds
    * - ``test-iter-pair``
      - ``rtm_iter`` with two chains, on two small builds (below)
+   * - ``test-iter-restart``
+     - the clear, reset and back-to-back cases of ``test-iter-pair`` alone
    * - ``test-top``
      - the class-based top-level testbench: one simulation a test, the
        scoreboard comparing every AXI write and every completion field with
@@ -181,7 +183,127 @@ check takes, because the unit's bound checker refuses such a pass. A case
 that fails for a listed known issue is named in ``ITER_PAIR_KNOWN_FAIL``. It
 still runs and is reported as ``KNOWN FAIL``, but it does not fail the
 target. The list is empty.
-``ITER_PAIR_CASES=a,b`` runs the named cases only.
+``ITER_PAIR_CASES=a,b`` runs the named cases only, and a name that ends in
+``*`` selects every case whose name starts with the rest of it.
+
+Clear, reset and back-to-back passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A further group of cases cuts a pass with ``clear`` or with ``rst_n`` and
+then starts the next pass, in the clock after the cut or a few clocks later.
+The cut pass is a split SOLVE pass, a fused FINAL or SOLVE0 pass, or a PROP
+or GRAD bypass pass, and the cut comes at one of the points below. An edge
+is counted from the edge that samples ``pass_start``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Cut
+   * - ``clear_start_<n>``
+     - clear at edge 1 to 6, before and just after the chains start
+   * - ``clear_<kind>_<n>``
+     - clear at a drawn edge, anywhere in the pass for n = 0 and 1, in its
+       rows otherwise
+   * - ``clear_held_<kind>_<n>``
+     - clear while a record waits on ``m_rec`` or ``m_rec1`` with its ready
+       low
+   * - ``clear_last_<kind>_<n>``
+     - clear with the last record of each lane still to come
+   * - ``clear_done_<kind>_<n>``
+     - clear at the edge after the last record, before or as ``acc_valid``
+       rises (iterating kinds only)
+   * - ``reset_one_<kind>_<n>``, ``reset_long_<kind>_<n>``
+     - ``rst_n`` low for one edge, or for 2 to 9 edges, at a drawn edge in
+       the rows
+   * - ``reset_start_solve``, ``reset_start_final``
+     - ``rst_n`` low for one or three edges, within five edges of
+       ``pass_start``
+   * - ``reset_held_final``, ``reset_held_solve``
+     - ``rst_n`` low for one or four edges while a record waits
+
+The pass after the cut is of any kind. Its ``pass_start`` is sampled 1 to 8
+edges after the last edge that sampled ``clear`` or ``rst_n`` low, at the
+next edge in about two cases of five. Each case draws its sizes, data, input
+gaps and ready pattern from its own seed and ``ITER_PAIR_SEED``. The ready of
+a lane is drawn every clock, held for runs of about eight clocks, or toggled
+every clock with the two lanes in opposite phase, and it keeps its pattern
+through the cut. The input streams stop at the cut.
+
+The cases ``pressure_<n>`` each run ten drawn passes back to back, reported
+as ``pressure_<n>_<i>``, with the same ready patterns. Every pass starts as
+early as the unit allows: ``pass_start`` is sampled at the edge after the
+last record of a PROP or GRAD pass, and in an iterating pass two edges after
+the last record or after the edge at which ``acc_valid`` rises, whichever
+comes later.
+
+Every case of the testbench, not only this group, is held to three further
+rules. The clock in which ``pass_start`` is high still belongs to the pass
+before it.
+
+* From the edge after one that samples ``clear`` or ``rst_n`` low, and up to
+  the edge that samples the next ``pass_start``, ``m_rec_valid``,
+  ``m_rec1_valid`` and ``acc_valid`` must be low.
+* After the edge that samples ``pass_start``, ``acc_valid`` must stay low
+  until the pass has taken its last du and G pixel, because the change sum
+  cannot be final before then. When it is high it must carry the model's
+  change sum, and it must not fall before the next ``pass_start``, clear or
+  reset.
+* ``acc_valid`` must rise exactly once in an iterating pass and never in a
+  bypass pass.
+
+The records that a cut pass hands over up to the cut are checked against its
+own model. Every record after the cut belongs to the next pass, which must
+leave exactly the model's records on each lane in order with their ``eol``
+and ``eof``. These rules are the testbench's reading of the Pass
+configuration section of the microarchitecture chapter (``clear`` returns
+every unit to idle) and of ``rtm_iter`` in its section Unit behaviour by
+pass kind (every ``pass_start`` clears the change sum).
+
+``make test-iter-restart`` runs this group alone, on the builds of
+``ITER_PAIR_BUILDS``, and ``make test-iter-pair`` runs it with the other
+cases. At the default seed the group takes 2.6 s of CPU time in both builds
+together (0.4 s in ``s4w20`` and 2.1 s in ``s8w60``) and reports 146 cases a
+build.
+
+Each of the deliberate test bugs below was applied to one line of
+``rtm_iter`` in a copy of the tree, which was then run with
+``make test-iter-restart ITER_PAIR_SVA=`` at the default seed. The empty
+``ITER_PAIR_SVA`` leaves out the unit's bound checkers, so that only the
+testbench decides. The product holds none of these changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in the copy of ``rtm_iter``
+     - Cases failed (``s4w20``, ``s8w60``, of 146 each)
+     - First failure
+   * - ``clear`` no longer restarts the chains
+       (``restart = pass_start``)
+     - 47, 46, all of them clear cases
+     - ``acc_valid`` high after a clear, then one record too many on
+       ``m_rec`` in the next pass, the first ones not the model's
+   * - ``clear`` no longer restarts chain 1 (its ``restart`` input tied to
+       ``pass_start``)
+     - 1, 1 (``clear_final_5``, ``clear_solve0_2``)
+     - in ``s4w20`` one extra record at the start of chain 1's part of the
+       first row of the next fused pass
+   * - chain 1 ignores ``rst_n`` (tied high)
+     - 7, 7, mostly reset cases
+     - records on ``m_rec1`` after the reset that are not the model's
+   * - ``acc_valid`` also high in the clock after ``pass_start`` of an
+       iterating or bypass pass
+     - 146, 146
+     - ``acc_valid`` before the pass has taken any input
+   * - the joiner pops chain 1 on ``m_rec1_ready`` instead of
+       ``m_rec_ready``
+     - 80, 84, among them every ``pressure_<n>``
+     - an output record changed before it was taken, then records out of
+       order
+   * - ``m_rec_eol`` of a fused pass taken as ``join_sel_reg | c1_m_eol``
+       (the fault of mutant M77)
+     - 84, 84, among them every ``pressure_<n>``
+     - ``eol`` on every record of chain 0's part of a row
 
 Top-level tests
 ---------------

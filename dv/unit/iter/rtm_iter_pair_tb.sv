@@ -49,6 +49,11 @@ module rtm_iter_pair_tb #(
   localparam int SINGLES = 1;
   localparam int MIXED = 2;
 
+  // Ready patterns of the record lanes
+  localparam int READY_DRAWN = 0;
+  localparam int READY_RUNS = 1;
+  localparam int READY_TOGGLE = 2;
+
   // Stage latency in enables and the lead of G over du, which set the skew
   // of a chain's output behind its input
   localparam int LATENCY = 20;
@@ -155,6 +160,7 @@ module rtm_iter_pair_tb #(
   int g_pct;
   int rec0_pct;
   int rec1_pct;
+  int ready_mode;
   int unsigned seed_now;
   int unsigned run_seed;
 
@@ -341,12 +347,25 @@ module rtm_iter_pair_tb #(
     int unsigned rng0;
     int unsigned rng1;
     int found;
+    bit ready0;
+    bit ready1;
     rng0 = tb_restart ? (seed_now ^ 32'h1234_5679) | 1 : xorshift(rec0_rng);
     rng1 = tb_restart ? (seed_now ^ 32'h5bd1_e995) | 1 : xorshift(rec1_rng);
     rec0_rng <= rng0;
     rec1_rng <= rng1;
-    m_rec_ready <= rec_run && int'(rng0 % 100) < rec0_pct;
-    m_rec1_ready <= rec_run && int'(rng1 % 100) < rec1_pct;
+    ready0 = int'(rng0 % 100) < rec0_pct;
+    ready1 = int'(rng1 % 100) < rec1_pct;
+
+    // Hold ready for runs of about eight clocks, or toggle the lanes in turn
+    if (ready_mode == READY_RUNS) begin
+      ready0 = (rng0[15:13] == 3'd0) ? int'((rng0 >> 16) % 100) < rec0_pct : m_rec_ready;
+      ready1 = (rng1[15:13] == 3'd0) ? int'((rng1 >> 16) % 100) < rec1_pct : m_rec1_ready;
+    end else if (ready_mode == READY_TOGGLE) begin
+      ready0 = !m_rec_ready;
+      ready1 = m_rec_ready;
+    end
+    m_rec_ready <= rec_run && ready0;
+    m_rec1_ready <= rec_run && ready1;
     found = 0;
     if (tb_restart) begin
       rec0_idx   <= 0;
@@ -462,6 +481,65 @@ module rtm_iter_pair_tb #(
         else $display("  acc_valid with change sum %0d, expected %0d", acc_sum, sum_now);
       end
       acc_errors <= acc_errors + 1;
+    end
+  end
+
+  // Quiet outputs after clear and reset, and a change sum final only once the
+  // pass has taken its last input. The cycle of pass_start still belongs to
+  // the pass before it, so it is not checked here.
+  int settle_cycles;
+  int carried_errors;
+  int quiet_mark;
+  int quiet_errors;
+  int acc_rises;
+  int started_pixels;
+  bit after_clear_reg;
+  bit in_pass_reg;
+  bit acc_high_reg;
+  always @(posedge clk) begin
+    bit inputs_done;
+    int found;
+    found = 0;
+    inputs_done = (du_forbid || du_idx >= started_pixels) && (g_forbid || g_idx >= started_pixels);
+    if (after_clear_reg) begin
+      if (m_rec_valid || m_rec1_valid || acc_valid) begin
+        found++;
+        if (quiet_errors < 8)
+          $display("  cycle %0d: m_rec_valid %0b, m_rec1_valid %0b, acc_valid %0b before a pass start",
+                   cycle, m_rec_valid, m_rec1_valid, acc_valid);
+      end
+    end else if (in_pass_reg && !pass_start) begin
+      if (acc_valid && !inputs_done) begin
+        found++;
+        if (quiet_errors < 8)
+          $display("  cycle %0d: acc_valid with %0d of %0d du and %0d of %0d G pixels taken",
+                   cycle, du_idx, started_pixels, g_idx, started_pixels);
+      end else if (acc_valid && !acc_forbid && 64'(acc_sum) != sum_now) begin
+        found++;
+        if (quiet_errors < 8)
+          $display("  cycle %0d: acc_valid with change sum %0d, expected %0d", cycle, acc_sum,
+                   sum_now);
+      end
+      if (!acc_valid && acc_high_reg) begin
+        found++;
+        if (quiet_errors < 8)
+          $display("  cycle %0d: acc_valid fell before the next pass start", cycle);
+      end
+      if (acc_valid && !acc_high_reg) acc_rises <= acc_rises + 1;
+    end
+    quiet_errors <= quiet_errors + found;
+
+    // Track the state for the next cycle
+    acc_high_reg <= acc_valid;
+    if (!rst_n || clear) begin
+      after_clear_reg <= 1'b1;
+      in_pass_reg <= 1'b0;
+      acc_high_reg <= 1'b0;
+    end else if (pass_start) begin
+      after_clear_reg <= 1'b0;
+      in_pass_reg <= 1'b1;
+      acc_high_reg <= 1'b0;
+      acc_rises <= 0;
     end
   end
 
@@ -597,6 +675,18 @@ module rtm_iter_pair_tb #(
                              input int core_lo, input int core_hi, input int pairing,
                              input int in_du, input int in_g, input int out0, input int out1,
                              input int unsigned seed);
+    @(negedge clk);
+    launch_start(kind, du_zero, g_read, width, height, striped, sx0, core_lo, core_hi, pairing,
+                 in_du, in_g, out0, out1, seed);
+    launch_follow(kind);
+  endtask
+
+  // Raise pass_start at this falling edge with the pass's configuration
+  task automatic launch_start(input int kind, input bit du_zero, input bit g_read, input int width,
+                              input int height, input bit striped, input bit [11:0] sx0,
+                              input int core_lo, input int core_hi, input int pairing,
+                              input int in_du, input int in_g, input int out0, input int out1,
+                              input int unsigned seed);
     bit split;
     int cut;
     bit [11:0] sw;
@@ -613,7 +703,6 @@ module rtm_iter_pair_tb #(
     else plan_transfers(width, height, g_pairing, seed);
     plan_lanes(kind, width, height, core_lo, core_hi, split, cut);
 
-    @(negedge clk);
     pcfg = '0;
     pcfg[RTM_PCFG_KIND_LSB+:3] = kind[2:0];
     pcfg[RTM_PCFG_WIDTH_LSB+:RTM_DIM_W] = width[RTM_DIM_W-1:0];
@@ -631,6 +720,7 @@ module rtm_iter_pair_tb #(
     pcfg[RTM_PCFG_CUT_LSB+:RTM_DIM_W] = cut[RTM_DIM_W-1:0];
     pass_start = 1'b1;
     n_pix = width * height;
+    started_pixels = n_pix;
     width_now = width;
     bypass_now = kind == int'(RTM_PASS_PROP) || kind == int'(RTM_PASS_GRAD);
     g_zero_now = !reads_g_of(kind, g_read);
@@ -644,6 +734,10 @@ module rtm_iter_pair_tb #(
     rec1_pct = out1;
     seed_now = seed + 32'd7919 * run_seed;
     tb_restart = 1'b1;
+  endtask
+
+  // Drop pass_start and let the streams of the pass run
+  task automatic launch_follow(input int kind);
     @(negedge clk);
     pass_start = 1'b0;
     tb_restart = 1'b0;
@@ -699,9 +793,14 @@ module rtm_iter_pair_tb #(
         $display("  change sum %0d matches", acc_sum);
       end
     end
-    repeat (8) @(negedge clk);
+    repeat (settle_cycles) @(negedge clk);
     du_run = 1'b0;
     g_run  = 1'b0;
+    if (acc_rises != (is_iterating(kind) ? 1 : 0)) begin
+      extra++;
+      $display("  acc_valid rose %0d times in the pass, expected %0d", acc_rises,
+               is_iterating(kind) ? 1 : 0);
+    end
     if (forbid_count != 0) begin
       extra++;
       $display("  ready raised %0d times on a stream the pass does not read", forbid_count);
@@ -777,7 +876,9 @@ module rtm_iter_pair_tb #(
     rec_run = 1'b0;
     acc_watch = 1'b0;
     acc_forbid = 1'b0;
-    extra += rec_errors + hold_errors + acc_errors;
+    extra += rec_errors + hold_errors + acc_errors + carried_errors + quiet_errors - quiet_mark;
+    carried_errors = 0;
+    quiet_mark = quiet_errors;
     report(name, extra);
 
     // Empty the unit after a failure, so that the next case starts clean
@@ -942,8 +1043,12 @@ module rtm_iter_pair_tb #(
       if (m_rec_valid || m_rec1_valid || s_du_ready || s_grad_ready || acc_valid) case_errors++;
     end
     if (case_errors != 0) $display("  unit not idle and empty after clear");
+    case_errors += quiet_errors - quiet_mark;
+    quiet_mark = quiet_errors;
     report(name, case_errors);
   endtask
+
+  `include "rtm_iter_pair_restart.svh"
 
   initial begin
     int line;
@@ -985,6 +1090,16 @@ module rtm_iter_pair_tb #(
     g_forbid = 1'b0;
     acc_forbid = 1'b0;
     acc_watch = 1'b0;
+    ready_mode = READY_DRAWN;
+    settle_cycles = 8;
+    carried_errors = 0;
+    quiet_mark = 0;
+    quiet_errors = 0;
+    acc_rises = 0;
+    started_pixels = 0;
+    after_clear_reg = 1'b0;
+    in_pass_reg = 1'b0;
+    acc_high_reg = 1'b0;
     seed_now = 1;
     step_at = new[1];
     lane0 = new[0];
@@ -1137,6 +1252,14 @@ module rtm_iter_pair_tb #(
     run_pass("after_clear", int'(RTM_PASS_SOLVE), 0, 0, line - 1, 6, DU_SMALL, G_TYPICAL, 116, 90,
              90);
 
+    // Cut passes by clear and reset, and start the next pass at once
+    run_restart_cases();
+
+    // Run passes back to back with back-pressure on both lanes
+    for (int i = 0; i < 6; i++) begin
+      run_back_to_back($sformatf("pressure_%0d", i), 10, 32'(800 + 20 * i));
+    end
+
     // Striped levels, each stripe divided at its own cut
     run_striped_level("stripe_du_zero", 1'b1, 4 * core + 5, 6, DU_ZERO, G_TYPICAL, 121, PAIRS, 100,
                       100);
@@ -1196,6 +1319,10 @@ module rtm_iter_pair_tb #(
       end
     end
 
+    if (quiet_errors != quiet_mark) begin
+      failed++;
+      $display("FAIL quiet_outputs (%0d errors after the last case)", quiet_errors - quiet_mark);
+    end
     failed += unmatched_cases();
     if (known != 0) $display("%0d known failures not counted", known);
     $display("%0d passed, %0d failed", passed, failed);

@@ -26,13 +26,17 @@ package rtm_iter_tb_cases;
     if (name.len() != 0) wanted.push_back(name);
   endfunction
 
-  // Tell whether a case runs and remember the names that matched
+  // Tell whether a case runs and remember the names that matched. A name
+  // ending in * selects every case that starts with the rest of it.
   function automatic bit case_selected(input string name);
     parse_cases();
     if (wanted.size() == 0) return 1'b1;
     foreach (wanted[i]) begin
-      if (wanted[i] == name) begin
-        seen[name] = 1'b1;
+      int stem;
+      stem = wanted[i].len() - 1;
+      if (wanted[i] == name || (stem >= 0 && wanted[i][stem] == "*" && name.len() >= stem &&
+                                name.substr(0, stem - 1) == wanted[i].substr(0, stem - 1))) begin
+        seen[wanted[i]] = 1'b1;
         return 1'b1;
       end
     end

@@ -77,12 +77,25 @@ ITER_PAIR_KNOWN_FAIL ?=
 # whose checkers do not match its ports yet
 ITER_PAIR_SVA ?= -f rtl/iter/sva.f
 ITER_PAIR_TB := dv/unit/iter/rtm_iter_tb_cases.sv dv/unit/iter/rtm_iter_pair_tb.sv
-ITER_PAIR_DEPS := $(filter-out $(ITER_TB),$(ITER_DEPS)) $(ITER_PAIR_TB) dv/unit/iter/unit.mk
+ITER_PAIR_DEPS := $(filter-out $(ITER_TB),$(ITER_DEPS)) $(ITER_PAIR_TB) dv/unit/iter/rtm_iter_pair_restart.svh \
+  dv/unit/iter/unit.mk
+
+# Passes cut by clear or reset and followed at once by the next pass, and
+# passes back to back under back-pressure. test-iter-pair runs them with the
+# rest, and test-iter-restart runs them alone.
+ITER_RESTART_CASES := clear_start_* clear_solve* clear_final_* clear_prop_* clear_grad_* \
+  clear_held_* clear_last_* clear_done_* reset_* pressure_*
+ITER_LIST_SPACE := $(subst ,, )
+ITER_LIST_COMMA := ,
 
 UNIT_TESTS += test-iter-pair
 COVERAGE_FILES += $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix .dat,$(ITER_PAIR_BUILDS)))
 
-.PHONY: test-iter-pair
+.PHONY: test-iter-pair test-iter-restart
+
+test-iter-restart:
+	@$(MAKE) --no-print-directory test-iter-pair \
+	  ITER_PAIR_CASES='$(subst $(ITER_LIST_SPACE),$(ITER_LIST_COMMA),$(strip $(ITER_RESTART_CASES)))'
 
 $(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
 	@if [ -z "$(RTM_MODEL_DP_SRCS)" ]; then echo "ERROR: dv/model/model.mk defines no RTM_MODEL_DP_SRCS"; exit 1; fi
@@ -91,7 +104,7 @@ $(ITER_PAIR_OUT)/%/Vrtm_iter_pair_tb: $(ITER_PAIR_DEPS)
 	$(VERILATOR) --binary --timing --assert -Wall -j $(VL_JOBS) $(VL_UNIT_GROUPS) --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique $(COVERAGE_UNIT_FLAGS) \
 	  --top-module rtm_iter_pair_tb -Mdir $(ITER_PAIR_OUT)/$* -o Vrtm_iter_pair_tb \
-	  $(ITER_PAIR_PARAMS_$*) +incdir+rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v \
+	  $(ITER_PAIR_PARAMS_$*) +incdir+rtl +incdir+dv/unit/iter rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v \
 	  rtl/common/rtm_stream_sva.sv -f rtl/iter/files.f $(ITER_PAIR_SVA) $(ITER_PAIR_TB) \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VL_OPT) \
 	  $(CURDIR)/$(ITER_DPI) $(addprefix $(CURDIR)/,$(RTM_MODEL_DP_SRCS)) > $(ITER_PAIR_OUT)/$*.build.log 2>&1 \
@@ -103,6 +116,6 @@ test-iter-pair: $(addprefix $(ITER_PAIR_OUT)/,$(addsuffix /Vrtm_iter_pair_tb,$(I
 	@rm -f $(foreach name,$(ITER_PAIR_BUILDS),$(call coverage_path,$(ITER_PAIR_OUT)/$(name).dat,$(ITER_PAIR_CASES)))
 	@scripts/unit_run.sh test-iter-pair $(ITER_PAIR_OUT) $(ITER_PAIR_TIMEOUT) '^(case|PASS|FAIL|KNOWN|rtm_iter|[0-9])' \
 	  '$(ITER_PAIR_BUILDS)' $(ITER_PAIR_OUT)/{}/Vrtm_iter_pair_tb +SEED=$(ITER_PAIR_SEED) +RANDOM=$(ITER_PAIR_RANDOM) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ITER_PAIR_SEED) $(if $(strip $(ITER_PAIR_CASES)),+CASES=$(ITER_PAIR_CASES)) \
+	  +verilator+seed+$(ITER_PAIR_SEED) $(if $(strip $(ITER_PAIR_CASES)),'+CASES=$(ITER_PAIR_CASES)') \
 	  $(if $(strip $(ITER_PAIR_KNOWN_FAIL)),+KNOWN=$(ITER_PAIR_KNOWN_FAIL)) \
 	  $(call coverage_file,$(ITER_PAIR_OUT)/{}.dat,$(ITER_PAIR_CASES))

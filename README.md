@@ -152,15 +152,6 @@ The mutant script reaches the job server through the fifo that GNU make 4.4
 uses by default. Under an older make, which passes a pipe instead, its
 workers run `MUTANT_JOBS` at once beside the job slots.
 
-Before this rule, CI ran the same command with `VL_JOBS=N`, and the proof
-runner and the mutant script each ran their N tasks in a single job slot.
-That gave up to 3N - 2 processes on N cores, and every Verilator build ran
-N threads on top. A `.ci/run` with that setting used about 240
-CPU-minutes (`test-top` 81, `formal` 66, `mutants` 48, `test-seq` 17) on a
-machine shared with other builds, which on two cores comes near the
-120-minute limit. The wall time of a full run under the new rule has not
-been measured yet.
-
 ## Measured results
 
 Every figure below names the make target that measured it. The memory model

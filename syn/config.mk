@@ -92,9 +92,9 @@ ifeq ($(DESIGN_NAME),rtm_iter)
   export RTM_BLOCK_GRID = M6
 endif
 
-# Lay out one read and one write channel and place them ten times as hard
-# blocks. RD0 to RD3 are built like the others, with their output slices in
-# rtm_dma.
+# Lay out one read and one write channel and place them as the eleven hard
+# blocks of rtm_dma, six read and five write. RD0 to RD3 are built like the
+# others, with their output slices in rtm_dma.
 # A check run (RTM_BLOCK_CHECK=1) synthesizes the parent before the blocks
 # exist, so it takes them as black boxes from their source instead.
 ifeq ($(DESIGN_NAME),rtm_dma)
@@ -135,7 +135,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 # The hard blocks stop at M5 or M6, and their parents keep wider channels
 # between them for the routing on the lower layers
-ifneq ($(filter rtm_iter rtm_iter_chain rtm_dma,$(DESIGN_NAME)),)
+ifneq ($(filter rtm_iter rtm_iter_chain,$(DESIGN_NAME)),)
   export MACRO_PLACE_HALO = 10 10
 else
   export MACRO_PLACE_HALO = 2 2
@@ -172,6 +172,26 @@ ifeq ($(DESIGN_NAME),rtm_iter)
   export CORE_AREA = 2 2 778 958
   export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/iter_macros.tcl
   export PLACE_PINS_ARGS = -exclude right:* -exclude top:* -exclude bottom:*
+endif
+
+# The macro placer stacked the DMA channel blocks along the die edges with
+# their pin edges 20 um from each other or 12 um from the die edge, and
+# global routing overflowed there. A script places them in three rows of
+# four with 37 um channels for their pins instead. No rows are left in the
+# narrow gaps beside a block: with cells there, the hold repair after global
+# routing stalled in its incremental routing. The ports stay off the sides where
+# a block row stands, and the command ports and the reset, which reach every
+# block, are kept at the middle of the top edge.
+ifeq ($(DESIGN_NAME),rtm_dma)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 360 372
+  export CORE_AREA = 2 2 358 370
+  export MACRO_PLACEMENT_TCL = $(RTM_ROOT)/syn/dma_macros.tcl
+  export IO_CONSTRAINTS = $(RTM_ROOT)/syn/dma_pins.tcl
+  export MACRO_ROWS_HALO_X = 6.5
+  export MACRO_ROWS_HALO_Y = 4
+  export PLACE_PINS_ARGS = -exclude left:22-110 -exclude left:143-231 -exclude left:264-352 \
+    -exclude right:22-110 -exclude right:143-231 -exclude right:264-352
 endif
 
 # A hard block stops at M5, where its supply pins are, so that its parent

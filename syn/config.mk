@@ -194,6 +194,16 @@ ifeq ($(DESIGN_NAME),rtm_dma)
     -exclude right:22-110 -exclude right:143-231 -exclude right:264-352
 endif
 
+# Repair the hold of rtm_dma to 20 ps and its slew to 10 % below the limit.
+# The clock pins of its blocks hang on long leaf nets, and the last
+# placement and routing update of the global routing step moved the hold
+# slack of port paths into the blocks from +5.0 to -10.0 ps and left the
+# fan-out of the read data 7 % over the slew limit.
+ifeq ($(DESIGN_NAME),rtm_dma)
+  export HOLD_SLACK_MARGIN = 20
+  export SLEW_MARGIN = 10
+endif
+
 # A hard block stops at M5, where its supply pins are, so that its parent
 # routes over it on M6 and M7 and lands its M6 stripes on the block's grid.
 # The lower utilization makes up for the two layers the block gives up.

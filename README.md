@@ -297,13 +297,15 @@ at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
 reads the results. A run passes when every net is routed, the router reports
 no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
-The first eight rows were laid out at the present layout size. The rows below
+The first ten rows were laid out at the present layout size. The rows below
 them were laid out with one chain of 240 columns (`CHAINS=1`,
 `CHAIN_W=240`), the layout size before the second chain, and have not been
 laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_dma` (eleven channel blocks, slices of RD0 to RD3) | third, blocks placed by `dma_macros.tcl`, run to global routing only | 22,934 before the flow, 11 | 130,883.8 um2, 59.8 % of cells and blocks | +21.5 after global routing | hold -9.4 after global routing (one port path) | no overflow after 3 extra global routing iterations (1 min 52 s) | 53 min from the floorplan to the end of global routing on 3 cores, 2.1 GB | not finished |
+| `rtm_dma` (eleven channel blocks, slices of RD0 to RD3) | second, blocks placed by the flow's macro placer, run to global routing only | 22,934 before the flow, 11 | 191,673.2 um2, 40 % of cells and blocks | -367.4 after clock tree synthesis (518 endpoints) | | total overflow 5,466 after 5 extra global routing iterations and 2,654 after 10 | stopped by hand 23 min into global routing, 58 min after the start, on 3 cores at 2.6 GB | not finished |
 | `rtm_iter` (two chain blocks) | first, alone | 78,893, 6 | 741,630 um2, 81.3 % of cells and macros | -607.5 (total -46,914), not read | -469.8, -128.4 (total -3,264) | 0 (seven detailed routing iterations: 11,144, 1,208, 485, 10, 2, 2 and 0 violations), not read | 1 h 35 min on 5 cores, 21.0 GB | failed timing |
 | `rtm_iter_chain`, hard block of `rtm_iter` (eight stage blocks) | second, alone, for the `rtm_iter` run above | 41,713, 26 (8 stage blocks, 18 RAMs) | 292,397.0 um2, 41.6 % of cells and macros | +94.5, +25.5 | +594.7, +1.6 | 0, 0 | 1 h 23 min on 5 cores, 18.2 GB (six detailed routing iterations: 2,979, 204, 78, 5, 5 and 0 violations) | passed |
 | `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | second with two chains, same RTL, for the `rtm_iter` run above | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 25 min on 5 cores | passed |
@@ -366,14 +368,48 @@ iterations (9,010, 645, 227, 6 and 0 violations). The third attempts of the
 DMA channel blocks and the later attempts of `rtm_spad` placed their RAM
 macros with `edge_macros.tcl` and kept their ports on the top and bottom
 sides, as `syn/README.md` describes. The channel blocks were laid out on 2
-cores each, several runs at a time. The parent `rtm_dma` with the ten
-channel blocks reached global routing in its only attempt. The
+cores each, several runs at a time. The first attempt of the parent
+`rtm_dma` with the passing blocks was still in global routing when its round
+ended. The
 global-routing figures of the third `rtm_grad` attempt are those of the
 flow's report at WC and of `make pnr-sta PNR_STA_ODB=5_1_grt.odb` at BC. The
 slack of `rtm_prop` and `rtm_post` was measured with `make pnr-sta` on their
 extracted parasitics, because they were laid out with the earlier port
 constraints (minimum delays from the ideal clock edge). No figure of the
 layout exists for the whole top.
+
+The second attempt of `rtm_dma` repeated the first with the flow's macro
+placer, which stood the eleven channel blocks along the edges of a 442 um die
+with their pin edges 20 um from each other or 12 um from the die edge. Every
+pin of a channel block is on its top or bottom edge, so the wires of up to
+900 pins had to leave each of these gaps sideways, and global routing
+overflowed there. Its extra iterations grew from under a minute to 3.7
+minutes each, and the total overflow fell only from 5,466 after 5 of them to
+2,654 after 10. The ports `rst_n`, `cmd_base` and `cmd_stride`, which reach
+all eleven blocks, had been placed near the lower left corner, so the setup
+estimate after clock tree synthesis was already -367.4 ps, on the paths
+from `rst_n`, `cmd_stride` and `cmd_base` into the blocks and on the issue
+request and grant between the blocks and their arbiters. The third attempt
+places the blocks with `dma_macros.tcl` in a 360 x 372 um die, as
+`syn/README.md` describes, and was run with the flow's `grt` target. Its
+worst setup path after global routing runs from `cmd_stride` into RD2, the
+read block farthest from the command ports. Between the two attempts, a run
+of the same block placement without the command port region and with rows
+beside the blocks also routed globally without overflow, but the hold repair
+after global routing stalled in its incremental routing for more than 40
+minutes and was stopped.
+
+A run of the third attempt's placement with hold repaired to 5 ps, as in
+the other units, ended its global routing step with five hold paths down to
+-10.0 ps and nine pins of the read data fan-out up to 7 % over the slew
+limit, so `rtm_dma` repairs hold to 20 ps and slew to 10 % below the limit.
+The global routing step of the third attempt still leaves one hold path at
+-9.4 ps at BC, from `s_wr_data` through its input buffer into WR4. The hold
+repair of the step ends with every path at +20 ps or more, and the placement
+and routing update after it most likely moves the clock of WR4, which hangs
+with three other blocks on one leaf net of 95 ps of wire and 300 ps of slew
+at BC. Detailed routing has not been run, so the routed figures of
+`rtm_dma` are not known.
 
 ## Known issues
 
@@ -382,7 +418,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, the chain block `rtm_iter_chain` (alone on 5 cores), `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` and `rtm_csr` with two contexts (alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_iter` with two chain blocks (one attempt, routed without a violation but failed timing, WC setup -607.5 ps, BC setup -469.8 ps and hold -128.4 ps, because the parent's clock tree does not balance the clock tree inside the chain blocks; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; and the parent `rtm_dma` (one attempt, still in global routing when its round ended). Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, the chain block `rtm_iter_chain` (alone on 5 cores), `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` and `rtm_csr` with two contexts (alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_iter` with two chain blocks (one attempt, routed without a violation but failed timing, WC setup -607.5 ps, BC setup -469.8 ps and hold -128.4 ps, because the parent's clock tree does not balance the clock tree inside the chain blocks; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; and the parent `rtm_dma` (three attempts; the third, with its blocks placed by `dma_macros.tcl`, routed globally without overflow with +21.5 ps of setup slack and one hold path at -9.4 ps in the estimate, and has not been routed in detail). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |

@@ -116,7 +116,7 @@ At the reduced size of `SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1 SP
 | Solver chain | `rtm_iter_chain` | Its own logic (input and output FIFOs, shared gradient delay, tail counters, accumulator) with the eight stages placed as hard blocks (`BLOCKS`), then written out as an abstract |
 | Solver | `rtm_iter` | Its own logic (divider, pair FIFOs, joiner, bypass FIFO, sum of the two accumulators) with the two chains placed as hard blocks |
 | DMA channels | `rtm_dma_rd_chan`, `rtm_dma_wr_chan` | Whole, then written out as abstracts like the solver stage |
-| DMA | `rtm_dma` | Its own logic (address, write data and response paths, the output slices of RD0 to RD3) with the six read and four write channels placed as hard blocks |
+| DMA | `rtm_dma` | Its own logic (address, write data and response paths, the output slices of RD0 to RD3) with the six read and five write channels placed as hard blocks |
 | Warp | `rtm_warp` | Whole, with 32-pixel lines |
 | Pyramid | `rtm_pyr` | Whole, with its first two levels (`LEVELS=2`) |
 | Other units | `rtm_prop`, `rtm_csr`, `rtm_seq`, `rtm_post`, `rtm_spad`, `rtm_grad` | Whole, each alone |
@@ -125,7 +125,7 @@ A run of about 30,000 cells routes in an hour, and at the layout size three unit
 
 | Unit | Choice | Reason | Cells, flops and macros of each run |
 |---|---|---|---|
-| `rtm_dma` | Read and write channel as hard blocks | The ten channels hold most of the cells, in their address walkers and FIFO control, and none of it depends on a size parameter | Read channel block 7,045 cells, 1,176 flops and 4 `fakeregfile_64x64`. Write channel block 5,189 cells, 901 flops and 4 `fakeregfile_64x64`. Parent 14,009 cells, 2,920 flops and the 10 blocks, with the slices of RD0, RD1 and RD2 (the slice of RD3 came later and is not in this count; 10,470 cells and 1,884 flops with the slice of RD0 alone). |
+| `rtm_dma` | Read and write channel as hard blocks | The eleven channels hold most of the cells, in their address walkers and FIFO control, and none of it depends on a size parameter | Read channel block 7,045 cells, 1,176 flops and 4 `fakeregfile_64x64`. Write channel block 5,189 cells, 901 flops and 4 `fakeregfile_64x64`. Parent 14,009 cells, 2,920 flops and the 10 blocks, with the slices of RD0, RD1 and RD2 (the slice of RD3 and WR4, the fifth write channel, came later and are not in this count; 10,470 cells and 1,884 flops with the slice of RD0 alone). The present parent has 22,934 cells and 4,508 flops with the 11 blocks, in the flow synthesis of its layout run. |
 | `rtm_warp` | 32-pixel lines (`LINE_W=32`) | At 240 pixels the four line banks of the upsampler (3,840 bits each) are flops and a large part of the unit. The two samplers and the output FIFO do not shrink with the line. | 43,215 cells, 6,491 flops and 16 `fakeregfile_128x64` |
 | `rtm_pyr` | Two of the four levels (`LEVELS=2`) at 240-pixel lines | The 30 filter multipliers and the level logic do not shrink with the line, and a narrower line moves the column RAMs of the first two levels from macros into flops. The levels differ in width and lanes, so none can be a shared block. | 28,290 cells, 3,526 flops and 3 `fakeregfile_128x64` |
 
@@ -141,13 +141,15 @@ The solver is laid out in three levels, one after the other:
 | Chain | `STAGES` 8, `CHAIN_W` 128, its defaults for the FIFOs | M2 to M6, over the stages on M6 only (`pdn_blocks.tcl`) | M6 | `chain_macros.tcl` in a 660 x 450 um die |
 | Solver | `CHAINS` 2, `STAGES` 8, `CHAIN_W` 128 | M2 to M7, over the chains on M7 only (`pdn_blocks.tcl` with `RTM_BLOCK_GRID=M6`) | | `iter_macros.tcl` in a 780 x 960 um die |
 
-Each level lands its own stripes on the grid of the blocks below it, M6 on the M5 grid of a stage and M7 on the M6 grid of a chain, and connects the RAM macros on M4 and M5. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `chain_macros.tcl` places them as a loop of two rows of four (stage 4 above stage 3), with the two gradient delay macros of each stage beside it in the band between the rows and the two macros of the output FIFO at the left end of that band. The chain takes its ports on the left side only. `iter_macros.tcl` stacks the two chains at the right of the core, chain 0 below, and leaves a column of about 100 um at the left for the logic of `rtm_iter`, the four macros of pair FIFO 0 and the ports of `rtm_iter`, which also go on the left side only. Both scripts stop when a macro is left unplaced. The solver, the chain and `rtm_dma` keep a 10 um halo around their macros for the routing channels.
+Each level lands its own stripes on the grid of the blocks below it, M6 on the M5 grid of a stage and M7 on the M6 grid of a chain, and connects the RAM macros on M4 and M5. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `chain_macros.tcl` places them as a loop of two rows of four (stage 4 above stage 3), with the two gradient delay macros of each stage beside it in the band between the rows and the two macros of the output FIFO at the left end of that band. The chain takes its ports on the left side only. `iter_macros.tcl` stacks the two chains at the right of the core, chain 0 below, and leaves a column of about 100 um at the left for the logic of `rtm_iter`, the four macros of pair FIFO 0 and the ports of `rtm_iter`, which also go on the left side only. Both scripts stop when a macro is left unplaced. The solver and the chain keep a 10 um halo around their macros for the routing channels.
 
 One chain block serves as both chains, so the layout of chain 1 has the output FIFO of chain 0, which holds a whole core row (124 records in two macros), where the RTL of chain 1 has 4 records in flops. In the RTL at these parameters `rtm_iter` holds 54 `fakeregfile_128x64` (26 in chain 0, 24 in chain 1 and 4 in pair FIFO 0), and its layout 56.
 
 The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path. With two chains `rtm_dma` gives RD4 and RD5 80-beat and 128-beat FIFOs, so its layout build, whose read channel block serves all six read channels, still has 64 beats on them. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0 to RD3 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. Every DMA channel block is routed up to M5 only at 30 % utilization, with its power grid brought out as M5 pins like the stage, and `rtm_dma` routes over them on M6 and M7.
 
-The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The gradient unit is repaired to 40 ps as well, because its global routing left a macro data pin at -0.0 ps at the fast corner with the 5 ps setting. In the DMA channel blocks and the scratchpad the macro placer had left RAM macros between the logic and the pins of other macros, and the blocks overflowed in global routing around them. `edge_macros.tcl` places their macros instead, half in a column at the left side of the core, mirrored so that their pins (all on one edge of every platform RAM) face the logic, and half at the right side, with a 6 um halo on the pin side. Their ports go on the top and bottom sides only (`PLACE_PINS_ARGS`), where no macro stands between a port and the logic. With that placement both channel blocks routed without overflow, and the scratchpad's global routing needed one congestion iteration instead of 30. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
+The parent `rtm_dma` places its eleven channel blocks with `dma_macros.tcl` in a die of 360 x 372 um. Every pin of a channel block is on its top or bottom edge, so the blocks stand in three rows of four with 37 um channels between the rows and 6 um gaps between the columns, and no rows for standard cells are left in those gaps (`MACRO_ROWS_HALO_X` of 6.5 um). The read channels take the two left columns and the write channels the two right ones, with RD4 and RD5 beside WR1 and WR0, the two ends of the copy path. The middle slot of the third column is left free for the logic between the halves. Each block is turned so that its control pins, at the left of its bottom edge, face a channel and the inner column of its half, which keeps short the path from the issue request of a channel through its arbiter back to its grant. The ports go on the top and bottom edges, and on the sides only where a channel meets them. `dma_pins.tcl` keeps the command ports, `clear` and `rst_n` at the middle of the top edge, because each of them reaches all eleven blocks within the cycle and the setup times of the block inputs leave the parent about 420 to 450 ps for that wire. The flow's macro placer had put the blocks along the edges of a 442 um die, with their pin edges 20 um from each other or 12 um from the die edge, and global routing did not converge in those gaps (layout table of the top-level README).
+
+The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The gradient unit is repaired to 40 ps as well, because its global routing left a macro data pin at -0.0 ps at the fast corner with the 5 ps setting. `rtm_dma` is repaired to 20 ps, and its slew to 10 % below the limit (`SLEW_MARGIN`), because the clock pins of its blocks hang on long leaf nets and the update after the hold repair of its global routing step moved port paths into the blocks by up to 30 ps. In the DMA channel blocks and the scratchpad the macro placer had left RAM macros between the logic and the pins of other macros, and the blocks overflowed in global routing around them. `edge_macros.tcl` places their macros instead, half in a column at the left side of the core, mirrored so that their pins (all on one edge of every platform RAM) face the logic, and half at the right side, with a 6 um halo on the pin side. Their ports go on the top and bottom sides only (`PLACE_PINS_ARGS`), where no macro stands between a port and the logic. With that placement both channel blocks routed without overflow, and the scratchpad's global routing needed one congestion iteration instead of 30. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 
 | Target | What it does |
 |---|---|

@@ -18,6 +18,20 @@ module rtm_fifo_sva #(
     input wire [ CNT_W-1:0] count
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset from a flop of rtm_iter, which powers up at any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  wire unchecked = !rst_n || !reset_seen_reg;
+
   // The RAM variant shows a new head at most this many clocks late
   localparam integer WAIT_MAX = (USE_RAM != 0) ? 2 : 0;
 
@@ -54,20 +68,21 @@ module rtm_fifo_sva #(
 
   // Check occupancy and flags
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (unchecked || clear)
       {{(32 - CNT_W) {1'b0}}, count} == model_held);
   a_full_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) model_held == DEPTH |-> !s_ready);
+  assert property (@(posedge clk) disable iff (unchecked || clear)
+      model_held == DEPTH |-> !s_ready);
   a_room_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) model_held < DEPTH |-> s_ready);
+  assert property (@(posedge clk) disable iff (unchecked || clear) model_held < DEPTH |-> s_ready);
   a_empty_not_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) model_held == 0 |-> !m_valid);
+  assert property (@(posedge clk) disable iff (unchecked || clear) model_held == 0 |-> !m_valid);
   a_head_shown :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) wait_cycles <= WAIT_MAX);
+  assert property (@(posedge clk) disable iff (unchecked || clear) wait_cycles <= WAIT_MAX);
 
   // Check words leave in push order
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (unchecked || clear)
       pop |-> m_data == model_head_word);
 
 endmodule

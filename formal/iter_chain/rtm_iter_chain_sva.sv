@@ -19,6 +19,22 @@ module rtm_iter_chain_sva #(
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset from a flop of rtm_iter, which powers up at any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unchecked = !rst_n || !reset_seen_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Two rows and a stage pipeline can be in flight between two stages
   localparam integer QUEUE_D = 2 * CHAIN_W + 2 * MAX_LAG + 4;
 
@@ -68,14 +84,14 @@ module rtm_iter_chain_sva #(
       // Check stage k + 1 centres each pixel on what stage k handed over for
       // it in this pass, once each and in order
       a_hand_known :
-      assert property (@(posedge clk) disable iff (!rst_n || restart) out_xfer |-> held > 0);
+      assert property (@(posedge clk) disable iff (unchecked || restart) out_xfer |-> held > 0);
       a_hand_centre :
-      assert property (@(posedge clk) disable iff (!rst_n || restart)
+      assert property (@(posedge clk) disable iff (unchecked || restart)
           out_xfer |-> out_centre == head_word);
       a_hand_once :
-      assert property (@(posedge clk) disable iff (!rst_n || restart) hand_xfer |-> !hand_all);
+      assert property (@(posedge clk) disable iff (unchecked || restart) hand_xfer |-> !hand_all);
       a_out_once :
-      assert property (@(posedge clk) disable iff (!rst_n || restart) out_xfer |-> !out_done);
+      assert property (@(posedge clk) disable iff (unchecked || restart) out_xfer |-> !out_done);
     end
   endgenerate
 

@@ -23,37 +23,52 @@ module rtm_iter_hold_sva #(
     input wire [DELAY_W-1:0] delay_held
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset, clear and restart from flops of rtm_iter, which power up at
+  // any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
   wire live = rst_n && !clear && !restart && !start;
   wire stall = live && !advance_reg;
 
   // Check the enable follows advance_next
   a_enable :
-  assert property (@(posedge clk) 1'b1 |=> advance_reg == $past(live && advance_next));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      1'b1 |=> advance_reg == $past(live && advance_next));
 
   // Check no pixel leaves the head, no record enters the output FIFO, and
   // the delay buffer is neither written nor read in a stall
   a_no_pop :
-  assert property (@(posedge clk) stall |-> !in_pop);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |-> !in_pop);
 
   a_no_push :
-  assert property (@(posedge clk) stall |-> !out_s_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |-> !out_s_valid);
 
   a_no_delay_write :
-  assert property (@(posedge clk) stall |-> !delay_wr_en);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |-> !delay_wr_en);
 
   a_no_delay_read :
-  assert property (@(posedge clk) stall |-> !delay_rd_en);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |-> !delay_rd_en);
 
   // Check the held registers keep their values and the accumulator takes no
   // record across a stall
   a_held :
-  assert property (@(posedge clk) stall |=> $stable(held));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |=> $stable(held));
 
   a_delay_held :
-  assert property (@(posedge clk) stall |=> $stable(delay_held));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |=> $stable(delay_held));
 
   a_no_record :
-  assert property (@(posedge clk) stall |=> !acc1_valid_reg && !acc1_last_reg);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      stall |=> !acc1_valid_reg && !acc1_last_reg);
 
 endmodule
 

@@ -17,25 +17,39 @@ module rtm_iter_stage_hold_sva #(
     input wire [ OUT_W-1:0] outputs
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset, clear and restart from flops of rtm_iter, which power up at
+  // any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
   wire stall = rst_n && !restart && !en_reg;
 
   // Check the enable follows en_next
   a_enable :
-  assert property (@(posedge clk) 1'b1 |=> en_reg == $past(rst_n && !restart && en_next));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      1'b1 |=> en_reg == $past(rst_n && !restart && en_next));
 
   // Check the line buffer is neither written nor read in a stall
   a_no_line_write :
-  assert property (@(posedge clk) stall |-> !line_wr_en);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |-> !line_wr_en);
 
   a_no_line_read :
-  assert property (@(posedge clk) stall |-> !line_rd_en);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |-> !line_rd_en);
 
   // Check every register and output keeps its value across a stall
   a_held :
-  assert property (@(posedge clk) stall |=> $stable(held));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |=> $stable(held));
 
   a_outputs :
-  assert property (@(posedge clk) stall |=> $stable(outputs));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) stall |=> $stable(outputs));
 
 endmodule
 

@@ -18,6 +18,20 @@ module rtm_iter_stage_order_sva #(
     input wire [     31:0] out_centre
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset from a flop of rtm_iter, which powers up at any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  wire unchecked = !rst_n || !reset_seen_reg;
+
   // Two rows and the stage pipeline can be in flight
   localparam integer QUEUE_D = 2 * LINE_W + 2 * MAX_LAG + 4;
 
@@ -66,14 +80,14 @@ module rtm_iter_stage_order_sva #(
 
   // Check each pixel leaves once, in raster order, as its own window centre
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n || restart) out_xfer |-> held > 0);
+  assert property (@(posedge clk) disable iff (unchecked || restart) out_xfer |-> held > 0);
   a_centre_order :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       out_xfer |-> out_centre == head_word);
 
   // Check the frame has left a bounded number of flush enables after its end
   a_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       flush > {{(32 - DIM_W) {1'b0}}, width} + 1 + MAX_LAG |-> out_done);
 
 endmodule

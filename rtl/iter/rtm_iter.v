@@ -178,6 +178,13 @@ module rtm_iter #(
   wire restart = clear | pass_start;
   wire bypass_mode = (mode_reg == MODE_BYPASS);
 
+  // Chain controls, from the build branch below. chain_hold marks the clock
+  // in which a chain acts on them and still shows its old outputs.
+  wire chain_rst_n;
+  wire chain_clear;
+  wire chain_restart;
+  wire chain_hold;
+
   // Latch the pass configuration
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -289,6 +296,7 @@ module rtm_iter #(
   wire bypass_pop = bypass_valid & bypass_ready;
 
   // Chain 1
+  wire c1_s_valid;
   wire c1_m_valid;
   wire c1_m_ready;
   wire [RTM_REC_W-1:0] c1_m_data;
@@ -306,9 +314,9 @@ module rtm_iter #(
 
   rtm_iter_chain `RTM_ITER_CHAIN_PARAMS((CHAINS == 2) ? ROW_DEPTH : OUT_DEPTH) u_chain0 (
       .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .restart    (restart),
+      .rst_n      (chain_rst_n),
+      .clear      (chain_clear),
+      .restart    (chain_restart),
       .start      (start0),
       .cfg_width  (start0_width),
       .cfg_height (start0_height),
@@ -404,21 +412,42 @@ module rtm_iter #(
 
   wire lane1 = split_reg & ~join_reg;
 
-  assign m_rec_valid = bypass_mode ? bypass_valid : take1 ? c1_m_valid : c0_m_valid;
-  assign m_rec_data = bypass_mode ? bypass_data : take1 ? c1_m_data : c0_m_data;
-  assign m_rec_eol = bypass_mode ? bypass_col_last : join_reg ? (join_sel_reg & c1_m_eol) : c0_m_eol;
-  assign m_rec_eof = bypass_mode ? bypass_last : join_reg ? (join_sel_reg & c1_m_eof) : c0_m_eof;
-  assign bypass_ready = bypass_mode & m_rec_ready;
-  assign c0_m_ready = ~bypass_mode & ~take1 & m_rec_ready;
-  assign c1_m_ready = take1 ? m_rec_ready : (lane1 & m_rec1_ready);
+  // Offer the records to the output stage. Nothing is taken from a chain in
+  // its hold clock, because what it shows then belongs to the state before.
+  wire join_ready;
+  wire lane1_ready;
+  wire c0_live = c0_m_valid & ~chain_hold;
+  wire c1_live = c1_m_valid & ~chain_hold;
 
-  assign m_rec1_valid = lane1 & c1_m_valid;
-  assign m_rec1_data = c1_m_data[RTM_PIX_FLOW_W-1:0];
-  assign m_rec1_eol = c1_m_eol;
-  assign m_rec1_eof = c1_m_eof;
+  wire join_valid = bypass_mode ? bypass_valid : take1 ? c1_live : c0_live;
+  wire [RTM_REC_W-1:0] join_data = bypass_mode ? bypass_data : take1 ? c1_m_data : c0_m_data;
+  wire join_eol = bypass_mode ? bypass_col_last : join_reg ? (join_sel_reg & c1_m_eol) : c0_m_eol;
+  wire join_eof = bypass_mode ? bypass_last : join_reg ? (join_sel_reg & c1_m_eof) : c0_m_eof;
+  assign bypass_ready = bypass_mode & join_ready;
+  assign c0_m_ready = ~chain_hold & ~bypass_mode & ~take1 & join_ready;
+  assign c1_m_ready = ~chain_hold & (take1 ? join_ready : (lane1 & lane1_ready));
+
+  wire lane1_valid = lane1 & c1_live;
 
   generate
     if (CHAINS == 1) begin : g_one
+
+      // Wire the chain and the records to the ports
+      assign chain_rst_n = rst_n;
+      assign chain_clear = clear;
+      assign chain_restart = restart;
+      assign chain_hold = 1'b0;
+
+      assign join_ready = m_rec_ready;
+      assign lane1_ready = m_rec1_ready;
+      assign m_rec_valid = join_valid;
+      assign m_rec_data = join_data;
+      assign m_rec_eol = join_eol;
+      assign m_rec_eof = join_eof;
+      assign m_rec1_valid = lane1_valid;
+      assign m_rec1_data = c1_m_data[RTM_PIX_FLOW_W-1:0];
+      assign m_rec1_eol = c1_m_eol;
+      assign m_rec1_eof = c1_m_eof;
 
       // Start the chain with the pass, on the whole width
       assign start0 = pass_start & cfg_iterate;
@@ -436,7 +465,7 @@ module rtm_iter #(
       wire [2:0] bypass_count;
       // The second halves, the second chain and the split fields are not used
       wire second_unused = ^{s_du_data[63:32], s_du_two, s_grad_data[127:64], s_grad_two,
-                             m_rec1_ready, c1_m_ready, start1, pixel1,
+                             m_rec1_ready, c1_m_ready, c1_s_valid, start1, pixel1,
                              core_lo_reg, core_hi_reg, cut_reg};
       // verilator lint_on UNUSEDSIGNAL
 
@@ -466,6 +495,7 @@ module rtm_iter #(
           .count  (bypass_count)
       );
 
+      assign c1_s_valid = 1'b0;
       assign c1_m_valid = 1'b0;
       assign c1_m_data = {RTM_REC_W{1'b0}};
       assign c1_m_eol = 1'b0;
@@ -475,6 +505,61 @@ module rtm_iter #(
       assign acc_valid = c0_acc_valid;
 
     end else begin : g_two
+
+      // Register the chain controls. No port may reach a chain pin through
+      // logic of this unit, so the chains act one clock late.
+      reg chain_rst_n_reg;
+      reg chain_clear_reg;
+      reg chain_restart_reg;
+
+      always @(posedge clk) begin
+        chain_rst_n_reg   <= rst_n;
+        chain_clear_reg   <= clear;
+        chain_restart_reg <= restart;
+      end
+
+      assign chain_rst_n = chain_rst_n_reg;
+      assign chain_clear = chain_clear_reg;
+      assign chain_restart = chain_restart_reg;
+      assign chain_hold = ~chain_rst_n_reg | chain_restart_reg;
+
+      // Register both record outputs
+      // verilator lint_off UNUSEDSIGNAL
+      wire [1:0] rec_count;
+      wire [1:0] rec1_count;
+      // verilator lint_on UNUSEDSIGNAL
+
+      rtm_fifo #(
+          .DATA_W(RTM_REC_W + 2),
+          .DEPTH (2)
+      ) u_rec_slice (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear  (restart),
+          .s_valid(join_valid),
+          .s_ready(join_ready),
+          .s_data ({join_eof, join_eol, join_data}),
+          .m_valid(m_rec_valid),
+          .m_ready(m_rec_ready),
+          .m_data ({m_rec_eof, m_rec_eol, m_rec_data}),
+          .count  (rec_count)
+      );
+
+      rtm_fifo #(
+          .DATA_W(RTM_PIX_FLOW_W + 2),
+          .DEPTH (2)
+      ) u_rec1_slice (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear  (restart),
+          .s_valid(lane1_valid),
+          .s_ready(lane1_ready),
+          .s_data ({c1_m_eof, c1_m_eol, c1_m_data[RTM_PIX_FLOW_W-1:0]}),
+          .m_valid(m_rec1_valid),
+          .m_ready(m_rec1_ready),
+          .m_data ({m_rec1_eof, m_rec1_eol, m_rec1_data}),
+          .count  (rec1_count)
+      );
 
       // Derive the column ranges over three clocks after the pass start.
       // Chain 0 takes [0, e0) and chain 1 [b1, W), each with its core.
@@ -619,17 +704,19 @@ module rtm_iter #(
       wire [RTM_ACC_W-1:0] c1_acc_sum;
       wire c1_acc_valid;
 
+      assign c1_s_valid = p1_m_valid;
+
       rtm_iter_chain `RTM_ITER_CHAIN_PARAMS(OUT_DEPTH) u_chain1 (
           .clk        (clk),
-          .rst_n      (rst_n),
-          .clear      (clear),
-          .restart    (restart),
+          .rst_n      (chain_rst_n),
+          .clear      (chain_clear),
+          .restart    (chain_restart),
           .start      (start1),
           .cfg_width  (width1_reg),
           .cfg_height (height_reg),
           .cfg_core_lo(core1_lo_reg),
           .cfg_core_hi(core1_hi_reg),
-          .s_valid    (p1_m_valid),
+          .s_valid    (c1_s_valid),
           .s_ready    (p1_m_ready),
           .s_data     (p1_m_data),
           .m_valid    (c1_m_valid),
@@ -643,9 +730,10 @@ module rtm_iter #(
       );
 
       // Add the two sums once both chains have finished, the upper half one
-      // clock behind the carry of the lower
+      // clock behind the carry of the lower. A chain still shows the sum of
+      // the pass before in its hold clock, which must not count.
       wire [RTM_ACC_W-1:0] c1_part = split_reg ? c1_acc_sum : {RTM_ACC_W{1'b0}};
-      wire both_done = c0_acc_valid & (c1_acc_valid | ~split_reg);
+      wire both_done = ~chain_hold & c0_acc_valid & (c1_acc_valid | ~split_reg);
       reg [32:0] total_lo_reg;
       reg [RTM_ACC_W-33:0] total_hi_reg;
       reg [1:0] total_valid_reg;

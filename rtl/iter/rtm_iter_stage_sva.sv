@@ -19,6 +19,20 @@ module rtm_iter_stage_sva #(
     input wire [DIM_W-1:0] row_reg
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset from a flop of rtm_iter, which powers up at any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  wire unchecked = !rst_n || !reset_seen_reg;
+
   reg  [DIM_W-1:0] in_col_reg;
   reg  [DIM_W-1:0] in_row_reg;
   reg              in_all_reg;
@@ -62,38 +76,38 @@ module rtm_iter_stage_sva #(
 
   // Match the arrival count to the row and column fed in
   a_in_position :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       in_xfer |-> !in_all_reg && (col_reg == in_col_reg) && (row_reg == in_row_reg));
 
   a_in_row_length :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       in_xfer |-> (in_eol == (in_col_reg == width - 1'b1)));
 
   a_in_frame_length :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       in_xfer && in_eol |-> (in_eof == (in_row_reg == height - 1'b1)));
 
   // Check rows leave in order, each once
   a_out_row_length :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       out_xfer |-> (out_eol == (out_col_reg == width - 1'b1)));
 
   a_out_frame_length :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       out_xfer && out_eol |-> (out_eof == (out_row_reg == height - 1'b1)));
 
   a_out_once :
-  assert property (@(posedge clk) disable iff (!rst_n || restart) out_xfer |-> !out_done_reg);
+  assert property (@(posedge clk) disable iff (unchecked || restart) out_xfer |-> !out_done_reg);
 
   // Pixel (x, y) leaves only after (x+1, y+1) has entered, so a row leaves
   // after the row below it, and the last row after the whole frame
   a_out_after_below :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       out_xfer |-> in_all_reg || (in_row_reg > out_row_reg + 1'b1) ||
       ((in_row_reg == out_row_reg + 1'b1) && ({1'b0, in_col_reg} > {1'b0, out_col_reg} + 1'b1)));
 
   a_out_last_row :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       out_xfer && (out_row_reg == height - 1'b1) |-> in_all_reg);
 
 endmodule

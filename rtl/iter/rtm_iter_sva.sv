@@ -40,6 +40,16 @@ module rtm_iter_sva #(
     input wire         m_rec1_eof,
     input wire         acc_valid,
 
+    input wire       chain_rst_n,
+    input wire       chain_clear,
+    input wire       chain_restart,
+    input wire       chain_hold,
+    input wire       start0,
+    input wire       start1,
+    input wire       join_valid,
+    input wire       join_ready,
+    input wire       join_eol,
+    input wire       c1_s_valid,
     input wire [1:0] mode_reg,
     input wire       read_du_reg,
     input wire       read_g_reg,
@@ -72,6 +82,7 @@ module rtm_iter_sva #(
 
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_SETUP = 2'd1;
+  localparam [1:0] MODE_ITER = 2'd2;
   localparam [1:0] MODE_BYPASS = 2'd3;
   localparam integer DIM_W = RTM_DIM_W;
   localparam integer PAIR_W = 2 * (((CHAIN_W - STAGES) / 8) * 8);
@@ -338,18 +349,19 @@ module rtm_iter_sva #(
   // chain 1's lane runs only in a split SOLVE pass
   reg [31:0] join_col_reg;
 
+  wire join_xfer = join_valid & join_ready;
+
   always @(posedge clk) begin
     if (!rst_n || clear || pass_start) begin
       join_col_reg <= 32'd0;
-    end else if (m_rec_valid && m_rec_ready && join_reg) begin
-      join_col_reg <= m_rec_eol ? 32'd0 : join_col_reg + 1;
+    end else if (join_xfer && join_reg) begin
+      join_col_reg <= join_eol ? 32'd0 : join_col_reg + 1;
     end
   end
 
   a_join_order :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      m_rec_valid && m_rec_ready && join_reg |->
-      join_sel_reg == (join_col_reg >= core0_items_reg));
+      join_xfer && join_reg |-> join_sel_reg == (join_col_reg >= core0_items_reg));
   a_join_one_source :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       !(c0_m_valid && c0_m_ready && c1_m_valid && c1_m_ready && join_reg));
@@ -387,6 +399,81 @@ module rtm_iter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       acc_valid |-> !busy0 && !busy1);
 
+  // Note whether a chain has started since the last pass start, and whether
+  // the unit has been cleared or reset since
+  reg started_reg;
+  reg cleared_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      started_reg <= 1'b0;
+    end else if (start0 || start1) begin
+      started_reg <= 1'b1;
+    end else if (pass_start) begin
+      started_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cleared_reg <= 1'b1;
+    end else if (pass_start) begin
+      cleared_reg <= 1'b0;
+    end
+  end
+
+  // Raise the sum once a pass, after its chains have started, and hold it
+  // until the next restart
+  a_acc_started :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) acc_valid |-> started_reg);
+  a_acc_held :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      acc_valid && !pass_start |=> acc_valid);
+
+  // Start each pass with empty outputs, and send nothing between a clear and
+  // the next pass start
+  a_out_empty_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pass_start |-> !m_rec_valid && !m_rec1_valid);
+  a_out_empty_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      cleared_reg |-> !m_rec_valid && !m_rec1_valid);
+
+  // Check the chain pins. A two-chain build gives the chains registered
+  // copies, one build the ports themselves.
+  generate
+    if (CHAINS == 2) begin : g_two_pins
+      a_chain_pins :
+      assert property (@(posedge clk) disable iff (!rst_n) chain_rst_n == $past(rst_n) &&
+          chain_clear == $past(clear) && chain_restart == $past(clear || pass_start));
+      a_hold :
+      assert property (@(posedge clk) chain_hold == (!chain_rst_n || chain_restart));
+      // A start must follow the restart the chains see for its own pass
+      a_start_after_restart :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          start0 || start1 |-> $past(chain_restart, 3) && !$past(chain_restart, 2) &&
+          !$past(chain_restart) && !chain_restart);
+    end else begin : g_one_pins
+      a_chain_pins :
+      assert property (@(posedge clk) chain_rst_n == rst_n && chain_clear == clear &&
+          chain_restart == (clear || pass_start) && !chain_hold);
+      a_start_with_restart :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) start0 |-> chain_restart);
+    end
+  endgenerate
+
+  // Leave the chains alone in their hold clock: no record is taken from
+  // them, no pixel is written into them and no mode waits on their busy
+  a_hold_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      chain_hold |-> !c0_m_ready && !c1_m_ready);
+  a_hold_no_feed :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      chain_hold |-> !c0_s_valid && !c1_s_valid);
+  a_hold_not_iter :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      chain_hold |-> mode_reg != MODE_ITER);
+
 endmodule
 
 bind rtm_iter rtm_iter_sva #(
@@ -422,6 +509,16 @@ bind rtm_iter rtm_iter_sva #(
     .m_rec1_eol   (m_rec1_eol),
     .m_rec1_eof   (m_rec1_eof),
     .acc_valid    (acc_valid),
+    .chain_rst_n  (chain_rst_n),
+    .chain_clear  (chain_clear),
+    .chain_restart(chain_restart),
+    .chain_hold   (chain_hold),
+    .start0       (start0),
+    .start1       (start1),
+    .join_valid   (join_valid),
+    .join_ready   (join_ready),
+    .join_eol     (join_eol),
+    .c1_s_valid   (c1_s_valid),
     .mode_reg     (mode_reg),
     .read_du_reg  (read_du_reg),
     .read_g_reg   (read_g_reg),

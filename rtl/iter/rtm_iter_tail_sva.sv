@@ -23,17 +23,31 @@ module rtm_iter_tail_sva #(
     input wire        tail_core_last
 );
 
+  // Check from the first reset edge on. A chain of a two-chain build takes
+  // its reset from a flop of rtm_iter, which powers up at any level.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  wire unchecked = !rst_n || !reset_seen_reg;
+
   // Check the range fits the lines and holds its core
   a_range :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (unchecked || clear)
       start |-> ({20'd0, cfg_width} <= CHAIN_W) && (cfg_core_lo <= cfg_core_hi) &&
       (cfg_core_hi < cfg_width));
 
   // Check FIFO fill
   a_in_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) in_pop |-> in_m_valid);
+  assert property (@(posedge clk) disable iff (unchecked || clear) in_pop |-> in_m_valid);
   a_out_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) chain_push |-> out_s_ready);
+  assert property (@(posedge clk) disable iff (unchecked || clear) chain_push |-> out_s_ready);
 
   // Count core records a row and match them with the core
   reg [11:0] core_count_reg;
@@ -47,11 +61,11 @@ module rtm_iter_tail_sva #(
   end
 
   a_core_row_count :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       chain_push && tail_eol |-> core_count_reg + {11'd0, tail_core} ==
       core_hi_reg - core_lo_reg + 1'b1);
   a_last_core_before_eof :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (unchecked || restart)
       chain_push && tail_eof |-> !tail_core || tail_core_last);
 
 endmodule

@@ -31,7 +31,7 @@ FORMAL_RUNS := \
   iter_chain:cover iter_chain:bug_count \
   iter_pair:final_tall iter_pair:solve_skew iter_pair:final_skew iter_pair:solve_tall \
   iter_pair:bug_depth iter_pair:start_final iter_pair:chain_feed iter_pair:start_solve \
-  iter_pair:bug_lead iter_pair:bug_feed \
+  iter_pair:bug_lead iter_pair:bug_feed iter_pair:hold iter_pair:bug_hold \
   dma:drain iter_hold:chain dma:walk_wr_long_cover dma:walk_wr_cover dma:walk_wr4_cover dma:ids_cover dma:ids \
   dma:limit_prove dma:walk_cover spad:prove spad:cover \
   iter_stage:w4h3 iter_stage:w4h2 iter_stage:cover pack:cover pack:two_wide \

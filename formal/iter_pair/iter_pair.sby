@@ -22,6 +22,8 @@ stages_solve route
 bug_lead bug lead_files
 chain_feed feed chain_only
 bug_feed bug feed_bug chain_only
+hold quiet
+bug_hold bug quiet
 
 [options]
 stall: mode bmc
@@ -40,6 +42,8 @@ final_w16: depth 426
 route: mode bmc
 pdr: mode prove
 feed: mode prove
+quiet: mode bmc
+quiet: depth 14
 feed: depth 3
 route: depth 147
 cover: mode cover
@@ -59,11 +63,12 @@ bug_depth: abc bmc3
 bug_lead: smtbmc yices
 bug_feed: smtbmc yices
 feed: smtbmc yices
+quiet: smtbmc yices
 pdr: abc pdr
 
 [script]
-final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0
-solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0
+final: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G ACC=0
+solve: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G FLAGS=0 -G ACC=0
 final_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=320
 solve_tall: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=2 -G HEIGHT=8 -G STALL_MAX=8 -G PERIODIC=1 -G REC_GAP=1 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=225
 final_skew: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=285
@@ -89,7 +94,11 @@ bug_lead: exec -expect-return 0 -- sed -f lead_skew.sed rtl/iter/rtm_iter_chain.
 bug_lead: exec -expect-stdout ^4$ -- diff rtl/iter/rtm_iter_chain.v rtm_iter_chain_bug.v | wc -l
 bug_feed: exec -expect-return 0 -- sed -f row_flag.sed rtl/iter/rtm_iter_chain.v > rtm_iter_chain_bug.v
 bug_feed: exec -expect-stdout ^4$ -- diff rtl/iter/rtm_iter_chain.v rtm_iter_chain_bug.v | wc -l
+bug_hold: exec -expect-return 0 -- sed -f hold_take.sed rtl/iter/rtm_iter.v > rtm_iter_bug.v
+bug_hold: exec -expect-stdout ^4$ -- diff rtl/iter/rtm_iter.v rtm_iter_bug.v | wc -l
 bug_files: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtl/iter/rtm_iter_gdelay.v rtl/iter/rtm_iter_chain.v rtl/iter/rtm_iter_pair_fifo.v rtm_iter_bug.v rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G WIDTH=9 -G HEIGHT=19 -G STALL_MAX=0 -G PAIRS=2 -G FLAGS=0 -G PASS_MAX=285
+hold: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v -f rtl/iter/files.f rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G START=4 -G PROGRESS=0
+bug_hold: read_slang -I rtl rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtl/iter/rtm_iter_gdelay.v rtl/iter/rtm_iter_chain.v rtl/iter/rtm_iter_pair_fifo.v rtm_iter_bug.v rtm_iter_pair_fv.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=1 -G PAIRS=2 -G START=4 -G PROGRESS=0
 lead_files: read_slang -I rtl -D RTM_FV_ROUTE=1 rtl/common/rtm_fifo.v rtl/common/rtm_ram_1r1w.v rtl/iter/rtm_iter_stage.v rtl/iter/rtm_iter_gdelay.v rtm_iter_chain_bug.v rtl/iter/rtm_iter_pair_fifo.v rtl/iter/rtm_iter.v rtm_iter_pair_fv.sv rtm_iter_feed_check.sv rtm_iter_pair_stages.sv --top rtm_iter_pair_fv -G KIND=3 -G HEIGHT=3 -G STALL_MAX=0 -G PAIRS=3 -G FLAGS=1 -G ROUTE=1 -G PASS_MAX=145
 
 # Prove the feed on one chain alone. Cut its stages out, so that its tail is
@@ -127,6 +136,9 @@ s/^  localparam integer PAIR0_DEPTH = .*$/  localparam integer PAIR0_DEPTH = HAL
 
 [file lead_skew.sed]
 s/^  assign chain_data\[31:0\] = lead_data\[LEAD\];$/  assign chain_data[31:0] = lead_data[LEAD-1];/
+
+[file hold_take.sed]
+s/^  wire c0_live = c0_m_valid & ~chain_hold;$/  wire c0_live = c0_m_valid;/
 
 [file row_flag.sed]
 s/^      lead_eol <= {lead_eol\[LEAD-1:0\], head_col_last};$/      lead_eol <= {lead_eol[LEAD-1:0], head_last};/

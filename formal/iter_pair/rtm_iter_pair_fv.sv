@@ -19,7 +19,9 @@ module rtm_iter_pair_fv #(
     parameter integer REC1_GAP  = 0,
     parameter integer IDLE_MAX  = 80,
     parameter integer PASS_MAX  = 400,
-    parameter integer PROGRESS  = 1
+    parameter integer PROGRESS  = 1,
+    parameter integer START     = 1,
+    parameter integer ACC       = 1
 ) (
     input wire         clk,
     input wire         in_offer,
@@ -46,7 +48,7 @@ module rtm_iter_pair_fv #(
   localparam integer REC_W = TWO_LANES ? CUT : WIDTH;
   localparam integer REC1_W = WIDTH - CUT;
 
-  // Count clocks from reset, the pass starting on the second
+  // Count clocks from reset, the pass starting START clocks after it
   reg [STEP_W-1:0] step_reg = {STEP_W{1'b0}};
   always @(posedge clk) begin
     if (step_reg != {STEP_W{1'b1}}) begin
@@ -55,8 +57,8 @@ module rtm_iter_pair_fv #(
   end
 
   wire rst_n = (step_reg != {STEP_W{1'b0}});
-  wire pass_start = (step_reg == 1);
-  wire live = (step_reg > 1);
+  wire pass_start = (step_reg == START);
+  wire live = (step_reg > START);
 
   // Set the pass configuration
   reg [`RTM_PCFG_W-1:0] pcfg;
@@ -312,6 +314,33 @@ module rtm_iter_pair_fv #(
     end
   end
 
+  // Check the unit stays quiet from its reset to the pass start, and that
+  // the change sum rises only after the first record has left. The chains
+  // power up in any state and take their reset a clock after the unit, so
+  // these catch a record or a sum of that state. The stall tasks leave the
+  // sum out (ACC = 0), because its flags more than double their run time.
+  always @(*) begin
+    if (rst_n && !live) begin
+      a_quiet_before_start : assert (!m_rec_valid && !m_rec1_valid && (ACC == 0 || !acc_valid));
+    end
+  end
+
+  reg rec_seen_reg;
+
+  always @(posedge clk) begin
+    if (!live) begin
+      rec_seen_reg <= 1'b0;
+    end else if (rec_xfer) begin
+      rec_seen_reg <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (ACC != 0 && live && acc_valid) begin
+      a_acc_after_records : assert (rec_seen_reg);
+    end
+  end
+
   // Count clocks of the pass and clocks without any transfer
   wire pass_done = rec_done_reg && rec1_done_reg;
   wire any_xfer = du_xfer || grad_xfer || rec_xfer || rec1_xfer;
@@ -349,7 +378,7 @@ module rtm_iter_pair_fv #(
       if (pass_done) begin
         a_inputs_taken : assert (du_done_reg && grad_done_reg);
       end
-      if (step_reg >= PASS_MAX + 1) begin
+      if (step_reg >= PASS_MAX + START) begin
         a_pass_end : assert (pass_done);
       end
     end

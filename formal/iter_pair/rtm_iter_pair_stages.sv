@@ -11,6 +11,10 @@
 `define RTM_FV_STREAMS 1
 `endif
 
+// A two-chain build gives each chain its reset and restart one clock after
+// the unit, from flops that power up at any level, so the checks follow the
+// chain's own pins once the unit has been reset
+
 bind rtm_iter rtm_iter_feed_check #(
     .STAGES (STAGES),
     .DIM_W  (DIM_W),
@@ -20,8 +24,8 @@ bind rtm_iter rtm_iter_feed_check #(
     .LINE_W (CHAIN_W)
 ) u_stages0 (
     .clk         (clk),
-    .rst_n       (rst_n),
-    .restart     (restart),
+    .rst_n       (rst_n & u_chain0.rst_n),
+    .restart     (u_chain0.restart),
     .advance_reg (u_chain0.advance_reg),
     .advance_next(u_chain0.advance_next),
     .start       (u_chain0.start),
@@ -46,8 +50,8 @@ bind rtm_iter rtm_iter_feed_check #(
     .LINE_W (CHAIN_W)
 ) u_stages1 (
     .clk         (clk),
-    .rst_n       (rst_n),
-    .restart     (restart),
+    .rst_n       (rst_n & g_two.u_chain1.rst_n),
+    .restart     (g_two.u_chain1.restart),
     .advance_reg (g_two.u_chain1.advance_reg),
     .advance_next(g_two.u_chain1.advance_next),
     .start       (g_two.u_chain1.start),

@@ -945,6 +945,37 @@ module rtm_iter_pair_tb #(
     report(name, case_errors);
   endtask
 
+  // Clear a split pass while both chains hold records that the slow record
+  // lanes have not taken, then check that none of them leaves after the clear
+  task automatic run_held_clear_case(input string name, input int kind);
+    int case_errors;
+    int width;
+    int waited;
+    if (!case_selected(name)) return;
+    width = PAIR_W - 3;
+    $display("case %s: kind %0d, %0dx10 split, cleared with records held in both chains", name,
+             kind, width);
+    setup_level(kind, 1'b0, width, 10, DU_SMALL, G_TYPICAL, 32'd78);
+    launch_pass(kind, 1'b0, 1'b0, width, 10, 1'b0, 12'd0, 0, width - 1, MIXED, 100, 100, 5, 5,
+                32'd78);
+    waited = 0;
+    while (rec0_idx == 0 && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    case_errors = (rec0_idx == 0) ? 1 : 0;
+    if (rec0_idx == 0) $display("  no record left before the clear");
+    repeat (4 * STAGES + 20) @(negedge clk);
+    $display("  cleared after %0d records on m_rec and %0d on m_rec1", rec0_idx, rec1_idx);
+    pulse_clear();
+    repeat (8) begin
+      @(negedge clk);
+      if (m_rec_valid || m_rec1_valid || s_du_ready || s_grad_ready || acc_valid) case_errors++;
+    end
+    if (case_errors != 0) $display("  unit not idle and empty after clear");
+    report(name, case_errors);
+  endtask
+
   initial begin
     int line;
     int under;
@@ -1134,6 +1165,8 @@ module rtm_iter_pair_tb #(
 
     // Clear in mid-pass and carry on
     run_clear_case("clear_mid_split");
+    run_held_clear_case("clear_held_final", int'(RTM_PASS_FINAL));
+    run_held_clear_case("clear_held_solve", int'(RTM_PASS_SOLVE));
     run_pass("after_clear", int'(RTM_PASS_SOLVE), 0, 0, line - 1, 6, DU_SMALL, G_TYPICAL, 116, 90,
              90);
 

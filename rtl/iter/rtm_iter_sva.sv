@@ -370,8 +370,10 @@ module rtm_iter_sva #(
   a_lane1_split :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       m_rec1_valid |-> split_reg && !join_reg);
+  // A chain still shows its busy from before in its hold clock
   a_chain1_split :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) busy1 |-> split_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      busy1 && !chain_hold |-> split_reg);
 
   // Keep the chains still in bypass
   a_bypass_no_chain :

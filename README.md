@@ -417,6 +417,7 @@ weakness found in review.
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, and at six its induction step gave none in 15, so the bounds at the eleven channels of the two-chain design are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready passes 10 cells in `rtm_warp`. RD4 and RD5 have no slice. At full size the worst path through the ready of the read streams is that of RD5, from the room of chain 1's pair FIFO through the divider (19 cells) into the FIFO count of RD5 (18 cells), +306.4 ps, and the worst paths through the solver's inputs `s_grad_valid` and `s_du_valid` return through its ready into the FIFO counts of RD4 and RD5, 22 and 27 cells after the boundary (+650.3 and +693.4 ps). |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
+| `ctx_random_1` on the default build | Listed in `TOP_KNOWN_FAIL`. Since the two-chain solver's records leave one clock later (output slices of `rtm_iter`), the run of seed 1 follows other pass times and reaches 3 preemptions, all of context 1 and none with a SPILL, against its goals of 6 preemptions, both contexts and 2 with SPILL and RESTORE. Its 990 other checks pass, the records and memory among them (0 mismatches). The run needs stimulus that reaches its goals whatever the pass times. `ctx_random_2` of the default build passes. |
 | Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |

@@ -389,8 +389,8 @@ The divider takes a transfer only when every FIFO that may receive a pixel of
 it has room for all of them. It asks for room for two pixels wherever the
 second column is in range, whether or not the transfer holds two, so that
 ``s_du_ready`` and ``s_grad_ready`` never depend on the two flags. In PROP and
-GRAD the pixels go into chain 0's pair FIFO, whose output then feeds
-``m_rec`` directly at one record a clock.
+GRAD the pixels go into chain 0's pair FIFO, whose output then feeds the
+output slice of ``m_rec`` at one record a clock.
 
 Joiner and lanes
 ~~~~~~~~~~~~~~~~
@@ -422,6 +422,72 @@ a split pass is the sum of both chains' sums, added in two clocks (low word,
 then high word and carry) after both chains have raised ``acc_valid``, which
 gives exactly the one-chain sum because every core column belongs to one
 chain.
+
+In a two-chain build ``m_rec`` and ``m_rec1`` leave through output slices,
+two-entry FIFOs (``rtm_fifo`` of depth 2) that hold ``valid``, ``data``,
+``eol`` and ``eof`` in flops. The joiner and chain 1's lane see the room of
+their slice, which depends on its count register only, so no chain
+``m_ready`` follows ``m_rec_ready`` or ``m_rec1_ready``, and every record
+output of the unit comes from a flop. A slice takes a record in every clock while its
+consumer keeps ``ready`` high, so the output rate is unchanged, and every
+record leaves one clock after the joiner offers it. A clear or a pass start
+empties both slices in the same clock as the rest of the pass state. The
+one-chain build has no slices.
+
+The slices add one clock to the path of every record of a two-chain build.
+They add nothing to the start of a chain, and a chain pops its output FIFO
+at the same clocks as before while the consumer keeps ``ready`` high, so
+``acc_valid`` rises at the same clock after ``pass_start``. A stalled
+consumer fills the two slice entries first, which can only let a chain run
+ahead. The last record of a pass reaches ``rtm_prop`` one clock later, so a
+pass can take one clock more from launch to its last write response.
+
+Chain control
+~~~~~~~~~~~~~
+
+In a two-chain build the layout places both chains as hard blocks, and a
+chain pin is budgeted a quarter period outside the block like a port of
+``rtm_iter``. No port of ``rtm_iter`` therefore reaches a chain pin through
+the logic of ``rtm_iter``. The chains take their reset, clear and restart
+from flops of ``rtm_iter``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Copy of
+     - Drives the pins of both chains
+   * - ``chain_rst_n_reg``
+     - ``rst_n``
+     - ``rst_n``
+   * - ``chain_clear_reg``
+     - ``clear``
+     - ``clear``
+   * - ``chain_restart_reg``
+     - ``clear | pass_start``
+     - ``restart``
+
+A chain thus acts on a reset, a clear or a pass start one clock after the
+rest of ``rtm_iter``. In that clock, the hold clock, its outputs still show
+the state from before (``m_valid``, ``acc_valid`` and ``busy`` of the
+previous pass, or the power-up contents before the first reset).
+``rtm_iter`` treats the hold clock as follows:
+
+* The joiner takes no record from a chain and lowers both chain ``m_ready``
+  pins, so that no record of a cleared pass reaches ``m_rec`` or ``m_rec1``.
+* The change sum ignores both chains' ``acc_valid``, so that ``acc_valid``
+  does not pulse in the clocks after a pass start.
+* No pixel is written into a chain, because its pair FIFO is empty then. A
+  reset or clear empties it with the rest of the unit, a pass start finds it
+  empty, and the divider takes nothing before the chains start.
+* No mode waits on a chain's ``busy``, because ``rtm_iter`` is idle or in
+  its set-up clocks then.
+
+The chains start in the fourth clock after ``pass_start``, three clocks after
+the restart that they see for the same pass, so a start never meets the
+restart of its own pass. The one-chain build gives its chain the ports
+themselves, and the chain starts with its restart in the clock of
+``pass_start`` as before.
 
 FIFO depths
 ~~~~~~~~~~~
@@ -503,7 +569,11 @@ sits behind ``rtm_ram_1r1w`` through the RAM form of ``rtm_fifo``.
 
 The bound checker ``rtm_iter_sva`` checks the two flags, the split fields of
 ``pcfg``, the pixel count each chain receives per row, the room of every FIFO
-write and the joiner's row order. ``make test-iter-pair`` measures the steady
+write and the joiner's row order. It also checks the chain pins and the hold
+clock of section Chain control, that a start follows its restart by three
+clocks, that ``acc_valid`` rises only after a start and holds until the next
+pass start, and that no record leaves between a clear and the next pass
+start. ``make test-iter-pair`` measures the steady
 rates. In its s8w60 build a split SOLVE pass 96 columns wide takes
 1.714 pixels a clock (96 / 56), one 89 columns wide 1.589 (89 / 56), and a
 fused FINAL pass 1.000.

@@ -149,7 +149,14 @@ where chain 1's pair FIFO must hold the most, N_1 (31 at width 96 in
 is never positive). The cases
 ``final_tall_<W>`` run a FINAL pass of ``STAGES + 2 S (1 + 20) / W + 12``
 rows at full rate at every width W that the pair splits.
-Stalls are put on each stream alone and on all four. The striped levels
+Stalls are put on each stream alone and on all four. ``clear_mid_split``
+clears a split SOLVE pass in mid-flight, and ``clear_held_final`` and
+``clear_held_solve`` clear a split FINAL or SOLVE pass once the record lanes,
+taking 5 % of the clocks, have let both chains' output FIFOs fill, so that
+each chain still shows records in the clock after the clear. In each of them
+the unit must show no record, no ready and no change sum in the clocks after
+the clear, and the next case, ``after_clear``, must then run normally. The
+striped levels
 include a last stripe of one column and stripes whose cut leaves one chain
 without core columns, which then run unsplit. ``ITER_PAIR_RANDOM`` sets the
 number of drawn passes (6 by default), with one drawn striped level for every
@@ -1192,6 +1199,18 @@ taken neither as a clock of operation nor as following a reset edge. The
 checker registers that keep design state for the next clock are cleared or
 gated by ``rst_n``.
 
+The checkers bound inside a solver chain (``rtm_iter_tail_sva``,
+``rtm_iter_chain_sva``, ``rtm_iter_hold_sva``, ``rtm_iter_stage_sva``,
+``rtm_iter_stage_order_sva``, ``rtm_iter_stage_hold_sva`` and the
+``rtm_fifo_sva`` of its FIFOs) check nothing before the first edge that
+samples their own ``rst_n`` low (``reset_seen_reg``, which starts cleared).
+A chain of a two-chain build takes its reset, clear and restart from flops of
+``rtm_iter``, which power up at either level, so at the first edge of a
+simulation its pins can show it out of reset while its state is still the
+power-up contents. ``rtm_fifo_sva`` is bound to every FIFO of the design, and
+for a FIFO whose reset comes from a port the first edge is disabled by its
+``rst_n`` anyway.
+
 ``make formal`` runs every task of the table below except those of
 ``FORMAL_LONG_RUNS``, which ``make formal-long`` runs outside ``make ci`` so
 that CI fits its time on two cores. Nine of them take 5 to 25 minutes each under load (``sched:image``,
@@ -1431,14 +1450,15 @@ scheduler, the solver stage or chains or the DMA copy path.
        every stream stalling at most one clock in a row, never goes 81
        clocks without a transfer before its last record (see Solver pair)
      - bounded, 140 steps, which does not reach the end of the pass.
-       569 s and 959 s, in ``make formal-long``
+       785 s and 1,384 s at a load average of about 8 on 8 cores, in
+       ``make formal-long``
    * - ``iter_pair:final_tall``, ``solve_tall``, ``final_skew``,
        ``solve_skew``
      - the same and the end of the pass within ``PASS_MAX`` clocks, at
        fixed rates: 14 x 8 pixels with ``m_rec`` taking every second clock
-       (FINAL ends at step 311, SOLVE at 215), and the 9 x 19 passes
+       (FINAL ends at step 313, SOLVE at 217), and the 9 x 19 passes
        of the widest skew, FINAL at full rate and SOLVE with ``m_rec``
-       taking every second clock (ends at steps 276 and 389)
+       taking every second clock (ends at steps 277 and 391)
      - bounded, 322, 227, 287 and 402 steps (the whole pass), one fixed
        environment each, ``abc bmc3``, 4 to 7 s each
    * - ``iter_pair:final_w10`` to ``final_w16``
@@ -1454,8 +1474,14 @@ scheduler, the solver stage or chains or the DMA copy path.
    * - ``iter_pair:cover``
      - the joiner waiting on chain 1 while chain 0's output FIFO fills, a
        halo pixel written into both chains, and a pass ending after stalls
-     - covers reached at steps 9 (both halo covers), 102 (joiner) and 131
+     - covers reached at steps 9 (both halo covers), 102 (joiner) and 132
        (end after stalls), 99 s, in ``make formal-long``
+   * - ``iter_pair:hold``, ``iter_pair:bug_hold``
+     - no record and no change sum leave between the reset and a pass
+       started four clocks later, and a copy of ``rtm_iter`` whose joiner
+       takes chain 0's record in its hold clock is rejected (see Solver pair)
+     - bounded, 14 steps, smtbmc yices, 12 s, and expected to fail,
+       ``a_quiet_before_start`` at step 2, 12 s
    * - ``iter_pair:bug_depth``
      - the progress check rejects a copy of ``rtm_iter`` with pair queues
        too shallow for the skew (see Solver pair)
@@ -1472,7 +1498,7 @@ scheduler, the solver stage or chains or the DMA copy path.
      - in a split FINAL or SOLVE pass of 14 x 3 pixels with free stalls,
        both chains are driven as ``iter_pair:chain_feed`` assumes: each is
        started before its first enable on a range that fits, its range then
-       holds, and its enable is low in the pass start clock
+       holds, and its enable is low in the clock of its own restart
      - unbounded (PDR), 16 s and 11 s
    * - ``iter_pair:stages_final``, ``stages_solve``
      - the feed and the stream of every stage checked directly on both
@@ -2577,7 +2603,11 @@ the widest skew of the build needs (a level of 9 columns), chain 1's holds
 6, half a chain line, and chain 0's output FIFO holds 12 records, one core
 row and the four of the one-chain unit. The harness
 ``formal/iter_pair/rtm_iter_pair_fv.sv`` resets ``rtm_iter``, starts one split
-pass, offers du and gradients in raster order and takes the records. Before the checks are run, the script splits the wide
+pass, offers du and gradients in raster order and takes the records. The
+pass starts in the clock after the reset (``START=1``). The chains take
+their reset a clock after ``rtm_iter``, from flops that are free at step 0,
+so their state is free until their reset edge at step 1. The stage checkers
+and the feed checker follow each chain's own reset and restart pins. Before the checks are run, the script splits the wide
 cells so that the du and gradient datapath, which no check reads, drops out.
 
 Most tasks run a pass of 14 x H pixels cut at column 8. Chain 0 is then fed
@@ -2608,6 +2638,11 @@ The properties are:
        and sends nothing after it
    * - ``a_rec_place``
      - every record on ``m_rec`` carries the gradient of its own place
+   * - ``a_quiet_before_start``, ``a_acc_after_records``
+     - from the reset to the pass start no record and no change sum leave,
+       and ``acc_valid`` rises only after the first record has left. The
+       stall tasks ``final`` and ``solve`` check the records only
+       (``ACC=0``), because with the change sum they ran past 30 minutes
    * - ``a_feed0_du``, ``a_feed0_grad``, ``a_feed1_du``, ``a_feed1_grad``
      - each chain takes the du and gradient of its own frame column as its
        head reaches each place of its range (checker
@@ -2646,7 +2681,7 @@ them where smtbmc with yices took 28 to 51 s. The place tasks run at full
 rate.
 
 A stall task does not reach the end of a pass. A 14 x 3 FINAL pass without
-stalls ends at step 130, and a stall can lengthen it by a clock for every
+stalls ends at step 131, and a stall can lengthen it by a clock for every
 transfer, so the 140 steps of the stall tasks check the first part of the
 pass only. A check of the whole pass with free stalls, made at the last step
 only (smtbmc ``skip``), gave no answer within 3 minutes at step 183 (14 x 2
@@ -2681,14 +2716,26 @@ and ``a_in_place`` fails. ``iter_pair:bug_feed`` sets the row flag of the
 head only at the frame end in a copy, and ``a_row_length`` fails in the
 chain harness without the induction assertions.
 
+``iter_pair:hold`` starts a 14 x 3 FINAL pass four clocks after the reset,
+so that the hold clock of the chains' own reset, in which they still show
+their power-up state, falls while the unit is idle, and runs 14 steps with
+free stalls. ``iter_pair:bug_hold`` lets the joiner take chain 0's record in
+its hold clock in a copy of ``rtm_iter``, planted with ``sed``, and
+``a_quiet_before_start`` fails at step 2 on a record of chain 0's power-up
+state. A pass start that follows a finished pass, where the chains still
+show the previous sum and records in their hold clock, is not reached by
+the pair tasks, which run one pass. The simulation checks it
+(``a_acc_started``, ``a_acc_held`` and ``a_hold_no_pop`` of
+``rtm_iter_sva``, and the clear cases of ``make test-iter-pair``).
+
 ``iter_pair:final_skew`` runs the widest skew of the build, a 9-column FINAL
 pass of 19 rows at full rate. Chain 0 takes all 9 columns and chain 1 columns
 6 to 8, whose core is column 8 alone. Chain 1's first record then needs its
 input up to row 18, and chain 0's queue must hold what the divider writes
 for chain 0 in the meantime, which sets its depth of 118. The pass ends at
-step 276. ``iter_pair:solve_skew`` runs the same level as a SOLVE pass
+step 277. ``iter_pair:solve_skew`` runs the same level as a SOLVE pass
 with ``m_rec`` taking every second clock, so that chain 0 falls behind chain
-1 (the pass ends at step 389). The tasks ``final_w10`` to ``final_w16`` run a FINAL pass of 19 rows at
+1 (the pass ends at step 391). The tasks ``final_w10`` to ``final_w16`` run a FINAL pass of 19 rows at
 full rate at every other width the build takes (10 to 16 columns but 14),
 each with its row flags, so that the queue depths are checked at every
 skew of the build. ``iter_pair:bug_depth`` runs the FINAL
@@ -3027,7 +3074,12 @@ MUTANT_SINCE=f292682`` added M83 and M84. Of the ten rows left, M73, M74,
 M76, M77 and M83 are in control logic. ``make mutants MUTANT_IDS="M73 M74
 M76 M77 M78 M81 M83 M84"`` killed seven rows with the cases named in their
 targets and proved M76 equivalent, and ``make mutants MUTANT_IDS="M80
-M82"`` killed the other two.
+M82"`` killed the other two. When the two-chain solver was given its
+output slices, M77 moved with its fault to the line that now forms the
+joiner's row flag ahead of the slice (``join_eol``), and M78, M80 and M84
+moved with their unchanged lines. ``make mutants MUTANT_IDS="M77 M78 M80
+M82 M84"`` then killed all five rows of ``rtm_iter.v`` with their targets,
+each with the failure that the table below gives.
 
 .. list-table::
    :header-rows: 1

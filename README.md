@@ -155,7 +155,7 @@ more room than the table gives.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 2,473,409 cycles with a budget of 2,791,820, 318,411 cycles under the budget (met, 74 checks passed) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,644,333 cycles with the same budget, refused at level 2 after three of its passes, within the budget (63 checks passed) | `make target-deadline-slow` |
-| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 734 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
+| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 730 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (SOLVE0) in the two-chain striped build and 563 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). The figures of the three two-chain builds were measured again after the solver's output slices were added, which moved the least room by 4 cycles or less (734, 1,198 and 562 cycles on the RTL before them). SOLVE0 at 300 x 50 takes at most 31,706 cycles against 35,568 (31,707 before the slices) | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
@@ -382,7 +382,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, the chain block `rtm_iter_chain` (alone on 5 cores), `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` and `rtm_csr` with two contexts (alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_iter` with two chain blocks (one attempt, routed without a violation but failed timing, WC setup -607.5 ps, BC setup -469.8 ps and hold -128.4 ps, because the parent's clock tree does not balance the clock tree inside the chain blocks; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; and the parent `rtm_dma` (one attempt, still in global routing when its round ended). Best figures are in the layout table. |
+| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, the chain block `rtm_iter_chain` (alone on 5 cores), `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` and `rtm_csr` with two contexts (alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_iter` with two chain blocks (one attempt, routed without a violation but failed timing, WC setup -607.5 ps, BC setup -469.8 ps and hold -128.4 ps, because the parent's clock tree does not balance the clock tree inside the chain blocks; its one-chain layout with eight stage blocks passed, but that is not the present layout build; since that attempt the chains take their reset, clear and restart from flops of `rtm_iter` and both record outputs leave through slices, as the microarchitecture chapter describes in sections Joiner and lanes and Chain control, and `rtm_iter` has not been laid out again); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; and the parent `rtm_dma` (one attempt, still in global routing when its round ended). Best figures are in the layout table. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |
@@ -401,6 +401,8 @@ weakness found in review.
 | Deadline margin branch | The testbench accepts either outcome when a rule sum lies within the 4 cycles by which T can differ from the port, and no check has fallen there yet. |
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
+| Solver input ready | In a two-chain build every output of `rtm_iter` but two comes from a flop. `s_du_ready` and `s_grad_ready` are still formed from `s_grad_valid` and `s_du_valid`, because the divider takes du and its gradient in one transfer, so each is a path from an input port of `rtm_iter` to an output port without a register. It passes through the divider only, not through a chain, and no input slice was added. |
+| Solver hold clock after a pass | A pass start that follows a finished pass, where the chains still show the sum and `busy` of that pass in their hold clock, is checked in simulation only (`a_acc_started`, `a_acc_held`, `a_hold_no_pop` and `a_hold_not_iter` of `rtm_iter_sva` in `make test-iter-pair` and `make test-top`). The pair proofs run one pass from reset, so they reach the hold clock of the chains' reset only. |
 | Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block and its chain block of eight stages have passed. `rtm_iter` with two chain blocks, the divider and the joiner routed without a violation in its first attempt but failed timing (layout table), and `rtm_dma` with its two-chain changes has not been laid out to the end. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |

@@ -176,7 +176,7 @@ more room than the table gives.
 | Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 2,473,409 cycles with a budget of 2,791,820, 318,411 cycles under the budget (met, 74 checks passed) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,644,333 cycles with the same budget, refused at level 2 after three of its passes, within the budget (63 checks passed) | `make target-deadline-slow` |
-| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 734 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (PROP) in the two-chain striped build and 562 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). SOLVE0 at 300 x 50 takes at most 31,708 cycles against 35,568 | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
+| Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 730 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (SOLVE0) in the two-chain striped build and 563 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). The figures of the three two-chain builds were measured again after the solver's output slices were added, which moved the least room by 4 cycles or less (734, 1,198 and 562 cycles on the RTL before them). SOLVE0 at 300 x 50 takes at most 31,706 cycles against 35,568 (31,707 before the slices) | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
 | Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
 | Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
@@ -459,6 +459,8 @@ weakness found in review.
 | Solver pair proofs | The progress proofs of the divider, both chains and the joiner (`iter_pair:*`) run at one small size (2 stages, `CHAIN_W = 10`). Under free stalls on every stream they are bounded to 140 steps, which does not reach the end of a pass (`iter_pair:final` and `iter_pair:solve`, in `make formal-long`); whole passes are checked only with fixed stall patterns. `abc pdr` did not converge on them in 15 minutes, and no k-induction invariants have been written for them. The feed of each chain's first stage is proved unbounded under free stalls (`iter_pair:chain_feed` on one chain with its stages cut out, `iter_pair:start_final` and `start_solve` for the pair's side), but the hand-off between stages rests on the one-chain proofs at their own sizes (4 x 2 under stalls, up to 10 x 3 with the enable held high), and the place of the du entering each first stage is checked bounded, in one full-rate pass. Striped, SOLVE0 and unsplit passes are not in the pair proofs. |
 | Solver clear and reset cases | The clear, reset and back-to-back cases of `make test-iter-pair` (`make test-iter-restart`) hold the unit to rules that the testbench reads from the microarchitecture chapter: no record and no `acc_valid` from the edge after a clear or reset until the next `pass_start`, and no `acc_valid` after a `pass_start` before the pass has taken its last pixel. They never raise `clear` and `pass_start` in the same clock, offer no input between a cut and the next `pass_start`, and start a pass after an iterating one only once `acc_valid` has risen. A deliberate test bug in a copy of `rtm_iter` that stops `clear` from restarting chain 1 alone failed one case a build at the default seed, because the next `pass_start` restarts the chain anyway. In both failing cases the next pass started two or more clocks after the clear. |
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
+| Solver input ready | In a two-chain build every output of `rtm_iter` but two comes from a flop. `s_du_ready` and `s_grad_ready` are still formed from `s_grad_valid` and `s_du_valid`, because the divider takes du and its gradient in one transfer, so each is a path from an input port of `rtm_iter` to an output port without a register. It passes through the divider only, not through a chain, and no input slice was added. |
+| Solver hold clock after a pass | A pass start that follows a finished pass, where the chains still show the sum and `busy` of that pass in their hold clock, is checked in simulation only (`a_acc_started`, `a_acc_held`, `a_hold_no_pop` and `a_hold_not_iter` of `rtm_iter_sva` in `make test-iter-pair` and `make test-top`). The pair proofs run one pass from reset, so they reach the hold clock of the chains' reset only. |
 | Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block and its chain block of eight stages have passed. `rtm_iter` with two chain blocks, the divider and the joiner routed without a violation in its first attempt but failed timing (layout table), and `rtm_dma` with its two-chain changes has not been laid out to the end. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
@@ -475,6 +477,7 @@ weakness found in review.
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, and at six its induction step gave none in 15, so the bounds at the eleven channels of the two-chain design are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready passes 10 cells in `rtm_warp`. RD4 and RD5 have no slice. At full size the worst path through the ready of the read streams is that of RD5, from the room of chain 1's pair FIFO through the divider (19 cells) into the FIFO count of RD5 (18 cells), +306.4 ps, and the worst paths through the solver's inputs `s_grad_valid` and `s_du_valid` return through its ready into the FIFO counts of RD4 and RD5, 22 and 27 cells after the boundary (+650.3 and +693.4 ps). |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
+| `ctx_random_1` on the default build | Listed in `TOP_KNOWN_FAIL`. Since the two-chain solver's records leave one clock later (output slices of `rtm_iter`), the run of seed 1 follows other pass times and reaches 3 preemptions, all of context 1 and none with a SPILL, against its goals of 6 preemptions, both contexts and 2 with SPILL and RESTORE. Its 990 other checks pass, the records and memory among them (0 mismatches). The run needs stimulus that reaches its goals whatever the pass times. `ctx_random_2` of the default build passes. |
 | Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |

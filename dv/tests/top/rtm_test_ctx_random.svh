@@ -19,7 +19,7 @@ class rtm_test_ctx_random extends rtm_test_random;
   int unsigned image_jobs[2] = '{0, 0};
   int unsigned press_jobs[2] = '{0, 0};
   int unsigned press_limit = 16;
-  int unsigned extra_jobs = 8;
+  int unsigned extra_jobs = 24;
   bit          pressing[2] = '{0, 0};
 
   // Mode writes made while a job of either context was preempted

@@ -143,17 +143,19 @@ The solver is laid out in three levels, one after the other:
 
 Each level lands its own stripes on the grid of the blocks below it, M6 on the M5 grid of a stage and M7 on the M6 grid of a chain, and connects the RAM macros on M4 and M5. The macro placer of the flow finds no balanced partition of the eight equal stage blocks, so `chain_macros.tcl` places them as a loop of two rows of four (stage 4 above stage 3), with the two gradient delay macros of each stage beside it in the band between the rows and the two macros of the output FIFO at the left end of that band. The chain takes its ports on the left side only. `iter_macros.tcl` stacks the two chains at the right of the core, chain 0 below, and leaves a column of about 100 um at the left for the logic of `rtm_iter`, the four macros of pair FIFO 0 and the ports of `rtm_iter`, which also go on the left side only. Both scripts stop when a macro is left unplaced. The solver and the chain keep a 10 um halo around their macros for the routing channels.
 
+The clock tree step of the flow treats the clock pin of a chain block as one more sink, so the chain's own registers, which its model places 552 to 825 ps after its clock pin at the slow corner, would be clocked about 700 ps after the registers of `rtm_iter`. In the first layout of `rtm_iter` with two chain blocks the parent's flip-flops were clocked at 1,042 to 1,134 ps and the chain pins at 671 and 1,097 ps, and every path out of a chain failed setup. `block_clock.tcl` runs at the end of the solver's clock tree step (`POST_CTS_TCL`, with the step's own timing repair moved into it by `SKIP_CTS_REPAIR_TIMING`). It takes the median clock arrival of the parent's flip-flops at the slow corner, subtracts the middle of the clock tree path of the chain's slow-corner model, and feeds each chain's clock pin from the net of the clock tree whose buffered wire is estimated to reach the pin closest below that target, with one buffer every 80 um. A pin reached early is padded with buffers up to the target, and a pin reached later than the target by more than 15 ps is tapped again from an earlier net, up to four times, with the wire delay learnt from the tap before. The step then legalizes the new buffers and runs the flow's setup and hold repair. It prints each tap and the arrival at each chain pin at both corners into the step's log (`4_1_cts.log`).
+
 One chain block serves as both chains, so the layout of chain 1 has the output FIFO of chain 0, which holds a whole core row (124 records in two macros), where the RTL of chain 1 has 4 records in flops. In the RTL at these parameters `rtm_iter` holds 54 `fakeregfile_128x64` (26 in chain 0, 24 in chain 1 and 4 in pair FIFO 0), and its layout 56.
 
 The DMA channels are built with their defaults, a 64-beat FIFO and the scratchpad path. With two chains `rtm_dma` gives RD4 and RD5 80-beat and 128-beat FIFOs, so its layout build, whose read channel block serves all six read channels, still has 64 beats on them. The read channel block has no output slice, so the layout build of `rtm_dma` places the slices of RD0 to RD3 beside their blocks and keeps `ch_busy` of each of these channels high while its slice holds a beat, which gives the streams and `ch_busy` the behaviour of the other builds. Every DMA channel block is routed up to M5 only at 30 % utilization, with its power grid brought out as M5 pins like the stage, and `rtm_dma` routes over them on M6 and M7.
 
 The parent `rtm_dma` places its eleven channel blocks with `dma_macros.tcl` in a die of 360 x 372 um. Every pin of a channel block is on its top or bottom edge, so the blocks stand in three rows of four with 37 um channels between the rows and 6 um gaps between the columns, and no rows for standard cells are left in those gaps (`MACRO_ROWS_HALO_X` of 6.5 um). The read channels take the two left columns and the write channels the two right ones, with RD4 and RD5 beside WR1 and WR0, the two ends of the copy path. The middle slot of the third column is left free for the logic between the halves. Each block is turned so that its control pins, at the left of its bottom edge, face a channel and the inner column of its half, which keeps short the path from the issue request of a channel through its arbiter back to its grant. The ports go on the top and bottom edges, and on the sides only where a channel meets them. `dma_pins.tcl` keeps the command ports, `clear` and `rst_n` at the middle of the top edge, because each of them reaches all eleven blocks within the cycle and the setup times of the block inputs leave the parent about 420 to 450 ps for that wire. The flow's macro placer had put the blocks along the edges of a 442 um die, with their pin edges 20 um from each other or 12 um from the die edge, and global routing did not converge in those gaps (layout table of the top-level README).
 
-The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The gradient unit is repaired to 40 ps as well, because its global routing left a macro data pin at -0.0 ps at the fast corner with the 5 ps setting. `rtm_dma` is repaired to 20 ps, and its slew to 10 % below the limit (`SLEW_MARGIN`), because the clock pins of its blocks hang on long leaf nets and the update after the hold repair of its global routing step moved port paths into the blocks by up to 30 ps. In the DMA channel blocks and the scratchpad the macro placer had left RAM macros between the logic and the pins of other macros, and the blocks overflowed in global routing around them. `edge_macros.tcl` places their macros instead, half in a column at the left side of the core, mirrored so that their pins (all on one edge of every platform RAM) face the logic, and half at the right side, with a 6 um halo on the pin side. Their ports go on the top and bottom sides only (`PLACE_PINS_ARGS`), where no macro stands between a port and the logic. With that placement both channel blocks routed without overflow, and the scratchpad's global routing needed one congestion iteration instead of 30. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
+The configuration uses the slang front end, the macro define, an empty adder map, 40 % core utilization, a placement density of 0.55 and a 2 um halo around the RAM macros. Hold is repaired to 5 ps above zero (`HOLD_SLACK_MARGIN`), because detailed routing moves the hold slack of a repaired path by a few picoseconds either way. The solver stage is repaired to 40 ps instead (its own `config.mk`), because in its second attempt the address and data pins of its line macros lost up to 29 ps of hold slack between global and detailed routing, where their clock pins were reached later than estimated. The third layout of the stage, made with that setting, holds +10.9 ps of hold slack at the fast corner after routing. The gradient unit is repaired to 40 ps as well, because its global routing left a macro data pin at -0.0 ps at the fast corner with the 5 ps setting. The scratchpad is repaired to 40 ps too, because with the 5 ps setting its routed layout ended at -2.9 ps of hold at the fast corner. `rtm_dma` is repaired to 20 ps, and its slew to 10 % below the limit (`SLEW_MARGIN`), because the clock pins of its blocks hang on long leaf nets and the update after the hold repair of its global routing step moved port paths into the blocks by up to 30 ps. In the DMA channel blocks and the scratchpad the macro placer had left RAM macros between the logic and the pins of other macros, and the blocks overflowed in global routing around them. `edge_macros.tcl` places their macros instead, half in a column at the left side of the core, mirrored so that their pins (all on one edge of every platform RAM) face the logic, and half at the right side, with a 6 um halo on the pin side. Their ports go on the top and bottom sides only (`PLACE_PINS_ARGS`), where no macro stands between a port and the logic. With that placement both channel blocks routed without overflow, and the scratchpad's global routing needed one congestion iteration instead of 30. The slow (WC) and fast (BC) corners are both timed, and the RAM macros, which have a single timing view, are added to both.
 
 | Target | What it does |
 |---|---|
-| `pnr` | Lays out every top above in that order, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores, and `PNR_BLOCK_CORES` (default `PNR_CORES`) that of the hard blocks, so that a parent whose detailed routing needs more memory can run on fewer threads than its blocks. |
+| `pnr` | Lays out every top above in that order, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores, and `PNR_BLOCK_CORES` (default `PNR_CORES`) that of the hard blocks, so that a parent whose detailed routing needs more memory can run on fewer threads than its blocks. `rtm_iter` itself runs on at most `PNR_ITER_CORES` (5), because its detailed routing peaked at 21.8 GB on 5 cores. |
 | `pnr-one` | Lays out `PNR_ONE`, its hard blocks first (`rtm_iter`, `rtm_dma`) |
 | `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default, and synthesizes again each time. For `rtm_dma` it synthesizes the two channel blocks first, and the parent takes them as black boxes from their source, because their timing models exist only after their layout. The parent's check then ends with the Yosys netlist, because the black boxes read from source carry parameters, which the netlist reader of OpenROAD rejects. |

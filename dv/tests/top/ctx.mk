@@ -9,10 +9,6 @@ TOP_TESTS_default += ctx_preempt_boundaries $(CTX_RANDOM_TESTS)
 TOP_TESTS_striped += ctx_preempt_boundaries
 TOP_TESTS_no_spad += ctx_random_1
 
-# Known failure (README known issues): seed 1 on the default build misses its
-# preemption goals since the two-chain solver's records leave a clock later
-TOP_KNOWN_FAIL += default/ctx_random_1
-
 # The random runs draw the pictures of the single-context random runs. This
 # fragment is read before random.mk, so the folder is named in full.
 CTX_RANDOM_RUNS := $(addprefix $(TOP_DIR)/default/,$(addsuffix .run,$(CTX_RANDOM_TESTS))) \

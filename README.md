@@ -318,13 +318,18 @@ at 1667 ps with the slow (WC) and fast (BC) corners, and `make pnr-report`
 reads the results. A run passes when every net is routed, the router reports
 no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
-The first ten rows were laid out at the present layout size. The rows below
+The first fifteen rows were laid out at the present layout size. The rows below
 them were laid out with one chain of 240 columns (`CHAINS=1`,
 `CHAIN_W=240`), the layout size before the second chain, and have not been
 laid out again since.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
+| `rtm_spad` | sixth, in a clean-checkout `make pnr` of the previous commit on 8 cores, 5 ps hold margin | 37,264, 4 | 41.4 % | +306.6, +24.4 | +694.5, -2.9 (total -24.5) | 0, 0 | 51 min on 8 cores | failed hold |
+| `rtm_iter` (two chain blocks) | third, chain controls and record outputs registered in the RTL, chain clocks tapped by `block_clock.tcl` | 75,581, 6 | 741,630 um2, 81.3 % of cells and macros | -149.4 (total -1,578.8), +1.1 | +160.0, -28.0 (total -1,320.3) | 0 (seven detailed routing iterations: 11,467, 1,200, 572, 12, 6, 6 and 0 violations), 0 | 2 h 40 min on 5 cores, 20.3 GB, beside the DMA parent on 2 cores and unit test builds | failed timing |
+| `rtm_iter_chain`, hard block of `rtm_iter` (eight stage blocks) | third, same RTL, for the `rtm_iter` run above | 41,713, 26 (8 stage blocks, 18 RAMs) | 292,397.0 um2, 41.6 % of cells and macros | +94.5, +25.5 | +594.7, +1.6 | 0, 0 | 2 h 30 min on 5 cores beside other runs | passed |
+| `rtm_iter_stage` at 128 columns, hard block of `rtm_iter_chain` | third with two chains, same RTL, for the `rtm_iter` run above | 28,508, 1 | 13,260.7 um2, 31.1 % | +324.0, +76.7 | +840.9, +20.2 | 0, 0 | 50 min on 4 cores beside the DMA channel blocks | passed |
+| `rtm_iter` (two chain blocks) | second, chain clocks tapped by an earlier form of the clock step, same RTL as the first | 72,749, 6 | 741,630 um2, 81.3 % of cells and macros | -468.1 (total -5,667.1), -0.8 | -108.2 (total -2,191.1), -41.5 (total -2,537.6) | 0, 0 | 1 h 36 min on 5 cores, 21.8 GB, alone | failed timing |
 | `rtm_dma` (eleven channel blocks, slices of RD0 to RD3) | third, blocks placed by `dma_macros.tcl`, run to global routing only | 22,934 before the flow, 11 | 130,883.8 um2, 59.8 % of cells and blocks | +21.5 after global routing | hold -9.4 after global routing (one port path) | no overflow after 3 extra global routing iterations (1 min 52 s) | 53 min from the floorplan to the end of global routing on 3 cores, 2.1 GB | not finished |
 | `rtm_dma` (eleven channel blocks, slices of RD0 to RD3) | second, blocks placed by the flow's macro placer, run to global routing only | 22,934 before the flow, 11 | 191,673.2 um2, 40 % of cells and blocks | -367.4 after clock tree synthesis (518 endpoints) | | total overflow 5,466 after 5 extra global routing iterations and 2,654 after 10 | stopped by hand 23 min into global routing, 58 min after the start, on 3 cores at 2.6 GB | not finished |
 | `rtm_iter` (two chain blocks) | first, alone | 78,893, 6 | 741,630 um2, 81.3 % of cells and macros | -607.5 (total -46,914), not read | -469.8, -128.4 (total -3,264) | 0 (seven detailed routing iterations: 11,144, 1,208, 485, 10, 2, 2 and 0 violations), not read | 1 h 35 min on 5 cores, 21.0 GB | failed timing |
@@ -365,13 +370,25 @@ the out-of-memory killer at 9.9 GB, when other builds had filled the machine,
 and the run went on from its global routing. Its flow time leaves out the 16
 minutes of the stopped step. The chain block, whose estimate after global
 routing had left +5.5 ps of setup slack at WC, passed routed with +94.5 ps.
-`rtm_iter` with two chain blocks routed without a violation but failed timing
-at both corners. Its worst paths start at the clock pin of a chain block: the
-parent's clock tree reaches that pin at about 792 ps in the global-routing
-estimate, and the block's timing model adds about 1,229 ps from the pin to
-its output `m_data`, a delay that includes the clock tree inside the block and
-its stage blocks, which the parent's clock tree does not balance. The repair lies in
-the clock latency that the flow hands from block to parent, not in the RTL.
+The first layout of `rtm_iter` with two chain blocks failed timing because
+the parent's clock tree reached the chain clock pins at 671 and 1,097 ps,
+while its own flip-flops were clocked at about 1,087 ps and the chain's
+registers sit a further 552 to 825 ps inside the block. The second attempt
+tapped the chain clocks early and left only the paths that crossed
+`rtm_iter` without a register: `clear` through the restart gate into chain
+1 (-468.1 ps), the chain outputs through the joiner to `m_rec_data`
+(-157.8 ps) and `rst_n` into chain 0. The third attempt has the registers of
+the microarchitecture chapter (chain controls and output slices of
+`rtm_iter`) and the present `block_clock.tcl`, which brought chain 1's pin
+to 396 ps against a target of 397 ps. Chain 0 is far from the clock port and
+its pin was reached at 539 ps, so its registers are clocked about 140 ps
+after their target. The remaining failures are the paths from the chains'
+`acc_sum` through a long wire and the 33-bit lower add of the change sum
+(`total_lo_reg`, `total_hi_reg`) in one clock (-149.4 ps at WC, chain 1 to
+the adder), and hold at the data inputs of chain 0 at BC (-28.0 ps), which the hold
+repair after global routing had left above its 5 ps margin. Registering each chain's `acc_sum` before the add and tapping chain
+0 from a buffer nearer the root of the tree are the next repairs; neither
+has been made.
 
 The runs of `rtm_iter` and its stage block, `rtm_warp` and the fifth
 attempt of `rtm_spad` were made one at a time, each with no other layout on
@@ -439,7 +456,7 @@ weakness found in review.
 
 | Issue | Reason and state |
 |---|---|
-| `make pnr` | Passed on the present RTL: the stage block `rtm_iter_stage` at 128 columns, the chain block `rtm_iter_chain` (alone on 5 cores), `rtm_pyr` at `LEVELS=2` (laid out again with the row count of a 4095-row picture), `rtm_seq` and `rtm_csr` with two contexts (alone on 6 cores), `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks, whose logic has not changed since their runs (the blocks are laid out at their defaults, without the read stream slice). Not passed: `rtm_iter` with two chain blocks (one attempt, routed without a violation but failed timing, WC setup -607.5 ps, BC setup -469.8 ps and hold -128.4 ps, because the parent's clock tree does not balance the clock tree inside the chain blocks; its one-chain layout with eight stage blocks passed, but that is not the present layout build); `rtm_spad`, whose detailed routing converged in none of five attempts (best 894 violations at 30 % of the fourth iteration of the fourth attempt, +34.6 ps setup after global routing; the fourth and fifth attempts were stopped by the out-of-memory killer at 15.2 GB on 4 cores and 19.8 GB on 6 cores, the fifth alone on the machine), so it is listed here as a miss; and the parent `rtm_dma` (three attempts; the third, with its blocks placed by `dma_macros.tcl`, routed globally without overflow with +21.5 ps of setup slack and one hold path at -9.4 ps in the estimate, and has not been routed in detail). Best figures are in the layout table. |
+| `make pnr` | Fails. Passed on the present RTL and configuration, each in its last run (layout table): the stage block `rtm_iter_stage`, the chain block `rtm_iter_chain`, `rtm_pyr` at `LEVELS=2`, `rtm_seq` and `rtm_csr` with two contexts, `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks. A clean-checkout `make pnr` of the previous commit on 8 cores passed these too, and the DMA channel blocks laid out again gave the same figures. Not passed: `rtm_iter` with two chain blocks (three attempts, best the third, WC setup -149.4 ps and BC hold -28.0 ps with 0 DRC, Layout above); `rtm_spad`, which routed with 0 DRC in that clean-checkout run but ended at -2.9 ps of BC hold and now repairs hold to 40 ps, a setting that has not been laid out; and the parent `rtm_dma`, whose blocks `dma_macros.tcl` now places (global routing without overflow, +21.5 ps of setup and one hold path at -9.4 ps in the estimate), which has not been routed in detail. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |
@@ -461,7 +478,7 @@ weakness found in review.
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
 | Solver input ready | In a two-chain build every output of `rtm_iter` but two comes from a flop. `s_du_ready` and `s_grad_ready` are still formed from `s_grad_valid` and `s_du_valid`, because the divider takes du and its gradient in one transfer, so each is a path from an input port of `rtm_iter` to an output port without a register. It passes through the divider only, not through a chain, and no input slice was added. |
 | Solver hold clock after a pass | A pass start that follows a finished pass, where the chains still show the sum and `busy` of that pass in their hold clock, is checked in simulation only (`a_acc_started`, `a_acc_held`, `a_hold_no_pop` and `a_hold_not_iter` of `rtm_iter_sva` in `make test-iter-pair` and `make test-top`). The pair proofs run one pass from reset, so they reach the hold clock of the chains' reset only. |
-| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block and its chain block of eight stages have passed. `rtm_iter` with two chain blocks, the divider and the joiner routed without a violation in its first attempt but failed timing (layout table), and `rtm_dma` with its two-chain changes has not been laid out to the end. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block and its chain block of eight stages have passed. `rtm_iter` with two chain blocks, the divider and the joiner routed without a violation in three attempts but failed timing (layout table), and `rtm_dma` with its two-chain changes has not been laid out to the end. The full-size `make synth` ran before `rtm_iter` had its chain control flops and output slices and has not been run again. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
@@ -476,8 +493,7 @@ weakness found in review.
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing, as the interface chapter allows. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context. `x_abort_boundary` and `x_abort_batch` of `make test-seq` and `ctx_abort_race` of `make test-top` reach it (2 of 17 tries at seeds 1 and 2, 2 preemptions of 3 cycles, both record fields equal to the counts of the testbench). The testbench accepts such a preemption only after an abort of the other context at most 64 cycles before it or during it, and reaches it only for a job without a scratchpad image and with steady memory. |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, and at six its induction step gave none in 15, so the bounds at the eleven channels of the two-chain design are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
 | Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready passes 10 cells in `rtm_warp`. RD4 and RD5 have no slice. At full size the worst path through the ready of the read streams is that of RD5, from the room of chain 1's pair FIFO through the divider (19 cells) into the FIFO count of RD5 (18 cells), +306.4 ps, and the worst paths through the solver's inputs `s_grad_valid` and `s_du_valid` return through its ready into the FIFO counts of RD4 and RD5, 22 and 27 cells after the boundary (+650.3 and +693.4 ps). |
-| Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted, which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
-| `ctx_random_1` on the default build | Listed in `TOP_KNOWN_FAIL`. Since the two-chain solver's records leave one clock later (output slices of `rtm_iter`), the run of seed 1 follows other pass times and reaches 3 preemptions, all of context 1 and none with a SPILL, against its goals of 6 preemptions, both contexts and 2 with SPILL and RESTORE. Its 990 other checks pass, the records and memory among them (0 mismatches). The run needs stimulus that reaches its goals whatever the pass times. `ctx_random_2` of the default build passes. |
+| Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted (a context pushes 14 jobs and up to 24 more while a goal is open), which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
 | Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |

@@ -463,7 +463,7 @@ weakness found in review.
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). The +147.3 ps of the full-size top are from the RTL before the cycle count stopped noting a RESTORE, a change of one gate on the enable of two registers. |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | The last `.ci/run` used 218 CPU-minutes on 8 cores beside other builds (`test-top` 80, `formal` 67, `mutants` 37), so a 2-core machine may need about 110 minutes, within the 120-minute limit but near it, well over the half-hour aim and above the aim of 150 CPU-minutes, and no run on two cores has been timed. CPU times under load are larger than on a quiet machine (`dma:copy_restore` took 317 CPU-seconds in a loaded `.ci/run` and 167 alone). The sequencer and register file testbenches keep their pure functions out of line, so Verilator writes 9.5 MB of C++ for a sequencer build instead of about 100 MB, and `test-seq` took 7 CPU-minutes in that run against 17 before. The unit builds compile every file that Verilator writes on its own, because otherwise Verilator joins the files into one per build job and on two cores every mutant would compile half of its model again. To keep within the limit 28 proofs run in `make formal-long` outside CI, among them the nine short `iter_pair` tasks, `iter_pair:final` and `iter_pair:solve`, the larger sizes of the stage and chain control proofs (`iter_stage:w6h3`, `iter_stage:w5h4`, `iter_chain:w8h2`, whose properties CI proves at the smaller sizes), the seven longest (`sched:image`, `sched:restore`, `sched:cover_image`, `iter_chain:stall`, `iter_chain:stall_cover`, `iter_chain:bug_shift`, `dma:copy_switch_cover`) and four scheduler tasks whose time varies widely (`sched:batch`, `sched:return`, `sched:cover`, `sched:bug_restore`; `sched:return` proves in 44 s alone but ran past its 30-minute limit in one CI run). In CI their properties are checked only in simulation, by the bound checkers, and the scheduler's deliberate-bug tasks still run. Each task of `make formal` keeps the fastest engine found for it, tried one task at a time on a quiet machine (verification chapter, section Formal proofs). |
+| CI time on two cores | The last `.ci/run` (20 of 20 targets passed) took 43 min 55 s on 8 cores and 261 CPU-minutes (`test-top` 91, `formal` 76, `mutants` 47, `test-dma` 11, `test-seq` 9), while a layout on 2 cores and unit test builds ran beside it. At that CPU time a 2-core machine would need about 130 minutes, over the 120-minute limit, and no run on two cores has been timed. CPU times under load are larger than on a quiet machine, and no quiet run has been made under the job-slot rule of `.ci/run`. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |

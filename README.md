@@ -204,7 +204,7 @@ more room than the table gives.
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 29 min 20 s on 8 cores, on a machine that also ran a synthesis of `rtm_seq`, the netlist synthesis of `make gls-netlist` and two full-size simulations, 218 CPU-minutes in all (`test-top` 80, `formal` 67, `mutants` 37, `test-dma` 9, `test-seq` 7) | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
-| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
+| Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below, and the worst reset path +468.1 ps setup and +2.6 ps hold | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 200 idle cycles after reset, AXI ready low in the first 100, and in the APB reads after them, 276 checks (passed, 191 s of wall time) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, record equal (passed, 574 s of wall time with the build of the unit libraries and the testbench) | `make gls` (`gls-test`) |
 | A netlist of the one-chain layout build (`CHAIN_W=240`) with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the RTL before the saved planes, the scratchpad slots and the read stream slices (not run on the present netlist) | `make gls-test GLS_TEST=spad_fit` |
@@ -217,42 +217,47 @@ default two-chain build (`make synth`):
 
 | Unit | Standard cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst hold slack (ps) |
 |---|---|---|---|---|---|---|
-| csr (two register pages) | 42,402 | 8,213 | 26 fakeregfile_32x46 | 8,081.0 | +778.2 | +2.6 (reset) |
-| seq (two job states and the scheduler) | 66,936 | 10,363 | none | 9,320.7 | +147.3 | +13.7 |
-| dma (with the copy path) | 85,989 | 15,937 | 8 fakeregfile_128x64, 36 fakeregfile_64x64 | 22,719.6 | +353.8 | +2.6 |
+| csr (two register pages) | 42,402 | 8,213 | 26 fakeregfile_32x46 | 8,081.0 | +778.2 | +2.6 |
+| seq (two job states and the scheduler) | 66,662 | 10,363 | none | 9,289.7 | +166.0 | +21.2 |
+| dma (with the copy path) | 85,848 | 15,937 | 8 fakeregfile_128x64, 36 fakeregfile_64x64 | 22,707.1 | +311.2 | +2.6 |
 | spad | 67,640 | 6,027 | 64 fakeram7_256x256 | 183,865.4 | +699.1 (reset) | +21.2 |
-| pyr | 52,078 | 6,484 | 15 fakeregfile_128x64 | 11,255.3 | +383.4 | +37.9 |
+| pyr | 51,465 | 6,484 | 15 fakeregfile_128x64 | 11,200.4 | +273.6 | +37.9 |
 | warp | 74,043 | 5,611 | 260 fakeregfile_128x64 | 79,764.0 | +144.1 | +22.3 |
-| grad | 51,760 | 6,133 | 16 fakeregfile_128x64 | 11,510.1 | +350.3 | +33.6 |
-| iter (two chains of 32 stages) | 1,811,227 | 233,087 | 596 fakeregfile_128x64 | 409,508.9 | +214.2 | +22.3 |
-| prop | 1,453 | 290 | none | 216.4 | +876.2 | +51.1 |
+| grad | 51,316 | 6,133 | 16 fakeregfile_128x64 | 11,451.6 | +337.4 | +33.7 |
+| iter (two chains of 32 stages) | 1,814,501 | 233,364 | 596 fakeregfile_128x64 | 409,766.3 | +214.2 | +2.6 |
+| prop | 1,453 | 290 | none | 216.4 | +1,025.4 | +51.1 |
 | post | 27,257 | 3,949 | 8 fakeregfile_128x64 | 5,910.1 | +173.5 | +42.4 |
-| glue and ports | 5,487 | 1,063 | none | 792.8 | +560.1 (outputs +442.5) | +33.8 (outputs +47.3) |
-| whole top | 2,286,272 | 297,157 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 742,944.3 | +144.1 | +2.6 |
+| glue and ports | 5,487 | 1,063 | none | 792.8 | +649.8 (outputs +442.5) | +33.7 (outputs +47.3) |
+| whole top | 2,288,074 | 297,434 | 1,029 (903 fakeregfile_128x64, 36 fakeregfile_64x64, 26 fakeregfile_32x46, 64 fakeram7_256x256) | 743,045.0 | +144.1 | +2.6 |
 
 A unit's slack is that of the paths that end in it, so a path between units
 counts against the unit where it ends. The area is the Liberty area of the
 cells and macros as synthesized, before the buffering of the timing run.
-These are estimates before placement, with ideal clocks and no wires, and
-they move by tens of picoseconds between runs of the same RTL. The run
-took 30 minutes on an 8-core machine shared with other builds, with four
-modules mapped at a time: 6 minutes of elaboration and mapping, 12 minutes
-for the repair of the linked top and 4 minutes for the bus report. An earlier
-timing run of the same design peaked at 9.9 GiB of memory.
+Every worst hold path of a unit starts at `rst_n`, and that of `rtm_dma`
+also at `m_axi_bid`. These are estimates before placement, with ideal clocks
+and no wires, and they move between runs of the same RTL. The RTL of
+`rtm_pyr` has not changed since the previous full-size run was recorded,
+which gave it +383.4 ps where this one gives +273.6 ps. The run mapped every
+module afresh, without the module cache, three at a time. It took 44 minutes
+on six cores of an 8-core machine that also ran a gate-level check and a CI
+run: 9 minutes of elaboration and mapping, 4 minutes to link and buffer the
+modules, 17 minutes for the repair of the linked top and 6 minutes for the
+bus report. The timing run peaked at 9.9 GiB of memory.
 
 The worst setup path of the top, +144.1 ps, lies in the bilinear sampler of
-`rtm_warp` (33 cells). The worst of `rtm_seq`, +147.3 ps, runs 42 cells from
-the level of a job state into the stripe unit. The memory layout of
-`rtm_seq` reads registered copies of the level it walks, so no step selects an
-operand by the level index ahead of an add, and it is not among the
-worst paths. This run was made before the completion record stopped
-noting the count at the end of a RESTORE. On the present RTL `rtm_seq` alone
-gives +85.4 ps (`make synth SYNTH_TOP=rtm_seq`). `rst_n` is timed like every other input, with a quarter
-period outside the block. It reaches the units without a cell before
-placement, as the layouts of the units assume, and its worst paths are
-+524.2 ps of setup (18 cells into the issue logic of RD5 in `rtm_dma`) and
-+2.6 ps of hold (into the R ready of `rtm_dma`, beside the path from
-`m_axi_bid` with the same slack).
+`rtm_warp` (33 cells). The worst of `rtm_seq`, +166.0 ps, runs 34 cells from
+the level register of a job into the base address that its pass unit
+selects for a channel command. The memory layout of `rtm_seq` reads
+registered copies of the level it walks, so no step selects an operand by
+the level index ahead of an add, and none of the 20 worst paths of
+`rtm_seq` ends in it. The same RTL gives +85.4 ps with `rtm_seq` alone
+(`make synth SYNTH_TOP=rtm_seq`). `rst_n` is timed like every other input,
+with a quarter period outside the block. It reaches the units without a
+cell before placement, as the layouts of the units assume, and its worst
+paths are +468.1 ps of setup (20 cells into the issue logic of RD1 in
+`rtm_dma`) and +2.6 ps of hold (into the APB ready of `rtm_csr`, the R
+ready of `rtm_dma` and the chain reset flop of `rtm_iter`, beside the path
+from `m_axi_bid` with the same slack).
 
 `make synth` also reports the worst setup path through every input bus of
 every unit of the top (the "Unit boundaries" table of its summary), with the
@@ -261,37 +266,43 @@ path that leaves a unit and comes back through another count on its
 launching side. The full-size run timed 147 of the 168 buses. The other 21
 have no constrained path: the APB protection bits and 18 row and frame flags
 that the receiving unit does not read, and the row and frame flags of
-`rtm_post`, whose 4 loads each see no constrained path. 65 buses have more
-than 8 cells on one side, and these five on both:
+`rtm_post`, whose 4 loads each see no constrained path. 59 buses have more
+than 8 cells on one side, and these four on both:
 
 | Bus | Worst slack (ps) | From | To | Cells before, after |
 |---|---|---|---|---|
-| `u_dma` `m_rd_ready` | +353.8 | room of chain 1's pair FIFO in `rtm_iter` | FIFO count of RD4 | 20, 16 |
-| `u_iter` `s_grad_two` | +450.4 | pass configuration register of `rtm_seq` | take counter of the divider | 14, 15 |
-| `u_iter` `s_du_two` | +610.9 | pass configuration register of `rtm_seq` | take counter of the divider | 10, 14 |
-| `u_iter` `m_rec_ready` | +696.4 | output FIFO count of `rtm_post` | read pointer of chain 0's pair FIFO | 13, 15 |
-| `u_prop` `s_rec_valid` | +919.3 | join flag of `rtm_iter` | output FIFO count of the warp unit's upsampler | 10, 9 |
+| `u_dma` `m_rd_ready` | +311.2 | take counter of the divider in `rtm_iter` | row counter of RD5 | 19, 14 |
+| `u_iter` `s_grad_two` | +446.9 | pass configuration register of `rtm_seq` | take counter of the divider | 14, 17 |
+| `u_iter` `s_du_two` | +607.3 | pass configuration register of `rtm_seq` | take counter of the divider | 10, 16 |
+| `u_csr` `s_cmpl_valid` | +985.3 | job state of `rtm_seq` | completion queue of `rtm_csr` | 9, 9 |
 
-All five meet timing in the linked top, but each side is deeper than the
+All four meet timing in the linked top, but each side is deeper than the
 quarter period that the layout of a single unit assumes outside its ports.
-The request and ready of the scratchpad, flagged on both sides in the
-one-chain run, now have at most 8 cells on their capturing side in
-`rtm_spad` and 6 on their launching side in it (`m_spad_wr_ready`, 6 and 13
-cells, +865.1 ps), and the warp unit's luma data passes 1 cell before the
-gradient unit (+714.8 ps).
+The output slices of `rtm_iter` took two buses off this list. `m_rec_ready`
+of `rtm_iter` now ends in the count of its record slice (12 cells before
+the boundary and 4 after it, +1,059.3 ps), and `s_rec_valid` of `rtm_prop`
+starts there (3 and 9 cells, +1,163.4 ps). The request and ready of the
+scratchpad, flagged on both sides in the one-chain run, are flagged on one
+side only. The requests run at most 9 cells in `rtm_spad` (`s_rd_valid`
+from `rst_n`, +811.6 ps), and the worst paths through the ready start at
+`rst_n` and run 16 cells in `rtm_dma` (`m_spad_rd_ready` +576.4 ps,
+`m_spad_wr_ready` +595.5 ps). The warp unit's luma data passes 1 cell
+before the gradient unit (+669.7 ps).
 
 The divider, the pair FIFOs and the joiner of `rtm_iter` were also timed
 with `rtm_iter` alone, where every port has a quarter period outside the
 unit (`make -f syn/syn.mk synth SYNTH_TOP=rtm_iter SYNTH_PARAMS="CHAINS=2
 STAGES=4 LINE_W=960 CHAIN_W=512"`, in which the pair FIFOs and chain 0's
 output FIFO are RAM macros as at full size, and again with `LINE_W=64
-CHAIN_W=40`). Every path that ends in a register of the solver outside its
-stages has at least +636.1 ps (+568.5 ps at 40 columns). The worst of them
-is the divider's, from the transfer flag `s_grad_two` through the column
-compare into the row counter, 16 cells deep (18 at 40 columns). The ready
-`s_du_ready`, from the column register through the compare and the room of
-both pair FIFOs, has +544.4 ps over 15 cells (+493.5 ps over 17). No register
-stage was added to the divider.
+CHAIN_W=40`). These two runs were made on the RTL before the chain control
+flops and output slices of `rtm_iter` and have not been repeated. Every path
+that ends in a register of the solver outside its stages has at least +636.1
+ps (+568.5 ps at 40 columns). The worst of them is the divider's, from the
+transfer flag `s_grad_two` through the column compare into the row counter,
+16 cells deep (18 at 40 columns). The ready `s_du_ready`, from the column
+register through the compare and the room of both pair FIFOs, has +544.4 ps
+over 15 cells (+493.5 ps over 17). No register stage was added to the
+divider.
 
 The accuracy table of the full-size run:
 
@@ -458,9 +469,9 @@ weakness found in review.
 |---|---|
 | `make pnr` | Fails. Passed on the present RTL and configuration, each in its last run (layout table): the stage block `rtm_iter_stage`, the chain block `rtm_iter_chain`, `rtm_pyr` at `LEVELS=2`, `rtm_seq` and `rtm_csr` with two contexts, `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks. A clean-checkout `make pnr` of the previous commit on 8 cores passed these too, and the DMA channel blocks laid out again gave the same figures. Not passed: `rtm_iter` with two chain blocks (three attempts, best the third, WC setup -149.4 ps and BC hold -28.0 ps with 0 DRC, Layout above); `rtm_spad`, which routed with 0 DRC in that clean-checkout run but ended at -2.9 ps of BC hold and now repairs hold to 40 ps, a setting that has not been laid out; and the parent `rtm_dma`, whose blocks `dma_macros.tcl` now places (global routing without overflow, +21.5 ps of setup and one hold path at -9.4 ps in the estimate), which has not been routed in detail. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
-| Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
+| Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +166.0 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` into `rtm_dma` and from `rst_n` into `rtm_dma`, `rtm_csr` and the chain reset flop of `rtm_iter`, all without wires (`make synth` at full size on the two-chain default). |
 | Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |
-| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). The +147.3 ps of the full-size top are from the RTL before the cycle count stopped noting a RESTORE, a change of one gate on the enable of two registers. |
+| Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). In the full-size top the same RTL gives +166.0 ps (`make synth`, 34 cells from the level register of a job into the base address of a channel command). |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `.ci/run` (20 of 20 targets passed) took 43 min 55 s on 8 cores and 261 CPU-minutes (`test-top` 91, `formal` 76, `mutants` 47, `test-dma` 11, `test-seq` 9), while a layout on 2 cores and unit test builds ran beside it. At that CPU time a 2-core machine would need about 130 minutes, over the 120-minute limit, and no run on two cores has been timed. CPU times under load are larger than on a quiet machine, and no quiet run has been made under the job-slot rule of `.ci/run`. |
@@ -478,7 +489,7 @@ weakness found in review.
 | Solver widths 1 to 3 | The unit test of the pair runs widths 4 to 9 and wider, because the bound checker of `rtm_iter` asserts levels of at least 4 x 4, which the descriptor check guarantees. |
 | Solver input ready | In a two-chain build every output of `rtm_iter` but two comes from a flop. `s_du_ready` and `s_grad_ready` are still formed from `s_grad_valid` and `s_du_valid`, because the divider takes du and its gradient in one transfer, so each is a path from an input port of `rtm_iter` to an output port without a register. It passes through the divider only, not through a chain, and no input slice was added. |
 | Solver hold clock after a pass | A pass start that follows a finished pass, where the chains still show the sum and `busy` of that pass in their hold clock, is checked in simulation only (`a_acc_started`, `a_acc_held`, `a_hold_no_pop` and `a_hold_not_iter` of `rtm_iter_sva` in `make test-iter-pair` and `make test-top`). The pair proofs run one pass from reset, so they reach the hold clock of the chains' reset only. |
-| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +450.4 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone, but the divider's ready to the read FIFOs runs 20 cells in `rtm_iter` and 16 in `rtm_dma` (+353.8 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block and its chain block of eight stages have passed. `rtm_iter` with two chain blocks, the divider and the joiner routed without a violation in three attempts but failed timing (layout table), and `rtm_dma` with its two-chain changes has not been laid out to the end. The full-size `make synth` ran before `rtm_iter` had its chain control flops and output slices and has not been run again. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
+| Two-chain synthesis and layout | `make synth` has been run on the two-chain default at full size (table above), and it meets timing. The divider, the pair FIFOs and the joiner meet 600 MHz before placement, with +446.9 ps through `s_grad_two` in the top and +544.4 ps at `s_du_ready` with `rtm_iter` alone (before its chain control flops and output slices), but the divider's ready to the read FIFOs runs 19 cells in `rtm_iter` and 14 in `rtm_dma` (+311.2 ps in the top), more than the quarter period that the layout of one unit assumes at its ports. The layout build (`make pnr`) now has two chains of 128 columns. Its stage block and its chain block of eight stages have passed. `rtm_iter` with two chain blocks, the divider and the joiner routed without a violation in three attempts but failed timing (layout table), and `rtm_dma` with its two-chain changes has not been laid out to the end. `rtm_seq` with two chains and two contexts has been laid out flat (69,976 cells, layout table). One chain block serves both chains, so chain 1's layout carries the 124-record output FIFO of chain 0 where its RTL has 4 records. In the layout build of `rtm_dma` the channel blocks keep their default read FIFOs of 64 beats, where the two-chain RTL gives RD4 and RD5 80 and 128. The simulation builds named after the layout size (`spad32`, the sequencer's `pnr` build) still use the one-chain line length. |
 | WR4 check | The testbench checks that every WR4 byte lies in a core column of the second chain, and the memory comparison checks every byte against the model. That WR1 writes only the first chain's core columns in a split SOLVE is not checked at the port, because a write of the same value by the wrong channel leaves memory unchanged. |
 | Clamped jobs in random runs | Up to four lift jobs are added to a random run until one clamps, so the clamp check relies on them for some seeds (`random_2` needed one). |
 | Read stream slices | The bound checker counts the beats of the slices of RD0 to RD3 from a FIFO pop output that only the checker uses. `dma:route` checks the slices of RD0 and RD1 only, because its harness has two read channels, and only to 16 steps. The layout build, where the slices sit beside the channel blocks, is simulated only by `make test-dma DMA_UNIT_BLOCK=1`, outside `make ci`. |
@@ -492,7 +503,7 @@ weakness found in review.
 | Saved planes at a striped level | `ctx_saved_striped` of `make test-top` (striped build) preempts a job whose level 3 is striped and held in the scratchpad at every boundary of that level, also after the SOLVE passes that write the second du plane. It covers one size (344 x 56, level 3 in two stripes) in two-frame mode. A striped level 4 in the scratchpad and three-frame mode at a striped level are preempted by no top-level test. |
 | Scheduler abort race at the top level | An abort of the high context in the cycle after a low job's boundary, or in the cycle after that, makes the low job give up the engine with an empty batch and count one preemption while the high context runs nothing, as the interface chapter allows. The abort input of the scheduler does not close the window, because the job counts the preemption as it gives up the engine, one cycle before the offer to the high context. `x_abort_boundary` and `x_abort_batch` of `make test-seq` and `ctx_abort_race` of `make test-top` reach it (2 of 17 tries at seeds 1 and 2, 2 preemptions of 3 cycles, both record fields equal to the counts of the testbench). The testbench accepts such a preemption only after an abort of the other context at most 64 cycles before it or during it, and reaches it only for a job without a scratchpad image and with steady memory. |
 | Scratchpad order proof size | The request order of the scratchpad and its bounds are proved for four channels on two banks. At ten channels the k-induction gave no answer in 60 minutes, and at six its induction step gave none in 15, so the bounds at the eleven channels of the two-chain design are checked by the simulation assertions only. The harness reads the request slots inside the unit. |
-| Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready passes 10 cells in `rtm_warp`. RD4 and RD5 have no slice. At full size the worst path through the ready of the read streams is that of RD5, from the room of chain 1's pair FIFO through the divider (19 cells) into the FIFO count of RD5 (18 cells), +306.4 ps, and the worst paths through the solver's inputs `s_grad_valid` and `s_du_valid` return through its ready into the FIFO counts of RD4 and RD5, 22 and 27 cells after the boundary (+650.3 and +693.4 ps). |
+| Read stream boundaries | At the reduced size of `make synth` the ready of RD0 to RD3 passes 3 cells in `rtm_dma` and the warp unit's luma data 1 cell before the gradient unit, but the consumers' own ready logic is still 18 to 23 cells deep in `rtm_pyr` and `rtm_warp`, the slice's output multiplexer adds 7 cells before the data ports of RD0 to RD3, and the gradient unit's ready passes 10 cells in `rtm_warp`. RD4 and RD5 have no slice. At full size (`make synth`) the worst path through the ready of the read streams is that of RD5, from the take counter of the divider (19 cells) into the row counter of RD5 (14 cells), +311.2 ps, and the worst paths through the solver's inputs `s_grad_valid` and `s_du_valid` return through its ready into the FIFO count of RD4 and the row counter of RD5, 23 cells after the boundary each (+659.3 and +714.1 ps). |
 | Random two-context runs | `ctx_random_1` and `ctx_random_2` draw their jobs, modes and pushes from the seed, and each must reach a minimum count of preemptions, copies and mode writes while a job is preempted (a context pushes 14 jobs and up to 24 more while a goal is open), which the testbench counts on the tapped pass launches (preemptions) and at the port (copies). Before that minimum was added, seed 1 saw no preemption at all. |
 | Cycles preempted | The testbench checks `CQ_PREEMPTS` and `CQ_PREEMPT_CYCLES` exactly (`make test-top`), counting the cycles after the take in which `seq_run_ctx` is not the job's context or `seq_preempted` is set. These are signals of the design tapped inside the top level, so a switch made some cycles early or late between two passes is caught only where a pass launch, a take or an AXI request falls on the wrong side of it. |
 | RESTORE data | The data that a RESTORE writes back into the scratchpad is not compared directly. It is checked through the flow of the later passes, which must equal the model bit for bit, and through the AR bursts of each RESTORE, which must cover the whole live image once. |

@@ -42,7 +42,7 @@ A flat mapping of the whole design does not finish in reasonable time, because A
 
 The timing run reads every module netlist, links the top and applies `constraints.sdc`, so the ports of the top carry the input and output delays, and the paths between units are timed through the unit boundaries like any other path. The unit ports themselves have no constraint. The cells of a kept module are counted once per instance.
 
-On a shared 8-core machine, with `SYNTH_JOBS=2` under `nice`, the two-chain default top took about 1 minute to elaborate, 10 minutes to map and 37 minutes to time, of which the repair of the linked top took 29 minutes. The timing run of the full-size top peaked at 9.9 GiB of memory, so start it only when that much is free. Beside a layout run it was stopped by the out-of-memory killer. The figures are in the synthesis results of the top-level README.
+On six cores of a shared 8-core machine, with `SYNTH_JOBS` at its default of 3 and an empty module cache, `make synth` of the two-chain default top took 44 minutes: about 1 minute to elaborate, 7.5 minutes to map, 4 minutes to link and buffer the modules, 1.5 minutes to list the unit pins and 30 minutes to time, of which the repair of the linked top took 17 minutes. The timing run of the full-size top peaked at 9.9 GiB of memory, so start it only when that much is free. An earlier run beside a layout run was stopped by the out-of-memory killer. The figures are in the synthesis results of the top-level README.
 
 No logic is optimized across a kept boundary. A constant on a unit input or an unused unit output therefore keeps its logic, which the flat layout flow would remove, so the cell counts of the top are slightly high.
 
@@ -104,7 +104,7 @@ A cell is counted once, by its output pin on the path. A buffer that the repair 
 
 The summary lists the buses of every unit in one table sorted by slack, and it flags each bus whose launching or capturing side is more than 8 cells deep. The worst boundary paths of the reduced top below took about 35 ps a cell, so 8 cells together with the clock-to-output delay of the launching register (about 100 ps) already fill most of the quarter period. A flagged bus does not fail the top, but a missing boundary report or a line that cannot be parsed does.
 
-At the reduced size of `SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1"` (430,000 cells, 155 unit input buses), listing the pins took about 30 s and the report about 90 s of the 11 minutes of `make -f syn/syn.mk synth-sta SYNTH_UNIT=top`, and the timing run with the report stayed below 2.1 GB of memory. At full size (2,282,718 cells, 168 buses) listing the pins took 68 s and the report 245 s.
+At the reduced size of `SYNTH_PARAMS="STAGES=2 LINE_W=32 CHAIN_W=32 SPAD_EN=1 SPAD_KIB=32 POST_EN=1 TRI_EN=1"` (430,000 cells, 155 unit input buses), listing the pins took about 30 s and the report about 90 s of the 11 minutes of `make -f syn/syn.mk synth-sta SYNTH_UNIT=top`, and the timing run with the report stayed below 2.1 GB of memory. At full size (`make synth`, 2,288,074 cells, 168 buses) listing the pins took 87 s and the report 352 s on a shared machine.
 
 ## Layout
 

@@ -2979,9 +2979,9 @@ The testbench takes the build parameters of the netlist, ``SPAD_KIB`` among
 them, for its model. Neither check takes timing from the netlist. The
 translation takes the liberty function of each cell as its behaviour, so
 ``gls-test`` does not check the platform Verilog models, and it sees no X
-inside the cells. Both checks stay outside ``make ci``, because the netlist
-takes about 20 minutes to synthesize and the testbench build is long
-(README known issues).
+inside the cells. Both checks stay outside ``make ci``, because in their last
+runs ``make gls-netlist`` took 14 minutes without a module cache and the
+first ``gls-test`` took 24 minutes with its builds (README known issues).
 
 Mutants
 -------

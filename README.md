@@ -205,10 +205,10 @@ more room than the table gives.
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 29 min 20 s on 8 cores, on a machine that also ran a synthesis of `rtm_seq`, the netlist synthesis of `make gls-netlist` and two full-size simulations, 218 CPU-minutes in all (`test-top` 80, `formal` 67, `mutants` 37, `test-dma` 9, `test-seq` 7) | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
-| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 200 idle cycles after reset, AXI ready low in the first 100, and in the APB reads after them, 276 checks (passed, 191 s of wall time) | `make gls` (`gls-xstart`) |
-| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, record equal (passed, 574 s of wall time with the build of the unit libraries and the testbench) | `make gls` (`gls-test`) |
-| A netlist of the one-chain layout build (`CHAIN_W=240`) with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 656 s of wall time on a shared machine, on the RTL before the saved planes, the scratchpad slots and the read stream slices (not run on the present netlist) | `make gls-test GLS_TEST=spad_fit` |
-| Netlist synthesis of the layout build (two chains of 8 stages and 128 columns, 240-pixel lines, `SPAD_KIB=32`) | | 974,650 cells in the linked hierarchy, 199 s with the module cache of an earlier run | `make gls-netlist` |
+| Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 200 idle cycles after reset, AXI ready low in the first 100, and in the eight APB reads after them, 276 checks (passed, 291 s of wall time on a machine shared with a full-size synthesis and a CI run) | `make gls` (`gls-xstart`) |
+| Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, record equal, 25 checks (passed). The job took 5,040 cycles and 11 s of simulation. The whole check took 1,434 s of wall time on the shared machine with the translation (215 s), the eight unit libraries (923 s, `VL_JOBS=4`) and the testbench build (280 s), and no process of `make gls` used more than 8.5 GiB | `make gls` (`gls-test`) |
+| The same netlist with the test `spad_fit` (jobs whose levels 3 and 4 fit in the scratchpad, and jobs one row taller) | every AXI write beat equal to the model | 5 jobs, 89,596 AXI write beats compared without a mismatch, 155 checks (passed), 665 s of simulation on the shared machine with the testbench built by `make gls` | `make gls-test GLS_TEST=spad_fit` |
+| Netlist synthesis of the layout build (two chains of 8 stages and 128 columns, 240-pixel lines, `SPAD_KIB=32`) | | 977,675 cells in the linked hierarchy, every module mapped without a module cache, two at a time (`GLS_SYNTH_JOBS=2`), in 862 s of wall time on the shared machine, at most 3.0 GiB in one process | `make gls-netlist` |
 
 The whole design was synthesized hierarchically (each unit and the solver
 stage mapped once, then linked and timed as one top, as `syn/README.md`
@@ -459,9 +459,9 @@ weakness found in review.
 | `make pnr` | Fails. Passed on the present RTL and configuration, each in its last run (layout table): the stage block `rtm_iter_stage`, the chain block `rtm_iter_chain`, `rtm_pyr` at `LEVELS=2`, `rtm_seq` and `rtm_csr` with two contexts, `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks. A clean-checkout `make pnr` of the previous commit on 8 cores passed these too, and the DMA channel blocks laid out again gave the same figures. Not passed: `rtm_iter` with two chain blocks (three attempts, best the third, WC setup -149.4 ps and BC hold -28.0 ps with 0 DRC, Layout above); `rtm_spad`, which routed with 0 DRC in that clean-checkout run but ended at -2.9 ps of BC hold and now repairs hold to 40 ps, a setting that has not been laid out; and the parent `rtm_dma`, whose blocks `dma_macros.tcl` now places (global routing without overflow, +21.5 ps of setup and one hold path at -9.4 ps in the estimate), which has not been routed in detail. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +147.3 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` and from `rst_n` into `rtm_dma`, all without wires (`make synth` at full size on the two-chain default). |
-| Gate-level checks on the present RTL | `make gls` (`gls-xstart` and `gls_one_job`) passed on the netlist of the present RTL. `spad_fit` has not been run on it. |
+| Gate-level checks on the present RTL | `make gls-netlist`, `make gls` and `spad_fit` passed on the present RTL (results above), but they are not part of `make ci` and must be run again by hand after a change of the RTL. Before each check only a note is printed when a `.v` file under `rtl/` is newer than the netlist, and the headers `rtm_defs.vh` and `rtm_widths.vh` are not compared, so a check on an older netlist can still pass. |
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). The +147.3 ps of the full-size top are from the RTL before the cycle count stopped noting a RESTORE, a change of one gate on the enable of two registers. |
-| Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it. |
+| Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it, each with seed 1. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
 | CI time on two cores | The last `.ci/run` (20 of 20 targets passed) took 43 min 55 s on 8 cores and 261 CPU-minutes (`test-top` 91, `formal` 76, `mutants` 47, `test-dma` 11, `test-seq` 9), while a layout on 2 cores and unit test builds ran beside it. At that CPU time a 2-core machine would need about 130 minutes, over the 120-minute limit, and no run on two cores has been timed. CPU times under load are larger than on a quiet machine, and no quiet run has been made under the job-slot rule of `.ci/run`. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |

@@ -39,8 +39,8 @@ gls-inputs:
 	@[ -f $(GLS_NETLIST) ] || { echo "gls: FAIL no netlist $(GLS_NETLIST), run make gls-netlist first"; exit 1; }
 	@[ -n "$(FLOW_HOME)" ] && [ -f $(GLS_CELL_DIR)/empty.v ] || \
 	  { echo "gls: FAIL no ASAP7 cell models, FLOW_HOME does not point to the layout flow"; exit 1; }
-	@newer=$$(find rtl -newer $(GLS_NETLIST) -name '*.v' | head -n 3); \
-	  [ -z "$$newer" ] || echo "gls: NOTE the netlist is older than $$newer, run make gls-netlist again"
+	@newer=$$(find rtl -newer $(GLS_NETLIST) \( -name '*.v' -o -name '*.vh' \) | head -n 3 | tr '\n' ' '); \
+	  [ -z "$$newer" ] || { echo "gls: FAIL the netlist is older than $$newer, run make gls-netlist again"; exit 1; }
 	@grep -q -E '^[[:space:]]*initial' $(GLS_NETLIST) && \
 	  { echo "gls: FAIL the netlist holds initial values"; exit 1; } || true
 

@@ -470,7 +470,7 @@ weakness found in review.
 | `make pnr` | Fails. Passed on the present RTL and configuration, each in its last run (layout table): the stage block `rtm_iter_stage`, the chain block `rtm_iter_chain`, `rtm_pyr` at `LEVELS=2`, `rtm_seq` and `rtm_csr` with two contexts, `rtm_warp`, `rtm_prop`, `rtm_post`, `rtm_grad` and the `rtm_dma` channel blocks. A clean-checkout `make pnr` of the previous commit on 8 cores passed these too, and the DMA channel blocks laid out again gave the same figures. Not passed: `rtm_iter` with two chain blocks (three attempts, best the third, WC setup -149.4 ps and BC hold -28.0 ps with 0 DRC, Layout above); `rtm_spad`, which routed with 0 DRC in that clean-checkout run but ended at -2.9 ps of BC hold and now repairs hold to 40 ps, a setting that has not been laid out; and the parent `rtm_dma`, whose blocks `dma_macros.tcl` now places (global routing without overflow, +21.5 ps of setup and one hold path at -9.4 ps in the estimate), which has not been routed in detail. |
 | Release | No version is stated, because `make pnr` has not passed for every unit. |
 | Timing margin | The worst setup slack of the whole top before placement is +144.1 ps in `rtm_warp` (`u_sample_ip`, 33 cells), then +166.0 ps in `rtm_seq`, +173.5 ps in `rtm_post` and +214.2 ps in the solver stage, and the worst hold +2.6 ps from the AXI port `m_axi_bid` into `rtm_dma` and from `rst_n` into `rtm_dma`, `rtm_csr` and the chain reset flop of `rtm_iter`, all without wires (`make synth` at full size on the two-chain default). |
-| Gate-level checks on the present RTL | `make gls-netlist`, `make gls` and `spad_fit` passed on the present RTL (results above), but they are not part of `make ci` and must be run again by hand after a change of the RTL. Before each check only a note is printed when a `.v` file under `rtl/` is newer than the netlist, and the headers `rtm_defs.vh` and `rtm_widths.vh` are not compared, so a check on an older netlist can still pass. |
+| Gate-level checks outside CI | `make gls-netlist`, `make gls` and `spad_fit` passed on the present RTL (results above), but they are not part of `make ci` and must be run again by hand after a change of the RTL. Each check fails when a `.v` or `.vh` file under `rtl/` is newer than the netlist, which compares file times only. |
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). In the full-size top the same RTL gives +166.0 ps (`make synth`, 34 cells from the level register of a job into the base address of a channel command). |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it, each with seed 1. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |

@@ -108,7 +108,7 @@ The test or run column names the make target that runs the covering test.
      - ``synth`` of the whole top at full size with cell and macro counts per
        unit, ``pnr``
      - whole top synthesized and timed before placement with positive slack,
-       layout not run
+       ``make pnr`` not passed
    * - R8
      - The full-size target runs, about 17 M simulated cycles, had no time
        budget against the CI aim.
@@ -116,18 +116,17 @@ The test or run column names the make target that runs the covering test.
      - Previous pyramids are preloaded, one default job measures latency and
        traffic, the model runs in C++ through DPI-C, and the bound is swept at
        a small size with one full-size point.
-     - ``target-default`` (wall time and simulation speed reported in the
-       README)
+     - ``target-three-frame`` (simulation speed reported in the README)
      - measured
    * - R9
      - Without the scratchpad a job moves about 67.6 MB, over the 60 MB
        target.
      - Low
      - The traffic target applies to builds with the scratchpad. The figure
-       without it is reported.
+       without it is not reported.
      - ``target-default`` (traffic counters), ``test-top`` ``spad_regions``
        (default and no-scratchpad builds)
-     - measured, see the README
+     - not measured without the scratchpad
    * - R10
      - The gradient delay buffer was listed at 973 words while the stage lag
        at a pipeline depth of 16 is 977, so every stage would read another
@@ -221,9 +220,9 @@ The test or run column names the make target that runs the covering test.
      - A preempted job resumes before any new descriptor of its context in
        every mode, and a write of the mode takes effect at the next pass
        boundary.
-     - ``test-top`` ``ctx_random`` (mode changes at random pass boundaries
-       with both queues busy, every completion of each context checked in
-       order against the model)
+     - ``test-top`` ``ctx_random_1`` and ``ctx_random_2`` (mode changes at
+       random pass boundaries with both queues busy, every completion of each
+       context checked in order against the model)
      - passing
    * - R19
      - The low job has no bound at all. A high context that keeps pushing
@@ -390,7 +389,7 @@ The test or run column names the make target that runs the covering test.
        checks against the testbench's formula)
      - passing
    * - R30
-     - A split SOLVE0 pass at a level of 300 x 50 takes up to 31,708 cycles
+     - A split SOLVE0 pass at a level of 300 x 50 takes about 31,700 cycles
        from launch to the next launch against its nominal length of 29,496
        with the required memory model, and one chain of 8 stages overruns
        SOLVE0 at 240 x 5 by up to 34 cycles. SOLVE0 warps, so it waits for

@@ -1975,12 +1975,12 @@ not preempted (``CQ_PREEMPTS`` = 0).
 Budget with two cameras
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Two default jobs take 9,844,390 cycles (4,922,195 each, ``make
-target-default``), under half of the 20 M cycles of a frame period at 30 fps
-and 600 MHz. The first preemption at level 3 of a default job adds 40,534
-cycles of nominal copy length to its engine time and 842,880 bytes to its
-traffic, and a second one at level 3 adds 26,854 cycles and 551,040 bytes
-(section Saved planes). These copies, added to the traffic that ``make
+Two default jobs of the one-chain build take 9,844,390 cycles (4,922,195 each,
+``make target-default-one-chain``), under half of the 20 M cycles of a frame
+period at 30 fps and 600 MHz. The first preemption at level 3 of a default job
+adds 40,534 cycles of nominal copy length to its engine time and 842,880 bytes
+to its traffic, and a second one at level 3 adds 26,854 cycles and 551,040
+bytes (section Saved planes). These copies, added to the traffic that ``make
 target-default`` and ``make target-three-frame`` measured for the job alone,
 give the traffic below. The sums were not measured by a run of their own.
 

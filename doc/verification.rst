@@ -5,7 +5,8 @@ Every expected value comes from the bit-exact fixed-point model in
 ``dv/model``, written from the specification, or from a testbench's own model
 of a unit's function. The model is held to the double-precision model in
 ``dv/pymodel`` by the accuracy runs. ``make ci`` runs everything below except
-the full-size target run.
+the full-size target runs, ``make formal-long``, the gate-level checks and
+``make test-dma DMA_UNIT_BLOCK=1``.
 
 Tests
 -----
@@ -17,10 +18,11 @@ Tests
      - What it runs
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default, no-scratchpad, no-post,
-       no-three-frame, layout (``SPAD_KIB=32``) and striped (8 stages,
+       no-three-frame, one-chain, layout (``SPAD_KIB=32``), striped two-chain
+       (8 stages, ``CHAIN_W=60``) and striped (one chain of 8 stages,
        ``CHAIN_W=40``) builds
    * - ``elab``
-     - Yosys ``read_slang`` on the same builds, failing on latches,
+     - Yosys ``read_slang`` on the default build, failing on latches,
        combinational loops, undriven and multiply driven nets
    * - ``model-test``
      - the model against exact, brute-force and double-precision results,
@@ -43,7 +45,8 @@ Tests
        scoreboard comparing every AXI write and every completion field with
        the model through DPI-C, on the default (two chains), one-chain,
        no-three-frame, no-scratchpad, no-post, striped, pair-limit, striped
-       two-chain, narrow-stripe and layout (``SPAD_KIB=32``) builds (below)
+       two-chain, narrow-stripe and ``spad32`` (one chain of 240 columns,
+       ``SPAD_KIB=32``) builds (below)
    * - ``coefficients``, ``accuracy``
      - the default coefficients against their derivation, and the
        fixed-point model against the double model on 256 x 192 sequences
@@ -269,15 +272,17 @@ pass kind (every ``pass_start`` clears the change sum).
 
 ``make test-iter-restart`` runs this group alone, on the builds of
 ``ITER_PAIR_BUILDS``, and ``make test-iter-pair`` runs it with the other
-cases. At the default seed the group takes 2.6 s of CPU time in both builds
-together (0.4 s in ``s4w20`` and 2.1 s in ``s8w60``) and reports 146 cases a
+cases. At the default seed the group takes 2.5 s of CPU time in both builds
+together (0.7 s in ``s4w20`` and 1.8 s in ``s8w60``) and reports 148 cases a
 build.
 
 Each of the deliberate test bugs below was applied to one line of
 ``rtm_iter`` in a copy of the tree, which was then run with
 ``make test-iter-restart ITER_PAIR_SVA=`` at the default seed. The empty
 ``ITER_PAIR_SVA`` leaves out the unit's bound checkers, so that only the
-testbench decides. The product holds none of these changes.
+testbench decides. The product holds none of these changes. The runs were
+made before ``clear_held_final`` and ``clear_held_solve`` were added, when
+the group had 146 cases a build.
 
 .. list-table::
    :header-rows: 1
@@ -434,10 +439,11 @@ the start steps of the job, which grow with the chains and the stripes
 ``make test-top``), and its nominal length counts them as the interface
 chapter (section Deadline) gives.
 
-The layout build (8 stages, 240-pixel lines, ``SPAD_KIB = 32``) has a
-top-level variant, ``spad32``. Its test ``spad_fit`` runs jobs whose levels 3
-and 4 fit in the scratchpad and jobs one row taller that fall back to the
-work buffer, and checks the AXI requests to those planes and every write.
+The one-chain build of the earlier layout size (8 stages, one chain of 240
+columns, ``SPAD_KIB = 32``) has a top-level variant, ``spad32``. Its test
+``spad_fit`` runs jobs whose levels 3 and 4 fit in the scratchpad and jobs one
+row taller that fall back to the work buffer, and checks the AXI requests to
+those planes and every write.
 
 The full-size runs stay outside ``make ci``: ``target-default``,
 ``target-default-one-chain``, ``target-three-frame``, ``target-deadline``,
@@ -674,7 +680,7 @@ that the model matched its SPILL to the boundary after GRAD.
        scratchpad image is live and while it is empty, in both frame modes.
        Flow, confidence and record fields against the same job run alone
      - R20
-   * - ``ctx_random``
+   * - ``ctx_random_1``, ``ctx_random_2``
      - random jobs on both contexts in all three modes, with mode changes at
        random pass boundaries and both queues filling. Every completion of
        each context in submission order against the model, every write
@@ -715,8 +721,8 @@ that the model matched its SPILL to the boundary after GRAD.
        once. The low job must resume with its RESTORE and make a request of a
        pass before the new job is taken, and it must then be preempted a
        second time for it. Every job against the model, the dropped batch
-       jobs never taken, and the interrupts of both contexts. A known
-       failure (section Batch and aborts of the high context)
+       jobs never taken, and the interrupts of both contexts. See section
+       Batch and aborts of the high context
      - R19
    * - ``ctx_abort_race``
      - a low job of two levels, with no scratchpad image, is given a high
@@ -1019,8 +1025,8 @@ passes have AXI traffic.
        (6), 41 cycles with (a)
      -
    * - Wait of a high job
-     - 7,842 cycles to the take
-     - against W_h of 11,328 (PYR of the low job), 56 waits, at least 2,637
+     - 7,859 cycles to the take
+     - against W_h of 11,900 (PYR of the low job), 56 waits, at least 2,620
        cycles of room to the first request, both in the held run with the
        required memory model
      -
@@ -1028,10 +1034,10 @@ passes have AXI traffic.
 These figures come from ``make build/top/default/ctx_bsw.run``, the run of
 ``ctx_bsw`` in ``make test-top``, which you can start alone once the default
 testbench is built. Each boundary gave the same step in every run that timed
-it, and the high job made its first request 849 cycles after its take in
+it, and the high job made its first request 1,421 cycles after its take in
 every case. With ``TOP_SEED=2`` the steps were the same, and the stalls of
-the required memory model gave a longest wait of 7,852 cycles and at least
-2,627 cycles of room. The sum is within B_sw, so ``ctx_bsw`` passes.
+the required memory model gave a longest wait of 7,825 cycles and at least
+2,654 cycles of room. The sum is within B_sw, so ``ctx_bsw`` passes.
 
 In every datapath pass the ``pass_start`` pulse came 2 to 6 cycles before
 the first channel command, so it marks the launch. Timed to the first
@@ -1048,7 +1054,7 @@ top-level test builds are the coverage builds: they are compiled with
 and the covergroups. Every full run of ``make test`` and ``make test-top``
 writes its own data file, which includes the runs of every shipped build
 (default, one chain, no three-frame mode, no scratchpad, no post option,
-striped, pair limit and striped two-chain)
+striped, pair limit, striped two-chain, narrow stripes and ``spad32``)
 and the top-level runs that fail for a listed known issue. A run of selected
 cases (``<UNIT>_CASES``) and the mutant runs write no data. The mutant
 copies are built with the same coverage options as the unit tests, so that
@@ -1175,54 +1181,9 @@ took the new job 3 cycles after the abort, before the low job resumed, and
 ran one job in a batch of zero. The deliberate-bug task ``sched:bug_prefer``
 plants the old preference on a copy, and the proof rejects it.
 
-These figures were measured by ``make coverage`` over every run of ``make
-test`` and ``make test-top`` at the default seeds.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - common
-     - 100.0 % (18 of 18)
-     - 100.0 % (66 of 66)
-   * - csr
-     - 100.0 % (91 of 91)
-     - 100.0 % (28 of 28)
-   * - dma
-     - 100.0 % (57 of 57)
-     - 100.0 % (106 of 106)
-   * - grad
-     - 100.0 % (180 of 180)
-     - 100.0 % (88 of 88)
-   * - iter
-     - 100.0 % (68 of 68)
-     - 100.0 % (124 of 124)
-   * - post
-     - 100.0 % (25 of 25)
-     - 100.0 % (80 of 80)
-   * - prop
-     - 100.0 % (10 of 10)
-     - 100.0 % (30 of 30)
-   * - pyr
-     - 100.0 % (50 of 50)
-     - 100.0 % (84 of 84)
-   * - seq
-     - 100.0 % (187 of 187)
-     - 100.0 % (268 of 268)
-   * - spad
-     - 100.0 % (16 of 16)
-     - 100.0 % (16 of 16)
-   * - warp
-     - 100.0 % (63 of 63)
-     - 100.0 % (128 of 128)
-
-A line point is a statement block as Verilator counts it. Line coverage of
-the whole RTL is 100.0 % (765 of 765 points) and branch coverage 100.0 %
-(1,018 of 1,018) after the exclusions. When the same data is read by
-``scripts/coverage.py`` with an empty exclusion list, the figures are
-97.6 % and 95.7 %.
+The figures of the last ``make coverage`` run are given with the measured
+results in the README, after the exclusions below. A line point is a
+statement block as Verilator counts it.
 
 .. list-table::
    :header-rows: 1
@@ -1237,8 +1198,6 @@ the whole RTL is 100.0 % (765 of 765 points) and branch coverage 100.0 %
        states
    * - queue bins of a refused push with an empty or a partly full queue
      - a push is refused only when the queue is full
-
-All 126 bins that remain in the plan are hit.
 
 Four cover points are planned for two contexts. The first three have their
 bins for both contexts as the low context, and the SPILL bins are counted
@@ -1267,9 +1226,7 @@ over both:
        SPILL of nothing
 
 Two cover points are planned for two chains. Their covergroups exist only in
-two-chain builds, so the one-chain builds add no unhit bins. They and the WR4
-bin of the AXI error channel came after the figures above, and no run of
-``make coverage`` has counted them yet.
+two-chain builds, so the one-chain builds add no unhit bins.
 
 .. list-table::
    :header-rows: 1
@@ -1504,7 +1461,8 @@ scheduler, the solver stage or chains or the DMA copy path.
        3 cycles after its grant, no response comes without a request, and
        a channel has at most ``RTM_SPAD_RD_OUT`` reads in flight
      - unbounded (PDR), ``SPAD_KIB=32``, cover at 8 steps
-   * - ``csr:queues``, ``csr:fields``, ``csr:cover``
+   * - ``csr:queues``, ``csr:fields``, ``csr:queues_ctx1``,
+       ``csr:fields_ctx1``, ``csr:cover``
      - descriptors leave in push order, each once, a push into a full queue is
        refused with ``PSLVERR`` and the overflow bits and leaves the queue
        unchanged, records are shown and popped in completion order, and a pop
@@ -1513,7 +1471,8 @@ scheduler, the solver stage or chains or the DMA copy path.
        count in ``csr:fields``). The APB master follows the protocol (an
        access phase after a setup phase or a wait state, with the address
        held), and the read decode is proved to see the address of the
-       transfer.
+       transfer. The ``_ctx1`` tasks follow page 1 and the others page 0,
+       and every task checks the global registers as read from both pages.
      - unbounded (k-induction, smtbmc yices, 4 steps), cover at 40 steps
    * - ``seq:windows``, ``seq:windows_nopost``, ``seq:cover``
      - every channel command of a pass lies in the buffer of its plane, with
@@ -1716,10 +1675,6 @@ tried on the following tasks was slower or gave no answer within 60 to
    * - ``spad:prove``, ``csr:*``
      - smtbmc bitwuzla 6 s, smtbmc yices 6 to 14 s
      - boolector, and the other SMT solver (up to 109 s)
-
-One proof planned for two contexts is not yet written: the register field
-proof of ``csr:fields`` for the registers of page 1 and for the global
-registers seen from both pages.
 
 The DMA harness (``formal/dma/rtm_dma_fv.sv``) instantiates the DMA with
 the scratchpad and drives both of its ports. Commands go to read channels 0

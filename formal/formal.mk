@@ -10,7 +10,7 @@ FORMAL_JOBS ?= 2
 # FORMAL_LONG_RUNS take 5 to 25 minutes each, or vary by more than ten times
 # between runs, and run in make formal-long, outside make ci, to keep CI on
 # two cores within its time. iter_pair:final and iter_pair:solve, the solver
-# pair under free stalls, take 10 to 16 minutes each and are among them, and
+# pair under free stalls, take 13 to 23 minutes each and are among them, and
 # the pair's covers, routing checks, stage stream checks and passes at each
 # width, and the stage hand-off at the pair's widest chain range, about 12
 # CPU-minutes together, run there too to keep CI on two cores within its

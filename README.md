@@ -162,7 +162,8 @@ full-size runs (`make target-*`) were made with the earlier ones: a chain fill
 of 16 enables a stage, no cache term for SOLVE0, one fixed fill for a striped
 SOLVE and a PYR fill of 2,048. Every change since has made the nominal
 lengths longer, so the passes of those runs lie within the present ones with
-more room than the table gives.
+more room than the table gives. Every full-size run was made before the
+solver's chain control flops and output slices.
 
 | Result | Target | Figure | Measured by |
 |---|---|---|---|
@@ -172,18 +173,18 @@ more room than the table gives.
 | Default two-frame job on one chain, job start to last write response | 6.0 M cycles | 4,922,195 cycles (met) | `make target-default-one-chain` |
 | AXI traffic of the default job on one chain, engine counters and memory model | 60 MB | 57,010,336 bytes (met) | `make target-default-one-chain` |
 | The same job on one chain, passes seen at the port against their nominal lengths, and the rate of the SOLVE passes from launch to last write response | every pass within its nominal length | all within (SOLVE0 of level 2, which follows a pass in the scratchpad, is not checked), least room 7,063 cycles (FINAL at level 1); SOLVE at level 1 0.900 pixels a clock, at level 2 0.847 to 0.848 | `make target-default-one-chain` |
-| Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met) | `make target-three-frame` |
-| Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine) | `make target-three-frame` |
+| Default three-frame job | 6.0 M cycles, 60 MB | 4,921,705 cycles, 58,388,544 bytes (met), measured when the default build had one chain, not run on two chains | `make target-three-frame` |
+| Simulation speed of the top-level build, which carries line and branch coverage | | 4,921,707 cycles of the three-frame job in 268 s of CPU time, about 18,000 cycles a CPU-second (548 s in an earlier run on a more heavily loaded machine), both measured when the default build had one chain | `make target-three-frame` |
 | Deadline bound at full size, job refused before SOLVE0 of level 1 | budget plus the longer of PYR and the longest level-1 pass (603,328 cycles, SOLVE0) | 2,473,409 cycles with a budget of 2,791,820, 318,411 cycles under the budget (met, 74 checks passed) | `make target-deadline` |
 | The same with memory slower than the required model (400 cycles, 50 % stalls), characterization | | 2,644,333 cycles with the same budget, refused at level 2 after three of its passes, within the budget (63 checks passed) | `make target-deadline-slow` |
 | Every pass against its nominal length with the required memory model: 7 x 7 to 600 x 100 and tall or wide pictures, one to four levels, both modes, on the two-chain build without the scratchpad; the sizes whose SOLVE0 or striped SOLVE ran past the earlier nominal lengths (239 and 240 x 5, 120 x 4 in 8 stripes, 239 x 5 in 10 and 15 stripes) on builds of 8 stages; and budgets 400 cycles either side of the rule at those sizes | every pass within its nominal length, and the engine refuses exactly where the rule demands | all passes within. Least room: 613 cycles (PYR) and 730 (SOLVE0) in the build without the scratchpad, 554 (FINAL) in `spad32` (one chain of 8 stages, 240 columns), 572 (PROP) in the one-chain striped build, 1,193 (SOLVE0) in the two-chain striped build and 563 (GRAD) in `narrow_stripes` (two chains of 8 stages and 28 columns). The figures of the three two-chain builds were measured again after the solver's output slices were added, which moved the least room by 4 cycles or less (734, 1,198 and 562 cycles on the RTL before them). SOLVE0 at 300 x 50 takes at most 31,706 cycles against 35,568 (31,707 before the slices) | `make test-top` (`no_spad/pass_lengths`, `spad32/pass_lengths`, `striped/pass_lengths`, `chain_striped/pass_lengths`, `narrow_stripes/pass_lengths`) |
-| Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`) | `make test-top` |
+| Deadline checks decided by the testbench from pass times measured at the AXI port | the engine refuses exactly where the rule demands | agreed at every check of the random and deadline jobs (for example 110, 171 and 116 checks in `random_1` to `random_3`, measured when the default build had one chain) | `make test-top` |
 | Full-size job with level 3 striped (8 stages, `CHAIN_W=200`) and the scratchpad in use, caps 1/2/8/8 | | 3,239,669 cycles, 35,781,856 bytes, no AXI request to the level 3 and 4 G and du planes | `make target-stripe-spad` |
-| Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run` | `make target-two-camera` |
+| Two default jobs at full size, one per context, context 1 high, its job pushed during the first level-3 pass of the context-0 job | high job within 6.0 M cycles of its start and its wait within the start-latency bound W_h; low job within 6.0 M engine cycles and 60 MB | high job 4,924,614 cycles, waited 64,458 cycles from its push (W_h 589,632 by the nominal lengths of that run; 603,392 by the present ones); low job 4,987,268 engine cycles, 4,924,620 cycles preempted (9,911,890 wall), one preemption with a SPILL and RESTORE of its 421,440-byte level-3 image, 57,853,216 bytes (met). 1,120 s of wall time on a machine shared with `.ci/run`. Measured when the default build had one chain, not run on two chains | `make target-two-camera` |
 | Two-context tests at the top level (preemption at every kind of pass boundary against the job run alone, random jobs on both contexts in every mode, halted and full high context, high context pushing without pause, aborts, aborts swept over the cycles after a low pass end, global abort and reset, deadline sweeps, three-frame traffic) | every test passes | every test passes in the default build (among them `ctx_abort_batch`, a new high job after an abort of its batch), and `ctx_preempt_boundaries` in the striped build and `ctx_random_1` and `ctx_high_flood` in the build without the scratchpad | `make test-top` |
 | Saved planes of the scratchpad image (second SPILL at one level, preemption with no SPILL, SPILL at the end of a level, abort between preemptions, every boundary of a striped level 3 in the scratchpad), every copy against the rule burst by burst and the byte counters exact | every test passes | every test passes (`ctx_traffic_level3`, `ctx_traffic_tri_level3`, `ctx_saved_level2`, `ctx_saved_new_level`, `ctx_saved_level_start`, `ctx_saved_abort`, and `ctx_saved_striped` on the striped build with 13 preemptions in two runs, 11.6 s of CPU time) | `make test-top` |
 | Default job preempted twice at level 3: the model's traffic of the job alone plus the copies that the saved-plane rule gives | 60 MB | 58,404,256 bytes two-frame, 59,782,464 bytes three-frame (met) | `make test-top` (`ctx_traffic_level3`, `ctx_traffic_tri_level3`) |
-| Start latency of the high context at 128 x 96, low job preempted at every boundary, steady and required memory | every wait within W_h | 56 waits, the longest 7,842 cycles to the take against W_h of 11,328 | `make test-top` (`ctx_bsw`) |
+| Start latency of the high context at 128 x 96, low job preempted at every boundary, steady and required memory | every wait within W_h | 56 waits, the longest 7,859 cycles to the take against W_h of 11,900 | `make test-top` (`ctx_bsw`) |
 | Boundary steps of a preemption at 128 x 96, the largest sample of each step (a) to (d) added, timed to the launches and ends of passes tapped inside the top level | B_sw of 64 cycles | 4 + 14 + 17 + 9 = 44 cycles (met), from 36, 28 and 51 samples of (b), (c) and (d) | `make test-top` (`ctx_bsw`) |
 | DMA copy path of SPILL and RESTORE, no memory stalls | 1 beat a clock | 1.000 scratchpad to memory, memory to scratchpad, and both segments at once | `make test-dma` |
 | Solver chain rate, no stalls | 1 pixel a clock | 1.000 | `make test-iter` |
@@ -193,17 +194,17 @@ more room than the table gives.
 | Pyramid input rate | 4 pixels a clock | 4 | `make test-pyr` |
 | DMA rate, no memory stalls (R, W, and the streams of RD0 to RD3 through their register slices) | 1 beat a clock | 1.000, 1.000, and 2,048 beats in 2,048 cycles on each stream | `make test-dma` |
 | Latency of the register slices, first R beat to first stream beat, no memory stalls | | RD0 to RD3 5 cycles, RD4 (no slice) 4 cycles, and one more cycle on the luma stream behind the warp unit's output FIFO | `make test-dma`, `make test-warp` |
-| DMA unit test on the layout build of `rtm_dma` (channels at their defaults, slices beside them) | | 33 of 33 cases passed, with the cycle counts of the default build | `make test-dma DMA_UNIT_BLOCK=1` |
+| DMA unit test on the layout build of `rtm_dma` (channels at their defaults, slices beside them) | | 41 of 41 cases passed. `split_solve_rate` does not check its rate there, because the channel blocks keep their 64-beat FIFOs (0.393 beats a clock) | `make test-dma DMA_UNIT_BLOCK=1` |
 | DMA rate on the scratchpad, ready always high (R, W) | 1 beat a clock | 1.000, 1.000 | `make test-dma` |
 | Scratchpad rate, channels on different banks | 1 beat a clock a channel | 1.000 | `make test-spad` |
 | Scratchpad order and fairness, eleven channels | | each bank serves in handshake order, every waiting channel accepted within 21 cycles and every read answered within 24 of its handshake, as the bound checker asserts; proved unbounded for four channels on two banks | `make test-spad`, `make formal` |
 | Scratchpad read latency | | 4 to 24 cycles after the handshake (the bound of the interface chapter, 22 before the fifth write channel) | `make test-spad` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 67 rows (M73 to M84 drawn on the lines of the second chain, M75 and M79 retired because they do not build): 61 killed by the target of their row, M41, M55 and M76 proved equivalent by eqy, M11 and M24 by a SymbiYosys miter of the solver chain, M21 by a SymbiYosys miter of the gradient unit, none waived. M80 and M82, which make a FIFO of the pair shallower, are killed only by a 32-stage pair build (`s32w512`) that only their rows run | `make mutants` (in CI) |
-| Formal proofs and covers | every task passes | 95 tasks in `make formal`, which all passed in the last `.ci/run`, and 28 in `make formal-long`. Of these `iter_pair:stages_final`, `stages_solve`, `iter_chain:w10h3` and `iter_pair:final_w10` to `final_w16` passed in their own runs, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2` in an earlier `.ci/run`, when they were part of `make formal`. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 23 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
+| Formal proofs and covers | every task passes | 97 tasks in `make formal`, which all passed in the last `.ci/run`, and 28 in `make formal-long`. Of these `iter_pair:stages_final`, `stages_solve`, `iter_chain:w10h3` and `iter_pair:final_w10` to `final_w16` passed in their own runs, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2` in an earlier `.ci/run`, when they were part of `make formal`, all before the solver's chain control flops and output slices, and not run since. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 24 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.6 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, on the data of the last `.ci/run` (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
 | `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | 20 of 20 targets passed in 29 min 20 s on 8 cores, on a machine that also ran a synthesis of `rtm_seq`, the netlist synthesis of `make gls-netlist` and two full-size simulations, 218 CPU-minutes in all (`test-top` 80, `formal` 67, `mutants` 37, `test-dma` 9, `test-seq` 7) | `.ci/run` |
-| `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in its 91 simulations, 31 in its nine builds), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
+| `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in the 91 simulations and 31 in the nine builds it had then, against 99 and ten now), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below; the worst reset path +524.2 ps setup and +2.6 ps hold | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 200 idle cycles after reset, AXI ready low in the first 100, and in the APB reads after them, 276 checks (passed, 191 s of wall time) | `make gls` (`gls-xstart`) |
 | Layout-build netlist in the top-level testbench, cells simulated through their liberty functions (`gls_one_job`, one 64 x 48 flow job) | every AXI write beat and the completion record equal to the model | 1 job, 456 of 456 AXI write beats matched, record equal (passed, 574 s of wall time with the build of the unit libraries and the testbench) | `make gls` (`gls-test`) |
@@ -320,8 +321,8 @@ no DRC violation and no slack is negative at either corner. `syn/README.md`
 describes the flow, the hard blocks and the reduced sizes. Slack is in ps.
 The first fifteen rows were laid out at the present layout size. The rows below
 them were laid out with one chain of 240 columns (`CHAINS=1`,
-`CHAIN_W=240`), the layout size before the second chain, and have not been
-laid out again since.
+`CHAIN_W=240`), the layout size before the second chain, and were not
+updated from the clean-checkout `make pnr` of the known issues.
 
 | Run | Attempt | Cells, macros | Core area, utilization | WC setup, hold | BC setup, hold | DRC, unrouted | Flow time, memory | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -390,12 +391,13 @@ repair after global routing had left above its 5 ps margin. Registering each cha
 0 from a buffer nearer the root of the tree are the next repairs; neither
 has been made.
 
-The runs of `rtm_iter` and its stage block, `rtm_warp` and the fifth
-attempt of `rtm_spad` were made one at a time, each with no other layout on
-the machine, and read with `make pnr-report`. The detailed router's memory
+The runs of `rtm_iter` and its stage block up to their second attempt with
+two chains, `rtm_warp` and the fifth attempt of `rtm_spad` were made one at
+a time, each with no other layout on the machine, and read with
+`make pnr-report`. The detailed router's memory
 grows with its threads: `rtm_warp` peaked at 16.0 GB on 6 cores, and
 `rtm_spad` reached 19.8 GB on 6 cores in its second routing iteration,
-against 15.2 GB on 4 cores in its fourth attempt. `rtm_csr` with two contexts needed 15.6 GB on 3 cores, twice the 7.6 GB of its one-context layout, and ran beside the CI runs of the round until it was stopped. `rtm_seq` with two contexts peaked at 21.3 GB on 6 cores, alone on a machine of 24 GB. `rtm_iter` with two chain blocks peaked at 21.0 GB on 5 cores and its chain block at 18.2 GB, alone on the same machine. Most of the violations of
+against 15.2 GB on 4 cores in its fourth attempt. `rtm_csr` with two contexts needed 15.6 GB on 3 cores, twice the 7.6 GB of its one-context layout, and ran beside the CI runs of the round until it was stopped. `rtm_seq` with two contexts peaked at 21.3 GB on 6 cores, alone on a machine of 24 GB. `rtm_iter` with two chain blocks peaked at 21.8 GB on 5 cores and its chain block at 18.2 GB, alone on the same machine. Most of the violations of
 `rtm_spad` lie at the pins of its four RAM macros, which hold a 256-bit beat
 each, and its detailed routing has not converged in any attempt (best: 894
 violations at 30 % of the fourth iteration of the fourth attempt).
@@ -499,7 +501,7 @@ weakness found in review.
 | Copy path proofs | The copy path of SPILL and RESTORE is proved bounded only, on short copies (one row a segment, at most 2 beats in a SPILL and 4 in a RESTORE, FIFOs of 16 beats, 2 bursts outstanding), and the order tasks `dma:copy_spill` and `dma:copy_restore` run without abort or error response. Longer copies, a full write FIFO that holds the reads back, and the data of a copy after an abort are checked in simulation only (`make test-dma` and the bound checkers of the top-level runs). The drain check `dma:copy_drain` uses a harness bound of 24 cycles under a fair memory, not the nominal copy length. The read limit with an ID context that changes between passes is checked bounded, at a limit of 2 bursts to 18 steps (`dma:limit_context`), and at the 16 bursts of the product it is proved with one context only (`dma:limit_prove`). |
 | Scheduler choice in equal mode | The pick in equal mode is proved only where `a_batch_abort` (`sched:batch` of `make formal`) needs it, after an abort of the context that was given the engine, and is otherwise checked in simulation (`x_equal` and the third part of `x_abort_batch` in `make test-seq`, and the random two-context runs). After reset the preference register and `run_ctx` both hold context 0, so if both contexts became ready for the first pick after reset, the engine would go to context 0 and not to the other context of `GSTATUS.RUN_CTX`. One APB port cannot make both ready in that cycle, because the first push is picked at once. |
 | Scheduler proof model | The scheduler proofs (`sched:*` of `make formal`) run the scheduler with both real job states, but memory is one busy flag, a queue is a counter, caps are at most 3 a level and jobs have 1 to 4 levels. `a_preempted_first` holds by construction, `a_restore_first` asks for a RESTORE only once the other context has run a pass, and `a_return_bound` checks only the return to the next pass within the 64 cycles of B_sw. |
-| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 17 minutes each, so they stay outside `make ci`. Of them only the deadline runs have been made with the present nominal lengths. |
+| Full-size runs outside CI | `make target-default` and the other full-size runs take 4 to 19 minutes each, so they stay outside `make ci`. Of them only the deadline runs have been made with the present nominal lengths, and none since the solver's chain control flops and output slices. |
 | Nominal length of a striped SOLVE | Every stripe has 1,024 cycles of fixed fill, where the measured extra of a stripe over its pixel, row and chain terms is about 50 to 70 cycles at 4 and 5 rows (`make test-seq`, and `narrow_stripes/pass_lengths` of `make test-top`). The bound holds, but at levels of many stripes the deadline check refuses passes well before the budget would run out. |
 | Preemption after a striped GRAD | A job preempted at the boundary after GRAD at a striped coarsest level and then ended without flow is reached by `x_deadline_end` of `make test-seq` (striped unit build, level 1 coarsest, and a striped level 3 in the scratchpad) and by `ctx_deadline_after_grad` and `ctx_deadline_after_grad_spad` of `make test-top` (striped build, coarsest levels 1 to 4, levels 3 and 4 in the scratchpad, where A(l) is spilled before the other context runs and restored before the record). The model places a preemption by the AXI writes before it, and a GRAD in the scratchpad writes none, so it would match a preemption after such a GRAD without a SPILL to the boundary after PYR, where the image is empty, and at the top level only the checks of `ctx_deadline_after_grad_spad` itself would fail such a job. If a SPILL at that boundary is read back at once because the other context is no longer ready, the job is not preempted, so the general rule of the interface chapter applies and the count ends at the last write response of the SPILL, which the sequencer keeps because a RESTORE notes no count. The sequencer testbench would hold such a job to the end of the RESTORE and the scoreboard accepts any end from GRAD's to the record. No test reaches that case, nor the preemption after GRAD in three-frame mode or on a build whose stripes are divided between two chains. |
 | Checkers after a one-clock reset | Every past-value property of the bound checkers is disabled at the first edge after reset, and `a_switch_boundary` of `rtm_seq_sva`, which looks two edges back, also at the second. `a_reset_streams` (`rtm_dma_path_sva`, and its copy in `dma:ready`) checks the read and write streams of the DMA only from the second reset edge, because the microarchitecture chapter does not say what they show in the first cycle after a reset of one clock, so a one-clock reset (`reset_one_cycle_1` and `_2` on the pair-limit build, `reset_one_clock` of `make test-dma`) never exercises it. |

@@ -155,7 +155,7 @@ The configuration uses the slang front end, the macro define, an empty adder map
 
 | Target | What it does |
 |---|---|
-| `pnr` | Lays out every top above in that order, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores, and `PNR_BLOCK_CORES` (default `PNR_CORES`) that of the hard blocks, so that a parent whose detailed routing needs more memory can run on fewer threads than its blocks. `rtm_iter` itself runs on at most `PNR_ITER_CORES` (5), because its detailed routing peaked at 21.8 GB on 5 cores. |
+| `pnr` | Lays out every top above, or only `PNR_TOP`, then runs `pnr-report`. `PNR_CORES` sets the number of cores, and `PNR_BLOCK_CORES` (default `PNR_CORES`) that of the hard blocks, so that a parent whose detailed routing needs more memory can run on fewer threads than its blocks. `rtm_iter` itself runs on at most `PNR_ITER_CORES` (5), because its detailed routing peaked at 21.8 GB on 5 cores. |
 | `pnr-one` | Lays out `PNR_ONE`, its hard blocks first (`rtm_iter`, `rtm_dma`) |
 | `pnr-report` | Prints the figures of every run, or of `PNR_TOP`, found in the flow folders of `PNR_REPORT_DIRS` (`$(BUILD)/pnr` by default), then one summary line per run |
 | `pnr-check` | Runs the flow up to synthesis for `PNR_TOP`, the whole top by default, and synthesizes again each time. For `rtm_dma` it synthesizes the two channel blocks first, and the parent takes them as black boxes from their source, because their timing models exist only after their layout. The parent's check then ends with the Yosys netlist, because the black boxes read from source carry parameters, which the netlist reader of OpenROAD rejects. |

@@ -203,7 +203,7 @@ solver's chain control flops and output slices.
 | Formal proofs and covers | every task passes | 97 tasks in `make formal`, which all passed in the last `.ci/run`, and 28 in `make formal-long`. Of these `iter_pair:stages_final`, `stages_solve`, `iter_chain:w10h3` and `iter_pair:final_w10` to `final_w16` passed in their own runs, and `iter_stage:w6h3`, `iter_stage:w5h4` and `iter_chain:w8h2` in an earlier `.ci/run`, when they were part of `make formal`, all before the solver's chain control flops and output slices, and not run since. The scheduler tasks of `make formal-long` were not run again. Among them the solver pair's progress (bounded, see the known issues), the feed of each solver chain's first stage (unbounded), the two-pixel unpacker (unbounded), WR4 in the DMA harnesses, 15 tasks of the context scheduler, and 24 tasks on copies with a deliberate test bug that the proof must reject | `make formal` (in CI), `make formal-long` |
 | Line and branch coverage of the RTL under `rtl/`, merged over the unit tests and the top-level runs of every shipped build | 90 % of lines and of branches | lines 99.6 %, branches 99.1 %, with the exclusions of `dv/coverage/exclusions.txt`, on the data of the last `.ci/run` (the unhit points are the elaboration-time depth functions of `rtm_iter` and two arms of the sequencer's nominal-length steps) | `make coverage` (in CI) |
 | Cover points of the test plan, merged over the shipped builds | every bin | 142 of 142 bins hit, among them the division of a level between the chains (chain 0 alone, even and uneven cut, striped), joined passes, fused final passes whose chains lag by part of a row and WR4 bursts by level (two bins of a refused push into a queue that is not full left the plan, because a push is refused only when the queue is full) | `make coverage` (in CI) |
-| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | Two cores (`taskset -c 6,7`, so `nproc` gives 2): 20 of 20 targets passed in 119 min 18 s, 237 CPU-minutes in all (`test-top` 83, `formal` 70, `mutants` 43, `test-dma` 10, `test-seq` 9), while the other six cores ran a full-size synthesis, the gate-level checks and for 30 minutes a `make formal`. Missed, and at the 120-minute limit of CI | `.ci/run` |
+| `make ci` on a clean clone with an empty HOME and a cold compile cache (`.ci/run`) | half an hour | Eight cores, on a machine that ran nothing else of weight: 20 of 20 targets passed in 31 min 19 s, 243 CPU-minutes in all (`test-top` 84, `formal` 71, `mutants` 46, `test-dma` 10, `test-seq` 8). Two cores (`taskset -c 6,7`, so `nproc` gives 2): 20 of 20 targets passed in 119 min 18 s, 237 CPU-minutes in all (`test-top` 83, `formal` 70, `mutants` 43, `test-dma` 10, `test-seq` 9), while the other six cores ran a full-size synthesis, the gate-level checks and for 30 minutes a `make formal`. Missed on both, and on two cores at the 120-minute limit of CI | `.ci/run` |
 | `make ci` with `CI=true` on a clean copy with a cold compile cache, 4 jobs (`make -j4 VL_JOBS=4 MUTANT_JOBS=4 FORMAL_JOBS=4 ci`) | half an hour | 20 of 20 targets passed in 68 min 13 s on a machine shared with other builds (load average 9 to 17), 219 CPU-minutes in all: `test-top` 72 (41 in the 91 simulations and 31 in the nine builds it had then, against 99 and ten now), `formal` 58, `mutants` 45, the unit tests 41 (`test-seq` 17), the rest 2. It left 1.8 GB under `build/` (compile cache 0.63 GB, the proof folders of the equivalent mutants 0.59 GB, `top` 0.13 GB, `formal` 0.11 GB) | `make ci` |
 | Whole top, worst setup and hold slack, ASAP7 slow corner, 1667 ps, before placement, `rst_n` timed like every other input | 0 ps or more | +144.1 ps setup, +2.6 ps hold (met), on the present two-chain RTL at full size, table below, and the worst reset path +468.1 ps setup and +2.6 ps hold | `make synth` |
 | Layout-build netlist started from X in Icarus, control outputs after 16 cycles of reset | every control output known | known in each of the 200 idle cycles after reset, AXI ready low in the first 100, and in the eight APB reads after them, 276 checks (passed, 291 s of wall time on a machine shared with a full-size synthesis and a CI run) | `make gls` (`gls-xstart`) |
@@ -476,7 +476,7 @@ weakness found in review.
 | Synthesis of `rtm_seq` between runs | At the reduced size the worst path of `rtm_seq` (44 cells, into the multiplier of the memory layout) came out at -86.6 ps and -56.3 ps in two runs and at +75.6 ps in another, because a change of the names that Yosys gives changes the cache key of a module and ABC maps it again with a different result. The memory layout now reads registered copies of the level it walks. On the present RTL `rtm_seq` gives +85.4 ps alone at full size (`make synth SYNTH_TOP=rtm_seq`, 44 cells from the level register of the job into the deadline adder) and its layout with two contexts +90.9 ps at WC (layout table). In the full-size top the same RTL gives +166.0 ps (`make synth`, 34 cells from the level register of a job into the base address of a channel command). |
 | Gate-level top-level test | It simulates a two-state translation of the netlist with each cell replaced by its liberty function, because Verilator 5.052 did not finish a build with the platform cell models, so X inside the cells and timing are not seen, and only `gls_one_job` and `spad_fit` have run on it, each with seed 1. |
 | Gate-level X-start check | `gls-xstart` checks the control outputs after reset only, not during it, and ignores timing. |
-| CI time on two cores | On two cores `.ci/run` needs about as many minutes as it has CPU-minutes over two, which put its last two-core run at the 120-minute limit of CI (Measured results). The CPU time is spent in the top-level builds and simulations, the proof tasks (the DMA tasks most of all) and the mutant runs, and none of it has been cut since. |
+| CI time on two cores | On two cores `.ci/run` needs about as many minutes as it has CPU-minutes over two, which put its last two-core run at the 120-minute limit of CI, and the quieter eight-core run after it used 243 CPU-minutes (Measured results). The CPU time is spent in the top-level builds and simulations, the proof tasks (the DMA tasks most of all) and the mutant runs, and none of it has been cut since. |
 | Sequencer window proof | `seq:windows` takes the memory layout as the formulas give it, and `rtm_seq_layout` is checked against those formulas only in simulation. |
 | Stage hand-off proof | `iter_chain:stall` proves the hand-off with the enable free in every clock, unbounded, but only for frames of 4 x 2 pixels and with a one-bit mark on the handed value in place of free 32-bit values, so the other bits rest on the centre path carrying every bit alike. Frames of 4 x 3 and 8 x 2 pixels are proved with the enable held high only, to a bounded depth, and that they hold under stalls follows from `iter_hold` by argument. |
 | Stall hold proof | `iter_hold` runs at `LINE_W=4` and two stages on the behavioural RAM arrays, so the macro tiling is not covered, and the FIFOs, take counters and accumulator pipeline are checked at their ports only. |
